@@ -1,0 +1,263 @@
+Waconia-TF algorithm
+====================
+
+This note gives the arithmetic that the RTL and the reference model both
+follow, bit for bit. The method is the minmax function of "Trigger Processor
+Algorithm for a Tracking Detector in a Solenoidal Magnetic Field" (sections
+II and III). For a curvature point c, a hit at radius r with edges lead and
+trail maps to the phi0 interval [lead - S(r, c), trail - S(r, c)], where
+S(r, c) = asin(r rho_c) is loaded from a table. A set of hits is a track at
+point c when the minimum of the trailing values is not below the maximum of
+the leading values. The seed bound and the row merge come from "A first level
+tracking trigger for the upgraded D0 detector" (the doublet layers and the
+road definition).
+
+Notation. Phi values are unsigned 16-bit in units of 2^-16 rad, the sector
+centre at 0x8000. Table constants are signed 16-bit. Inside the minmax
+datapath, phi0 values are 18-bit signed: a hit edge is zero-extended, a
+constant sign-extended, and sums and differences cannot overflow. ``>>`` is a
+shift that drops the low bits. ``sat16(x)`` clamps x to 0..65535. All other
+phi sums are taken modulo 2^16.
+
+Edge conversion
+---------------
+
+A kept cluster word with layer L, module m, row, strip, width and zseg, in an
+event framed under bank b, uses the geometry entry g of (b, L, m):
+
+.. code-block:: text
+
+   lead  = g.phi_origin + (row ? g.row_offset : 0) + ((strip * g.pitch) >> 8)
+   trail = lead + (((width + 1) * g.pitch) >> 8)
+   z_lo  = g.z_origin + zseg * g.seg_len          (12-bit signed, wrapping)
+   z_hi  = z_lo + g.seg_len
+
+Row merge
+---------
+
+Each link keeps one pending cluster. For each converted cluster N, with P the
+pending one:
+
+- If P exists, has the same layer, module and zseg, the other row, and
+  max(P.lead, N.lead) < min(P.trail, N.trail), the pair is emitted as one
+  hit with lead = max(P.lead, N.lead), trail = min(P.trail, N.trail) and the z
+  extent of P. Nothing is pending afterwards.
+- Otherwise P, if it exists, is emitted alone and N becomes pending.
+
+When a link's share ends (TLAST or forced end), the pending cluster is
+emitted. Emitted hits keep the order in which they were formed.
+
+Tolerance and neighbor offset
+-----------------------------
+
+Every emitted hit of layer L is widened by the layer's edge tolerance and
+moved into this sector's frame:
+
+.. code-block:: text
+
+   lead  = lead  - tol[L] + offset
+   trail = trail + tol[L] + offset
+
+with offset 0 on home links, minus the sector width on the left neighbor and
+plus the sector width on the right neighbor.
+
+Hit store
+---------
+
+Each layer of each event keeps one run of hits sorted by leading edge. Home
+hit i of the layer (counting from zero, in emission order) goes to address
+8 + i. Left-neighbor hit j of the layer goes to 7 - j. Right-neighbor hit j
+goes to 8 + n_home + j, where n_home is the number of home hits of the layer
+in this event. The run is [start, stop) with start = 8 - n_left and
+stop = 8 + n_home + n_right, and home_end = 8 + n_home.
+
+A hit that breaks the order of its own stream is dropped as an order error
+and takes no address: a home or right-neighbor hit whose lead is below the
+previous kept hit of that stream and layer, or a left-neighbor hit whose lead
+is above the previous kept one. The order between the three streams is not
+checked.
+
+The bin of a phi value is ``bin(x) = x >> 9`` (128 bins). Once all hits of
+an event are written, the index of every layer is
+
+.. code-block:: text
+
+   idx(b) = start + (number of hits in the run with bin(lead) < b),  0 <= b <= 128
+
+so idx(128) = stop. On a sorted run, idx(b) is the first address whose lead
+is in bin b or above.
+
+Seed pairs and the curvature bound
+----------------------------------
+
+The seed pairs are P0 (inner layer 0, anchor layer 5), P1 (1, 5) and P2
+(0, 4). D[p][c] is the seed-pair constant of pair p at grid point c. For an
+anchor hit A and an inner hit I:
+
+.. code-block:: text
+
+   LT = A.lead  - I.trail          (17-bit signed)
+   TL = A.trail - I.lead
+   compatible[c] = (LT <= D[p][c]) and (D[p][c] <= TL)
+
+I and A form a seed when some point is compatible. Let lo and hi be the
+lowest and highest compatible points and n = hi - lo + 1. When n <= 8 the
+seed's lanes start at base = min(lo, 24). When n > 8 they start at
+base = lo + ((n - 8) >> 1) and the seed is wide. Lane k is grid point
+base + k, and the seed's live mask is compatible[base + k].
+
+The inner hits examined for anchor A under pair p are the addresses
+[idx_i(bin(lo)), idx_i(bin(hi) + 1)) of the inner layer, with
+
+.. code-block:: text
+
+   lo = sat16(A.lead - win[p] - maxw[inner layer])
+   hi = sat16(A.trail + win[p])
+
+Anchors are home hits only, addresses 8 to home_end - 1 of the anchor layer.
+
+Seed order and budget
+---------------------
+
+Two engines walk the anchors in address order. Engine A walks layer 5 for P0
+and P1, engine B walks layer 4 for P2. A disabled pair examines nothing, and
+an engine whose pairs are all disabled has no work.
+
+For each anchor, each enabled pair's examined range is cut into chunks of
+four consecutive addresses (the last may be shorter). Engine A gives each
+anchor max(1, chunks of P0, chunks of P1) items, and item j offers the seeds
+found in chunk j of P0 and then in chunk j of P1, each in address order.
+Engine B gives each anchor max(1, chunks of P2) items in the same way.
+
+Seeding runs for 64 steps. In each step:
+
+#. Up to two seeds are taken from engine A's current item, in offer order.
+#. The slots left are filled from engine B's current item, in offer order.
+#. An engine whose current item has nothing left moves to its next item.
+   An item with no seeds therefore costs exactly one step.
+
+The seeds taken in a step enter the r-phi pipeline in that step, the first
+in slot 0. Seed order, and therefore candidate order, is step order and then
+slot order. At most 128 seeds are taken. When the 64 steps end, every anchor
+of an engine whose items are not all finished counts as not examined, and the
+event gets ``seed_cut``. Every wide seed taken sets ``seed_wide`` and counts.
+
+Road windows
+------------
+
+For a seed with inner layer i, anchor layer a and lanes c_k = base + k, with
+S[L][c] the r-phi lane constant:
+
+.. code-block:: text
+
+   mx[k] = max(I.lead  - S[i][c_k], A.lead  - S[a][c_k])
+   mn[k] = min(I.trail - S[i][c_k], A.trail - S[a][c_k])
+   live[k] = mn[k] - mx[k] >= 0
+
+The seed's live mask from the seed generator is not used here. A seed with
+no live lane makes no candidate. For every other layer L the road window is
+
+.. code-block:: text
+
+   win_lo[L] = min over live k of (mx[k] + S[L][c_k])
+   win_hi[L] = max over live k of (mn[k] + S[L][c_k])
+
+and the lookup reads the four addresses idx_L(bin(q)) to idx_L(bin(q)) + 3,
+with q = sat16(win_lo[L] - maxw[L]). An address at or past stop is empty. A
+read hit h overlaps the window when h.lead <= win_hi[L] and
+h.trail >= win_lo[L]. The first two overlapping hits in address order are
+hit A and hit B of the layer. A third overlapping hit sets ``third_hit`` and
+counts once for that seed and layer. Windows are computed once, at entry, and
+layer 5's window is also used by the ownership rule.
+
+Layer stages
+------------
+
+Layers are applied in order 0 to 5. A hypothesis has, per lane, mx, mn and
+live, a layer mask and a hit address per layer. The entry hypothesis has the
+seed's two hits in its mask.
+
+In the inner and anchor layers the seed's own hit is kept and nothing else
+happens. In every other layer each hypothesis H makes up to three children:
+H itself (skip), H with hit A and H with hit B. Taking hit h at layer L is
+
+.. code-block:: text
+
+   mx'[k]   = max(mx[k], h.lead  - S[L][c_k])
+   mn'[k]   = min(mn[k], h.trail - S[L][c_k])
+   live'[k] = live[k] and (mn'[k] - mx'[k] >= 0)
+
+and a child with no live lane is discarded. An edge landing exactly on
+mn = mx leaves the lane live.
+
+Children are ranked by this total order, best first:
+
+#. more hits in the mask;
+#. more live lanes;
+#. the narrower best-lane interval, where the best lane is the live lane
+   with the largest mn - mx (the lowest k on a tie) and its width is
+   mn - mx;
+#. the lower address of the hit taken at this layer (a skip child never
+   ties with a hit child, because it has one hit fewer).
+
+The stage keeps the best NumHyp children and drops the rest. A live child
+dropped beyond NumHyp sets ``hyp_drop`` and counts. The design target is
+NumHyp = 2. The RTL built so far has NumHyp = 1, and with one hypothesis the
+dropped children are not counted.
+
+Acceptance
+----------
+
+A grid point c is high pT when 16 - H <= c <= 15 + H, with H the high-pT half
+width. Its hit threshold is the high-pT threshold, and otherwise the low-pT
+one. After layer 5 the hypotheses are examined best first. A hypothesis
+qualifies when some live lane k has at least the threshold of c_k hits in
+its mask. The first qualifying hypothesis becomes the candidate. Its best
+lane is the qualifying lane with the largest mn - mx (the lowest k on a tie),
+and the candidate reports c_k, mx[k] and mn[k] of that lane.
+
+For every layer in the mask the candidate carries the hit address, the phi
+centre (lead + trail) >> 1 taken in 17 bits, and z_lo and z_hi. Layers not in
+the mask carry zeros.
+
+Redundant fallback candidates
+-----------------------------
+
+When P0 is enabled, a P1 candidate with a layer-0 hit and a P2 candidate with
+a home layer-5 hit (address 8 to home_end - 1) are dropped without a flag,
+because P0 finds those tracks. This keeps the candidate cap for distinct
+tracks.
+
+Ownership across sectors
+------------------------
+
+A track belongs to the sector of its anchor hit. For a P2 candidate this
+sector checks the layer-5 window of the seed. It reaches the left neighbor
+when win_lo[5] < home_lo and the right neighbor when win_hi[5] >= home_hi.
+For each neighbor X it reaches, the candidate is kept only when at least one
+of these holds:
+
+- X's layer-5 list in this event was not cut, and none of the overlapping
+  layer-5 hits read for the seed (up to three) came from X;
+- neither the candidate's layer-0 hit nor its layer-1 hit can have reached
+  X. A hit can have reached X when it came from X, or when it is a home hit
+  among the eight nearest X's boundary (address below 16 for the left
+  neighbor, address at or above home_end - 8 for the right one).
+
+Otherwise the candidate is dropped, sets ``xsec_drop`` and counts. The rule
+does not cover P0 and P1 candidates, whose anchor is always a home hit.
+
+Candidate cap
+-------------
+
+The first 64 candidates of an event, in candidate order, go on. Later ones
+are dropped, set ``cand_cut`` and count.
+
+Tracks before the fitter
+------------------------
+
+Until r-z, duplicate removal, the fitter and the selector are built, the
+tracks of an event are its first 32 candidates in candidate order. Each
+track beat carries phi0 = (mx + mn) >>> 1 of the best lane (arithmetic shift
+of the 19-bit sum), the mask and the lane's grid point, and zeros in the
+fields not yet produced.

@@ -1,0 +1,649 @@
+Waconia-TF interface
+====================
+
+Waconia-TF sits on one sector board. Eight 64-bit AXI4-Stream links bring the
+clusters of one crossing, an APB4 slave loads the tables, and one 128-bit
+AXI4-Stream link carries the found tracks to the trigger. Everything runs on one
+clock, ``clk_i``, near 533 MHz. This note gives what is seen at the ports and in
+the registers. The algorithm that turns hits into tracks is in
+``algorithm.rst``, and the numbers of the reference geometry are in
+``geometry.rst``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released through a
+       synchronizer (two cycles)
+   * - ``link_tvalid_i``
+     - in
+     - 8
+     - link valid. Links 0 to 5 are the home layers 0 to 5, link 6 is the
+       left neighbor, link 7 the right neighbor
+   * - ``link_tready_o``
+     - out
+     - 8
+     - link ready. Low in reset, high at all other times
+   * - ``link_tdata_i``
+     - in
+     - 8 x 64
+     - link word, format below
+   * - ``link_tlast_i``
+     - in
+     - 8
+     - last word of this link's share of an event
+   * - ``out_tvalid_o``
+     - out
+     - 1
+     - output valid
+   * - ``out_tready_i``
+     - in
+     - 1
+     - output ready from the trigger receiver
+   * - ``out_tdata_o``
+     - out
+     - 128
+     - output beat, formats below
+   * - ``out_tlast_o``
+     - out
+     - 1
+     - last beat of an event
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - write data. ``pstrb_i`` must be all ones on a write, ``pprot_i`` is
+       ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``pready_o``
+     - out
+     - 1
+     - low in reset, high at all other times (no wait states)
+   * - ``pslverr_o``
+     - out
+     - 1
+     - error response, see the register map
+
+Link word
+---------
+
+Home and neighbor links share one 64-bit word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:56
+     - ``tag``
+     - event tag
+   * - 55
+     - ``empty``
+     - word carries no cluster. Only legal as the single word of a share,
+       with TLAST
+   * - 54
+     - ``cut``
+     - neighbor links only. The sender had more than 8 clusters of this
+       layer within the margin, so this layer's list is cut. Set on every
+       word of the layer's list
+   * - 53:51
+     - ``layer``
+     - layer 0 to 5. On a home link it must equal the link number
+   * - 50:45
+     - ``module_id``
+     - module 0 to 7 of the layer in the sending sector. Values 8 to 63 are
+       reserved, and such a word is dropped as an order error
+   * - 44
+     - ``row``
+     - row of the staggered pair, 0 or 1
+   * - 43:32
+     - ``strip``
+     - first strip of the cluster
+   * - 31:28
+     - ``width``
+     - number of strips minus one
+   * - 27:22
+     - ``zseg``
+     - z segment of the strips
+   * - 21:0
+     - reserved
+     - ignored
+
+The link contract, which the senders keep:
+
+- Every link sends one share per event, ending with TLAST. A link with no
+  cluster sends one word with ``empty`` set and TLAST.
+- A share carries one tag. Within a home share, clusters come in increasing
+  module number and, within a module, in non-decreasing leading edge as
+  given by the edge conversion of ``algorithm.rst`` (so the two rows
+  interleave).
+- A neighbor share carries the layers in increasing order. For each layer it
+  carries the sending sector's clusters whose leading edge lies within the
+  layer's overlap margin of the shared boundary, nearest the boundary first,
+  eight at most, with ``cut`` set when more were within the margin. The left
+  neighbor's order is therefore decreasing phi and the right neighbor's
+  increasing phi, and a module's rows interleave in that order.
+- Shares of consecutive events start at least 56 cycles apart on every link.
+  A link may stall (TVALID low) anywhere.
+
+The block never applies backpressure. TREADY is low only in reset, and a
+word is taken in every cycle in which TVALID is high.
+
+Event framing
+-------------
+
+We frame events by tag. Two framing slots exist, so two events can be open
+at once on different links. Links are taken in index order within a cycle,
+link 0 first, so the outcome of two links starting different events in one
+cycle is that the lower link's tag is framed first.
+
+A word on link *k* with tag *T* is handled as follows, in order:
+
+#. Block not enabled, or link *k* not yet armed (see Enable below): the word
+   is dropped and counted as a disabled drop.
+#. *T* is the tag of an open slot in which link *k* has not yet ended its
+   share: the word belongs to that event.
+#. Link *k* has an unfinished share in another open slot: that share is
+   ended as if TLAST had come, the event gets the ``no_tlast`` flag and the
+   missing-TLAST counter counts. The word is then handled from step 4.
+#. *T* is the tag of an open slot whose share on link *k* has ended, of a
+   closed event still in flight, or of one of the last four framed events:
+   the word is dropped as a late word.
+#. Otherwise a new event opens with t0 equal to this cycle, if a slot is
+   free. If both slots are busy, the word is dropped as a late word.
+
+An event closes when all eight links have ended their shares or at
+t0 + W_IN, whichever comes first. W_IN is a parameter (at most 80). Words of
+a closed event are late words. A late word sets ``late_word`` in the newest
+framed event that will be released, and counts.
+
+A new event gets its internal start s = max(t0, s_prev + 64), where s_prev is
+the start of the previous accepted event. The event is early when
+t0 < s_prev + 56. An early event takes a slot and absorbs its words until it
+closes, but it is never released, takes no sequence number, and sets
+``early_prev`` in the next accepted event's header. The first event after
+reset or enable has no s_prev and is never early.
+
+An accepted event gets the next sequence number (8 bits, wrapping) and the
+hit-store buffer seq mod 3. If that buffer is still in use by the event three
+earlier (its hit reads end 80 cycles after its S_SEED), the event is an
+overrun. It is handled as an early event, sets ``overrun_prev`` in the next
+accepted header, and counts.
+
+Each accepted event is released at exactly t0 + 384. Two internal points in
+time are fixed to s: the bin index is built at s + 88, seeding starts at
+S_SEED = s + 96, and the fitter starts at S_FIT = s + 252.
+
+Caps on words:
+
+- Home layer: the first 64 cluster words of the share are kept. Further
+  words are dropped, set ``trunc[layer]`` and count as cluster truncations.
+- Neighbor layer: the first 8 cluster words per layer per neighbor are kept.
+  Further words are dropped, set ``nbr_trunc`` and count as neighbor
+  truncations.
+- A home word whose ``layer`` differs from its link, or a word with a
+  reserved module number, is dropped as an order error.
+
+Enable and disable
+------------------
+
+After reset the block is disabled. Software loads the tables, switches to
+the loaded bank and sets ``CTRL.enable``.
+
+On enable every link is unarmed. A link becomes armed-pending when it sends
+a TLAST. The block records the tags of the words it sees while any link is
+unarmed, up to the last four distinct tags. When every link has sent a TLAST
+since enable, all links are armed, and from then on a word whose tag is one
+of the recorded tags is still dropped as a disabled drop. The first word with
+any other tag opens the first event and the record is cleared. So the first
+framed event is whole on every link.
+
+On disable no new event opens. Words of events already open keep being
+framed, and every accepted event is released. Words that would open a new
+event are dropped as disabled drops. Enable after disable starts the arming
+again.
+
+Output beats
+------------
+
+Every beat is 128 bits. Bits 127:124 give its kind.
+
+.. list-table:: Header beat (kind 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:124
+     - ``kind``
+     - 1
+   * - 123:116
+     - ``tag``
+     - event tag
+   * - 115:108
+     - ``seq``
+     - sequence number
+   * - 107:100
+     - ``lost``
+     - events lost since the previous header, saturating at 255
+   * - 99:94
+     - ``ntracks``
+     - track beats that follow (0 to 32)
+   * - 93:46
+     - ``class_count``
+     - eight 6-bit counts of tracks per class before the top-eight cut,
+       class 0 in bits 51:46. Zero until the selector is built
+   * - 45:27
+     - ``flags``
+     - event flags, table below
+   * - 26:0
+     - reserved
+     - zero
+
+.. list-table:: Header flags, from bit 45 down
+   :header-rows: 1
+
+   * - Bits
+     - Flag
+     - Set when
+   * - 45:40
+     - ``trunc[5:0]``
+     - home layer over 64 clusters (bit 40 is layer 0)
+   * - 39
+     - ``nbr_trunc``
+     - a neighbor layer over 8 clusters
+   * - 38
+     - ``late_word``
+     - a late word was dropped (see framing)
+   * - 37
+     - ``order_err``
+     - a hit was dropped for order or a reserved field
+   * - 36
+     - ``early_prev``
+     - an early event was dropped since the previous accepted event
+   * - 35
+     - ``overrun_prev``
+     - an overrun event was dropped since the previous accepted event
+   * - 34
+     - ``no_tlast``
+     - a share was ended by a new tag
+   * - 33
+     - ``seed_cut``
+     - the seed budget ended with anchors not examined
+   * - 32
+     - ``seed_wide``
+     - a seed range was wider than 8 grid points
+   * - 31
+     - ``third_hit``
+     - a third hit overlapped a road window
+   * - 30
+     - ``cand_cut``
+     - more than 64 candidates
+   * - 29
+     - ``hyp_drop``
+     - a live hypothesis was dropped
+   * - 28
+     - ``xsec_drop``
+     - a candidate was dropped by the ownership rule
+   * - 27
+     - reserved
+     - zero
+
+.. list-table:: Track beat (kind 2)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:124
+     - ``kind``
+     - 2
+   * - 123:106
+     - ``rho``
+     - signed curvature, 2^-20 per metre. Zero until the fitter is built
+   * - 105:88
+     - ``phi0``
+     - signed sector-local phi0, 2^-16 rad. Until the fitter is built, the
+       centre of the best lane's interval, floor((max + min) / 2)
+   * - 87:70
+     - ``cot``
+     - signed cot(theta), 2^-16. Zero until built
+   * - 69:52
+     - ``z0``
+     - signed z0, 2^-6 mm. Zero until built
+   * - 51:36
+     - ``chi2``
+     - chi-square, 2^-4, saturating. Zero until built
+   * - 35:30
+     - ``mask``
+     - layers with a hit
+   * - 29:27
+     - ``cls``
+     - selector class. Zero until built
+   * - 26:22
+     - ``rphi_lane``
+     - grid point of the best r-phi lane
+   * - 21:17
+     - ``rz_lane``
+     - grid point of the best r-z lane. Zero until built
+   * - 16:0
+     - reserved
+     - zero
+
+The trailer beat (kind 3) and the lost-closing beat (kind 4) carry
+``tag`` in bits 123:116 and ``seq`` in 115:108, and zero elsewhere.
+
+An event appears on the output as one of:
+
+- header, then ``ntracks`` track beats, the last with TLAST;
+- header, then a trailer beat with TLAST, when ``ntracks`` is zero;
+- header, then one lost-closing beat with TLAST, when the header was not
+  taken in its slot cycle;
+- nothing, when the event was lost because the output was still busy with an
+  earlier event at its slot, or had no result buffer.
+
+Until the selector is built, the tracks of an event are its first 32 r-phi
+candidates in candidate order.
+
+Release timing
+--------------
+
+At cycle t0 + 384 of an accepted event the header is presented (TVALID
+high) whatever TREADY is. If TREADY is high in that cycle, the event goes
+out normally, and a low TREADY later only holds the current beat. If TREADY
+is low in that cycle, the event is lost. The header stays presented, as
+AXI4-Stream requires, and once it is taken a lost-closing beat with TLAST
+follows instead of the tracks. The header never carries TLAST. If the output
+is still busy with an earlier event at t0 + 384, the event is lost and
+nothing of it appears. Every lost event counts and is reported in the
+``lost`` field of the next header. TVALID never drops while a beat is
+waiting, and a beat does not change while it waits.
+
+Results are kept in eight result buffers taken from a free list when an
+event writes its first track or flag. A buffer is freed when its event's
+last beat is taken or when its event is lost without being presented. An
+event that finds no free buffer is lost at its slot.
+
+Register map
+------------
+
+All registers are 32 bits. Unmapped addresses read zero and respond with
+PSLVERR, and writes to them are ignored with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5741_0100
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - bit 0 ``enable``. Bit 1 ``switch``, write 1 to request a bank switch,
+       reads 1 while the request is pending
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - bit 0 ``armed`` (all links armed), bit 1 ``active_bank``, bit 2
+       ``switch_pending``, bits 10:8 events in flight
+   * - 0x00C
+     - ``TBL_SEL``
+     - RW
+     - bits 3:0 table, bit 8 bank written and read through ``TBL_DATA``
+   * - 0x010
+     - ``TBL_ADDR``
+     - RW
+     - bits 9:0 word address inside the table
+   * - 0x014
+     - ``TBL_DATA``
+     - RW
+     - table word at ``TBL_ADDR``. Every access, read or write, then adds
+       one to ``TBL_ADDR``
+   * - 0x100 + 4 n
+     - ``COUNT[n]``
+     - RW
+     - 32-bit saturating counter n. Any write clears it
+
+An access to ``TBL_DATA`` with a table number that is not in the table list,
+or with ``TBL_ADDR`` at or past the table's size, responds with PSLVERR,
+writes nothing and still advances ``TBL_ADDR``. A write to the active bank
+while ``CTRL.enable`` is set, or to a bank that an event in flight was framed
+under, responds with PSLVERR and writes nothing. A read of any bank is always allowed.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - n
+     - Counts
+   * - 0
+     - home cluster words dropped by the 64 cap
+   * - 1
+     - neighbor cluster words dropped by the 8 cap
+   * - 2
+     - late words
+   * - 3
+     - order errors
+   * - 4
+     - early events
+   * - 5
+     - overrun events
+   * - 6
+     - disabled drops
+   * - 7
+     - shares ended without TLAST
+   * - 8
+     - anchors not examined when the seed budget ended
+   * - 9
+     - seeds wider than 8 grid points
+   * - 10
+     - third hits in a road window
+   * - 11
+     - live hypotheses dropped
+   * - 12
+     - candidates over the cap of 64
+   * - 13
+     - candidates dropped by the ownership rule
+   * - 14
+     - candidates with no live r-z lane
+   * - 15
+     - distinct tracks over the kept-list size
+   * - 16
+     - tracks dropped by the selector beyond eight per class
+   * - 17
+     - lost events
+   * - 18
+     - accepted events
+
+Counters 11 and 14 to 16 stay zero until their units are built.
+
+Bank switch
+-----------
+
+Every table and the parameter set have two banks. Software writes the
+inactive bank and sets ``CTRL.switch``. The switch takes effect for the
+first event whose t0 is later than the cycle in which the write completed,
+so an event already framed keeps its bank. A switch request and a new t0 in
+the same cycle: the new event keeps the old bank. A second request while one
+is pending changes nothing. A table write and a switch request cannot meet in
+one cycle because APB carries one access at a time.
+
+Tables
+------
+
+Table words are 32 bits. Unused bits are written as zero and read back as
+written for the fields listed, zero elsewhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Number
+     - Words
+     - Layout
+   * - parameters
+     - 0
+     - 32
+     - below
+   * - geometry
+     - 1
+     - 96
+     - entry e = 8 layer + module, words 2e and 2e + 1
+   * - r-phi lane constants
+     - 2
+     - 192
+     - word 32 layer + grid point, bits 15:0 signed
+   * - seed-pair constants
+     - 3
+     - 96
+     - word 32 pair + grid point, bits 15:0 signed
+   * - r-z lane constants
+     - 4
+     - 192
+     - word 32 layer + grid point, bits 15:0 signed, mm
+   * - fit constants
+     - 5
+     - not built
+     -
+   * - chi-square weights
+     - 6
+     - not built
+     -
+
+.. list-table:: Geometry entry
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 2e
+     - 15:0
+     - ``phi_origin``, phi of the leading edge of strip 0 of row 0, with the
+       beam-spot correction folded in
+   * - 2e
+     - 31:16
+     - ``pitch``, phi per strip, 8 fraction bits
+   * - 2e + 1
+     - 7:0
+     - ``row_offset``, phi offset of row 1 against row 0
+   * - 2e + 1
+     - 19:8
+     - ``z_origin``, signed mm, lower z edge of segment 0
+   * - 2e + 1
+     - 27:20
+     - ``seg_len``, z segment length, mm
+
+.. list-table:: Parameter table
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 2:0
+     - seed-pair enables P0, P1, P2
+   * - 1 to 3
+     - 15:0
+     - seed window of pairs P0 to P2, phi units
+   * - 4
+     - 6:0
+     - W_IN, cycles. Values above 80 act as 80
+   * - 5
+     - 2:0
+     - hits needed in the high-pT class
+   * - 5
+     - 6:4
+     - hits needed in the low-pT class
+   * - 5
+     - 12:8
+     - high-pT half width H. Grid point c is high pT when
+       16 - H <= c <= 15 + H
+   * - 6
+     - 2:0
+     - N_SHARED
+   * - 7, 8
+     - 11:0
+     - z0_min and z0_max, signed mm
+   * - 9
+     - 15:0
+     - sector width, phi units
+   * - 10, 11
+     - 15:0
+     - home_lo and home_hi, the home sector edges in local phi
+   * - 12 to 17
+     - 11:0
+     - edge tolerance of layers 0 to 5, phi units
+   * - 18 to 23
+     - 11:0
+     - largest hit width of layers 0 to 5, phi units
+   * - 24 to 31
+     - 17:0
+     - selector thresholds, not built
+
+Reset
+-----
+
+``rst_ni`` resets every flop of control state, asynchronously on assertion.
+Its release passes a two-flop synchronizer, so the logic leaves reset two
+cycles after ``rst_ni`` rises. While the logic is in reset, TREADY and
+PREADY are low, so no link word and no APB access is taken, and TVALID of the
+output is low. In the first cycle out of reset TREADY and PREADY are high, a
+link word is taken (and dropped as a disabled drop, since the block is
+disabled), and an APB access completes normally. A reset loses every event
+in flight, clears the tables' bank selection to bank 0, clears the counters,
+and leaves the table contents unknown. Software must reload the tables. The
+block has one clock domain, so there is no partial reset.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two links start different events in one cycle
+     - link order, lower link first (see framing)
+   * - a new tag on a link that has not sent TLAST
+     - framing step 3
+   * - home and neighbor hits for one bank in one cycle
+     - home first, the neighbor hit waits in its FIFO. Every hit is written
+       before the bin index is built
+   * - a table write and a switch request in one cycle
+     - cannot happen (one APB access at a time)
+   * - a write to a bank in use
+     - PSLVERR, nothing written
+   * - a switch request and a new t0 in one cycle
+     - the new event keeps the old bank
+   * - a counter write and an increment in one cycle
+     - the counter is cleared and the increment is lost
+   * - the output busy at an event's slot
+     - the event is lost

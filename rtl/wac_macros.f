@@ -1,0 +1,2 @@
+${WAC_ROOT}/rtl/macros/fakeregfile_64x64.sv
+${WAC_ROOT}/rtl/macros/fakeregfile_128x64.sv
