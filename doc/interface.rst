@@ -372,6 +372,7 @@ candidates in candidate order.
 Release timing
 --------------
 
+Here t0 is the cycle in which the event's first word is taken on any link.
 At cycle t0 + 384 of an accepted event the header is presented (TVALID
 high) whatever TREADY is. If TREADY is high in that cycle, the event goes
 out normally, and a low TREADY later only holds the current beat. If TREADY
@@ -408,8 +409,8 @@ PSLVERR, and writes to them are ignored with PSLVERR.
    * - 0x004
      - ``CTRL``
      - RW
-     - bit 0 ``enable``. Bit 1 ``switch``, write 1 to request a bank switch,
-       reads 1 while the request is pending
+     - bit 0 ``enable``. Bit 1 ``switch``, write 1 to make the other bank
+       active, reads 0
    * - 0x008
      - ``STATUS``
      - RO
@@ -433,7 +434,8 @@ PSLVERR, and writes to them are ignored with PSLVERR.
      - RW
      - 32-bit saturating counter n. Any write clears it
 
-An access to ``TBL_DATA`` with a table number that is not in the table list,
+A write with ``pstrb_i`` not all ones responds with PSLVERR and writes
+nothing. An access to ``TBL_DATA`` with a table number that is not in the table list,
 or with ``TBL_ADDR`` at or past the table's size, responds with PSLVERR,
 writes nothing and still advances ``TBL_ADDR``. A write to the active bank
 while ``CTRL.enable`` is set, or to a bank that an event in flight was framed
@@ -489,12 +491,14 @@ Bank switch
 -----------
 
 Every table and the parameter set have two banks. Software writes the
-inactive bank and sets ``CTRL.switch``. The switch takes effect for the
-first event whose t0 is later than the cycle in which the write completed,
-so an event already framed keeps its bank. A switch request and a new t0 in
-the same cycle: the new event keeps the old bank. A second request while one
-is pending changes nothing. A table write and a switch request cannot meet in
-one cycle because APB carries one access at a time.
+inactive bank and writes 1 to ``CTRL.switch``. The other bank becomes active
+at the end of that access, and every event whose t0 comes later is framed
+under it, while an event already framed keeps its bank. A switch request and
+a new t0 in the same cycle: the new event keeps the old bank.
+``STATUS.switch_pending`` is 1 while an event framed under the inactive bank
+is still in flight, and writes to that bank are refused until it clears. A
+table write and a switch request cannot meet in one cycle because APB
+carries one access at a time.
 
 Tables
 ------
@@ -527,8 +531,8 @@ written for the fields listed, zero elsewhere.
      - word 32 pair + grid point, bits 15:0 signed
    * - r-z lane constants
      - 4
-     - 192
-     - word 32 layer + grid point, bits 15:0 signed, mm
+     - not built
+     - word 32 layer + grid point, bits 15:0 signed, mm (192 words)
    * - fit constants
      - 5
      - not built

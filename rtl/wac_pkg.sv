@@ -367,7 +367,7 @@ package wac_pkg;
   } counter_e;
 
   localparam int unsigned NumCounters = 19;
-  localparam int unsigned CntIncW     = 4;
+  localparam int unsigned CntIncW     = 5;
 
   typedef logic [NumCounters-1:0][CntIncW-1:0] cnt_inc_t;
 
@@ -381,6 +381,8 @@ package wac_pkg;
   localparam int unsigned NumSgQuads   = 5;  // seed-generator read copies
   localparam int unsigned NumRanges    = 3;  // seed-generator range lookups
   localparam int unsigned NumResultBufs = 8;
+  localparam int unsigned ReleaseLead  = 2;  // release strobe at t0 + 384 - ReleaseLead
+  localparam int unsigned SeedLatency  = 8;  // S_SEED to the seeds of step 0
 
   // seed-generator copy numbers
   localparam int unsigned SgCopyP0Inner  = 0;  // layer 0

@@ -60,8 +60,12 @@ module wac_top
   cnt_inc_t                                                rphi_cnt;
   cnt_inc_t                                                out_cnt;
 
-  // Every counter has exactly one source unit, so the increments are merged by OR.
-  assign cnt_inc = ingest_cnt | store_cnt | seed_cnt | rphi_cnt | out_cnt;
+  always_comb begin
+    for (int unsigned counter = 0; counter < NumCounters; counter++) begin
+      cnt_inc[counter] = ingest_cnt[counter] + store_cnt[counter] + seed_cnt[counter]
+                       + rphi_cnt[counter] + out_cnt[counter];
+    end
+  end
 
   wac_config u_config (
     .clk_i        (clk_i),
