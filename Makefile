@@ -1,0 +1,67 @@
+# Waconia-TF build and test targets.
+
+export WAC_ROOT := $(abspath .)
+BUILD           ?= $(WAC_ROOT)/build
+JOBS            ?= $(shell nproc)
+
+RTL_F     := rtl/wac.f
+MACROS_F  := rtl/wac_macros.f
+TOP       := wac_top
+RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
+
+.PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
+        mutants synth pnr coverage formal model clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F) -DSYNTHESIS
+	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F)
+
+lint-format:
+	verible-verilog-format --verify $(filter %.sv,$(RTL_SRCS))
+
+# TABLES
+tables: $(BUILD)/tables/param.hex
+
+$(BUILD)/tables/param.hex: tools/wac_tables.py
+	python3 tools/wac_tables.py --out $(BUILD)/tables
+	python3 tools/wac_tables.py --turn-on --turn-on-csv $(BUILD)/tables/turn_on.csv
+
+# TESTS
+test: tables test-units test-top
+
+test-units:
+	bash dv/unit/run_units.sh $(BUILD)/unit
+
+test-top: tables
+	bash dv/run_tests.sh $(BUILD)/tb
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# MUTANTS
+mutants:
+	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants
+
+# SYNTHESIS AND LAYOUT (outside CI)
+synth:
+	bash syn/run_flow.sh synth $(BUILD)/flow
+
+pnr:
+	bash syn/run_flow.sh route $(BUILD)/flow
+
+coverage formal model:
+	@echo "make $@: not built yet" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,136 @@
+Waconia-TF design
+=================
+
+Waconia-TF finds and fits the tracks of one phi sector of a six-layer barrel
+tracker. It takes one crossing every 64 cycles of a 533 MHz clock and
+releases each crossing's tracks exactly 384 cycles after its first input
+word. The track finder is the minmax function of "Trigger Processor
+Algorithm for a Tracking Detector in a Solenoidal Magnetic Field": at a fixed
+curvature point every hit becomes an interval of phi0, and a road is a track
+when the intervals of its hits still overlap. The products of radius and
+curvature are loaded constants, so the finding datapath holds only adders,
+subtractors and comparators.
+
+Dataflow
+--------
+
+.. code-block:: text
+
+   6 home links ──┐                                      ┌── APB4: tables, two banks
+   2 neighbor  ───┴── ingest ── edge formers ── hit store ┤
+                     (event timer)              (3 buffers)├── seed generator ── r-phi minmax
+                                                          │      (2 seeds/cycle, 6 layer stages)
+                                                          │   ── candidate FIFO ── output scheduler
+                                                          └──                    (128-bit AXI4-Stream)
+
+The r-z stage, duplicate removal, the fitter and the selector will sit
+between the candidate FIFO and the output scheduler. Until they are built,
+the first 32 candidates of an event go out as its tracks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Rate
+   * - ``wac_ingest``
+     - frames events from eight links, caps, flags, times every event
+     - one word per link per cycle
+   * - ``wac_edge_former``
+     - converts strips to phi edges and a z extent, merges the two rows
+     - one word per cycle, one per link
+   * - ``wac_hit_store``
+     - sorted runs per layer, four banks, three event buffers, bin index
+     - two roads of six layers per cycle, plus the seed reads
+   * - ``wac_seed_gen``
+     - anchor walks for three seed pairs, curvature bound, lane pick
+     - two seeds per cycle for 64 cycles
+   * - ``wac_rphi``
+     - lane intervals, road reads, six layer stages, acceptance, ownership
+     - two seeds per cycle, never stalled
+   * - ``wac_out_sched``
+     - result buffers, release at t0 + 384, lost events
+     - one beat per cycle
+   * - ``wac_config``
+     - APB4 registers, tables in two banks, counters
+     - one access per cycle
+
+Event timing
+------------
+
+Every accepted event has three times. t0 is the cycle of its first word on
+any link. The internal start s = max(t0, s_prev + 64) keeps the processing
+units exactly 64 cycles apart even when a stalled link makes t0 late, and an
+event more than the start jitter (8 cycles) early is dropped. The release is
+at t0 + 384, so the output keeps the input's spacing.
+
+The ingest unit holds a descriptor for every event in flight and drives
+strobes from a free-running counter: bin index at s + 88, seeding at
+S_SEED = s + 96, the fitter at S_FIT = s + 252 (not used yet) and the release
+two cycles before t0 + 384. Between these points the data flows as fast as
+the units allow.
+
+.. list-table:: Budget
+   :header-rows: 1
+
+   * - Point
+     - Worst case
+   * - event closed (W_IN at most 80)
+     - t0 + 80
+   * - last hit written, bin index built
+     - s + 96
+   * - last seed enters r-phi, hit-store reads end
+     - s + 96 + 9 + 64 + 3, below s + 176
+   * - next write to this hit-store buffer (three events later)
+     - t0 + 184 at the earliest
+   * - last candidate leaves r-phi
+     - about s + 210
+   * - S_FIT
+     - s + 252
+   * - release
+     - t0 + 384
+
+Stores
+------
+
+We keep three event buffers wherever an event's data lives longer than 128
+cycles, indexed by sequence number mod 3. The hit store is the main one. A
+layer's run of hits is one sorted list of at most 80 entries: eight
+left-neighbor slots below the home base, 64 home slots, and the right
+neighbor's hits appended after the last home hit. Four banks by address let
+a road read four consecutive hits in one cycle. Every bank is one
+fakeregfile_64x64 macro holding the three buffers (60 of its 64 words). Each
+layer has two read copies for the two r-phi seed slots, and the seed
+generator has five more (layers 0, 0, 1, 4 and 5), which gives 68 macros.
+
+The bin index turns a phi value into the first address at or above its bin.
+It is built from per-bin counts with a prefix sum after the event closes, so
+no memory is searched. It has 128 bins of 512 phi units, and it stays in
+flops because every cycle needs up to 15 lookups.
+
+The output scheduler keeps eight result buffers on a free list instead of a
+fixed mod-3 assignment. A receiver that holds TREADY low in the middle of an
+event can keep one buffer busy for many slots, and a fixed assignment would
+let a later event overwrite the tracks still being sent.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organisation
+     - Macros
+   * - hit store
+     - 6 layers x 4 banks x 2 copies, plus 5 seed copies x 4 banks, 3 x 20 x 64 bits each
+     - 68 fakeregfile_64x64
+   * - candidate FIFO
+     - 2 banks by write parity, 40 entries of one candidate each
+     - fakeregfile_64x64, six per bank
+   * - result buffers
+     - 8 events x 32 track beats of 128 bits
+     - fakeregfile_128x64, four
+
+Tables, parameters and the bin index are flops. ``make synth`` reports the
+area of every unit and the macro count.

@@ -1,0 +1,140 @@
+Design review
+=============
+
+The plan was broken on purpose before the RTL was written. Reviewers who had
+only the requirements and the plan walked concrete cases through it and
+reported faults they could show. A second reading later added the rows
+marked R2. Every row below held for the plan, and the fix is now part of the
+specification. The last column names the test or run that covers the row,
+and says so where it does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With two kept-list buffers, event N is still being fitted when event
+       N + 2 reaches duplicate removal, so N's tracks are overwritten or N + 2
+       is compared against N's tracks. The selector store overlaps the same
+       way.
+     - high
+     - Three buffers by sequence number mod 3 for the kept list, and a free
+       list of result buffers at the output.
+     - ``back_to_back_caps`` for the output. The kept list is not built yet.
+   * - 2
+     - Duplicate removal compares each candidate with 32 kept entries in one
+       cycle, which a regfile with one or two read ports cannot serve.
+     - high
+     - Compare fields in flops, only the fit payload in a regfile.
+     - Not built yet (duplicate removal).
+   * - 3
+     - Seed pairs run one after another. At 64 layer-5 hits P0 alone uses the
+       whole budget and the fallback pairs never run.
+     - high
+     - Two engines walk layers 5 and 4 at once, and the step rule shares two
+       seed slots per cycle with P0 first.
+     - ``seed_gen_budget_p2_starved`` (unit), ``caps_overflow_then_clean``.
+   * - 4
+     - A road lookup at the bin start with two reads misses a true hit that
+       starts below the window, and two early hits in the bin take both
+       slots.
+     - high
+     - Look up at the window's low edge minus the largest hit width, read four
+       consecutive hits from four banks, keep the first two that overlap.
+     - ``window_straddle``, ``crowded_bin``, ``rphi_four_read`` (unit).
+   * - 5
+     - A home hit and a neighbor hit reach one bank in the same cycle, and a
+       lagging link's words meet the next event's words on one write port.
+     - high
+     - Neighbor FIFOs, home first on each bank, all writes done before the
+       index is built, with an assertion that nothing is lost.
+     - ``full_overlap_lists``, ``lagging_links_two_open``.
+   * - 6
+     - Two seed slots can write two candidates in one cycle, and one event's
+       late candidates queue with the next event's early ones.
+     - medium
+     - Candidate FIFO banked by write parity, depth 64 plus skid, overflow is
+       an assertion.
+     - ``back_to_back_caps``, ``rphi_back_to_back`` (unit).
+   * - 7
+     - Enable set in mid-crossing releases a partial event, and a threshold
+       written late in an event splits its tracks between two definitions.
+     - high
+     - Enable and disable act at event boundaries, and every parameter is
+       banked with the tables and latched per event.
+     - ``enable_disable_mid_event``, ``bank_switch_mid_event``.
+   * - 8
+     - Sampling TREADY one cycle before the slot releases an event late and
+       uncounted, or discards one whose slot was open.
+     - high
+     - The header is presented at the slot whatever TREADY is, and an event
+       whose header is not taken in that cycle is closed by one lost-marked
+       beat.
+     - ``tready_low_at_slot``, ``tready_low_before_slot``,
+       ``tready_low_across_next_slot``.
+   * - 9
+     - At the caps t0 comes from a neighbor link, and a two-cycle stall there
+       makes the next on-time event look early.
+     - high
+     - Start jitter of 8 cycles, with s = max(t0, s_prev + 64).
+     - ``stalls_at_event_start``, ``back_to_back_caps``.
+   * - 10
+     - A fallback P2 track whose layer-5 hit is in the neighbor is reported
+       by this sector with five hits and by the neighbor's P0 with six.
+     - high
+     - The ownership rule for P2 candidates whose layer-5 window reaches a
+       neighbor.
+     - ``no_track_in_two_sectors``.
+   * - 11
+     - A lowest-pT track has five hits here and its layer-5 hit in the
+       neighbor, which never received this sector's inner hits. The first
+       form of the rule dropped it and nobody reported it.
+     - high
+     - The ownership rule keeps the candidate when the neighbor cannot have
+       received its inner hits.
+     - ``lowest_pt_crosses_neighbor``.
+   * - R2-1
+     - TREADY low from 390 to 550 holds event N while events N + 1 and N + 2
+       are lost, and event N + 3 writes its results into N's buffer, so N's
+       remaining beats carry N + 3's tracks.
+     - high
+     - Eight result buffers on a free list, each freed only when its last beat
+       is taken or its event is lost unpresented.
+     - ``tready_low_across_next_slot``.
+   * - R2-2
+     - A noise hit that fits in phi but not in z wins a layer by the hit
+       count, and the r-z stage then kills the whole candidate, so the track
+       is lost.
+     - high
+     - Planned: pick the seed's cot(theta) points before r-phi and drop hits
+       outside the layer's z window at r-phi entry. Written into the test
+       plan.
+     - Not built yet (needs the r-z constants at r-phi entry).
+   * - R2-3
+     - Three seed pairs find every clean track three times, so 64 candidates
+       cover only about 21 tracks, and 32 cannot be fitted.
+     - high
+     - With P0 enabled, P1 candidates with a layer-0 hit and P2 candidates
+       with a home layer-5 hit are dropped before the cap.
+     - ``many_tracks_noise``, ``rphi_redundancy`` (unit).
+   * - R2-4
+     - A track near the boundary has a compatible layer-5 hit on each side,
+       so both sectors' P0 seeds report it with the same inner hits.
+     - high
+     - Open. The ownership rule covers P2 only. Extending it to every pair
+       needs a tie rule that both sectors evaluate alike from their own
+       overlap lists.
+     - Listed as a known issue.
+   * - R2-5
+     - Enable comes while link 0 has already ended event N and link 1 has
+       not. Link 0 is then ignored for event N + 1, which is released with a
+       layer missing and no flag.
+     - high
+     - Arming waits until every link has sent a TLAST, and the tags seen
+       until then are never framed.
+     - ``enable_first_event_whole``.

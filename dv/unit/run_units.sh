@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Runs every unit testbench (dv/unit/<unit>/run.sh) and sums their results.
+set -uo pipefail
+build="${1:-build/unit}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+export WAC_ROOT="$root"
+passed=0
+failed=0
+shopt -s nullglob
+runners=("$root"/dv/unit/*/run.sh)
+if ((${#runners[@]} == 0)); then
+  echo "no unit testbench found" >&2
+  exit 1
+fi
+for runner in "${runners[@]}"; do
+  unit="$(basename "$(dirname "$runner")")"
+  log="$build/$unit.log"
+  mkdir -p "$build"
+  if ! bash "$runner" "$build/$unit" >"$log" 2>&1; then
+    echo "FAIL unit_$unit: runner exited non-zero (see $log)"
+    failed=$((failed + 1))
+  fi
+  grep -E '^(PASS|FAIL) ' "$log"
+  passed=$((passed + $(grep -c '^PASS ' "$log")))
+  failed=$((failed + $(grep -c '^FAIL ' "$log")))
+done
+echo "$passed passed, $failed failed"
+((failed == 0 && passed > 0))

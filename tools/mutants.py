@@ -1,0 +1,164 @@
+"""Draws and runs one-line RTL mutants.
+
+draw: picks lines with shuf from the given units' RTL and applies the first
+operator of a fixed list that fits the line, appending rows to the table.
+run:  applies each row to a copy of the repository and runs the row's test
+there. A row is killed when its test reports a failure (a FAIL line or the
+cycle watchdog), not when the copy fails to build or times out.
+"""
+import argparse
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"<=(?!\s*[^;]*;\s*$)", "<"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"!\s*(?=[A-Za-z_(])", ""),
+]
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|enable|last|end|full|empty|ptr|count|busy|free|start)\w*")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|else\s*$|\)|;)")
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with path.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def draw(args):
+    table = pathlib.Path(args.table)
+    rows = read_table(table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = []
+    for unit in args.units.split(","):
+        for path in sorted((ROOT / "rtl").glob(f"wac_{unit}*.sv")):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or not mutate(text):
+                    continue
+                rel = str(path.relative_to(ROOT))
+                if (rel, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                candidates.append(f"{unit}\t{rel}\t{number}\t{kind}")
+    source = subprocess.run(["yes", args.seed], capture_output=True, timeout=5, check=False).stdout
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(source[:1 << 20])
+        random_source.flush()
+        shuffled = subprocess.run(["shuf", f"--random-source={random_source.name}"],
+                                  input="\n".join(candidates), capture_output=True,
+                                  text=True, check=True).stdout.splitlines()
+    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for entry in shuffled:
+        unit, rel, number, kind = entry.split("\t")
+        if want[kind] == 0:
+            continue
+        old = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        rows.append({"id": next_id, "unit": unit, "file": rel, "line": number, "kind": kind,
+                     "old": old.strip(), "new": mutate(old).strip(), "test": args.test})
+        next_id += 1
+        want[kind] -= 1
+    write_table(table, rows)
+    print(f"table has {len(rows)} rows")
+
+
+def run(args):
+    rows = read_table(pathlib.Path(args.table))
+    if not rows:
+        sys.exit("mutants: the table is empty")
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    survivors = []
+    for row in rows:
+        if row["test"] in ("", "waived"):
+            print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run")
+            survivors.append(row["id"]) if row["test"] == "" else None
+            continue
+        copy = build / f"mutant_{row['id']}"
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        target = copy / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if lines[index].strip() != row["old"]:
+            sys.exit(f"mutants: row {row['id']} no longer matches {row['file']}:{row['line']}")
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        command = ["bash", "-c", row["test"]]
+        try:
+            result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                    timeout=args.timeout, env={**__import__("os").environ,
+                                                               "WAC_ROOT": str(copy)})
+            output = result.stdout + result.stderr
+            if re.search(r"^FAIL ", output, re.M):
+                verdict = "killed"
+            elif "%Error" in output and "PASS" not in output:
+                verdict = "no build"
+            else:
+                verdict = "survived"
+        except subprocess.TimeoutExpired:
+            verdict = "timed out"
+        print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}")
+        if verdict != "killed":
+            survivors.append(row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+    print(f"{len(rows) - len(survivors)} killed, {len(survivors)} not killed")
+    sys.exit(1 if survivors else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    drawing = sub.add_parser("draw")
+    drawing.add_argument("--table", required=True)
+    drawing.add_argument("--units", required=True)
+    drawing.add_argument("--count", type=int, required=True)
+    drawing.add_argument("--seed", required=True)
+    drawing.add_argument("--test", default="")
+    running = sub.add_parser("run")
+    running.add_argument("--table", required=True)
+    running.add_argument("--build", required=True)
+    running.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()
