@@ -44,8 +44,8 @@ pending one:
   extent of P. Nothing is pending afterwards.
 - Otherwise P, if it exists, is emitted alone and N becomes pending.
 
-When a link's share ends (TLAST or forced end), the pending cluster is
-emitted. Emitted hits keep the order in which they were formed.
+When a link's share ends (TLAST, a forced end by a new tag or the window
+close), the pending cluster is emitted. Emitted hits keep the order in which they were formed.
 
 Tolerance and neighbor offset
 -----------------------------

@@ -164,12 +164,17 @@ cycle is that the lower link's tag is framed first.
 A word on link *k* with tag *T* is handled as follows, in order:
 
 #. Block not enabled, or link *k* not yet armed (see Enable below): the word
-   is dropped and counted as a disabled drop.
+   is dropped and counted as a disabled drop, unless *T* is the tag of an
+   open slot in which link *k* has not yet ended its share (step 3). While
+   the block is disabled, steps 2, 4 and 5 do not apply.
+#. Link *k* has an unfinished share in an open slot that is older than the
+   event of *T* (every open slot counts as older when *T* is not the tag of
+   an open slot): that share is ended as if TLAST had come, the event gets
+   the ``no_tlast`` flag and the missing-TLAST counter counts. A share is
+   unfinished from the event's t0 until TLAST, whether or not the link has
+   sent a word of it.
 #. *T* is the tag of an open slot in which link *k* has not yet ended its
    share: the word belongs to that event.
-#. Link *k* has an unfinished share in another open slot: that share is
-   ended as if TLAST had come, the event gets the ``no_tlast`` flag and the
-   missing-TLAST counter counts. The word is then handled from step 4.
 #. *T* is the tag of an open slot whose share on link *k* has ended, of a
    closed event still in flight, or of one of the last four framed events:
    the word is dropped as a late word.
@@ -177,8 +182,10 @@ A word on link *k* with tag *T* is handled as follows, in order:
    free. If both slots are busy, the word is dropped as a late word.
 
 An event closes when all eight links have ended their shares or at
-t0 + W_IN, whichever comes first. W_IN is a parameter (at most 80). Words of
-a closed event are late words. A late word sets ``late_word`` in the newest
+t0 + W_IN, whichever comes first. W_IN is a parameter (at most 80), and the
+window holds the cycles t0 to t0 + W_IN - 1. The close ends every share
+still open, as a forced end without a flag. Words of a closed event are late
+words. A late word sets ``late_word`` in the newest
 framed event that will be released, and counts.
 
 A new event gets its internal start s = max(t0, s_prev + 64), where s_prev is
@@ -188,8 +195,9 @@ closes, but it is never released, takes no sequence number, and sets
 ``early_prev`` in the next accepted event's header. The first event after
 reset or enable has no s_prev and is never early.
 
-An accepted event gets the next sequence number (8 bits, wrapping) and the
-hit-store buffer seq mod 3. If that buffer is still in use by the event three
+An accepted event gets the next sequence number (8 bits, wrapping, 0 first
+after reset) and the next hit-store buffer, which counts 0, 1, 2, 0 and so
+on over the accepted events. If that buffer is still in use by the event three
 earlier (its hit reads end 80 cycles after its S_SEED), the event is an
 overrun. It is handled as an early event, sets ``overrun_prev`` in the next
 accepted header, and counts.
@@ -257,10 +265,10 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - ``class_count``
      - eight 6-bit counts of tracks per class before the top-eight cut,
        class 0 in bits 51:46. Zero until the selector is built
-   * - 45:27
+   * - 45:28
      - ``flags``
      - event flags, table below
-   * - 26:0
+   * - 27:0
      - reserved
      - zero
 
@@ -309,9 +317,6 @@ Every beat is 128 bits. Bits 127:124 give its kind.
    * - 28
      - ``xsec_drop``
      - a candidate was dropped by the ownership rule
-   * - 27
-     - reserved
-     - zero
 
 .. list-table:: Track beat (kind 2)
    :header-rows: 1

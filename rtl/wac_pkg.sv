@@ -221,7 +221,7 @@ package wac_pkg;
 
   typedef struct packed {
     seq_t        seq;
-    buf_t        buffer;   // hit-store buffer, seq mod 3
+    buf_t        buffer;   // hit-store buffer, advances mod 3 per accepted event
     tag_t        tag;
     time_t       t0;
     time_t       s;
@@ -305,8 +305,8 @@ package wac_pkg;
     logic [7:0]                     lost;        // [107:100] events lost since last header
     logic [5:0]                     ntracks;     // [99:94]
     logic [NumClasses-1:0][5:0]     class_count; // [93:46]
-    evt_flags_t                     flags;       // [45:27]
-    logic [26:0]                    reserved;
+    evt_flags_t                     flags;       // [45:28]
+    logic [27:0]                    reserved;
   } header_beat_t;
 
   typedef struct packed {
@@ -382,7 +382,7 @@ package wac_pkg;
   localparam int unsigned NumRanges    = 3;  // seed-generator range lookups
   localparam int unsigned NumResultBufs = 8;
   localparam int unsigned ReleaseLead  = 2;  // release strobe at t0 + 384 - ReleaseLead
-  localparam int unsigned SeedLatency  = 8;  // S_SEED to the seeds of step 0
+  localparam int unsigned SeedLatency  = 9;  // S_SEED to the seeds of step 0
 
   // seed-generator copy numbers
   localparam int unsigned SgCopyP0Inner  = 0;  // layer 0
