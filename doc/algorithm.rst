@@ -168,7 +168,8 @@ read hit h overlaps the window when h.lead <= win_hi[L] and
 h.trail >= win_lo[L]. The first two overlapping hits in address order are
 hit A and hit B of the layer. A third overlapping hit sets ``third_hit`` and
 counts once for that seed and layer. Windows are computed once, at entry, and
-layer 5's window is also used by the ownership rule.
+layer 5's window is also used by the ownership rule. The inner layer is never
+read, and the anchor layer is read only when it is layer 5.
 
 Layer stages
 ------------
@@ -231,21 +232,31 @@ tracks.
 Ownership across sectors
 ------------------------
 
-A track belongs to the sector of its anchor hit. For a P2 candidate this
-sector checks the layer-5 window of the seed. It reaches the left neighbor
-when win_lo[5] < home_lo and the right neighbor when win_hi[5] >= home_hi.
-For each neighbor X it reaches, the candidate is kept only when at least one
-of these holds:
+A track belongs to the sector of its anchor hit, and two sectors must never
+report the same track. Every candidate is checked against each neighbor X
+that its layer-5 window reaches. The window reaches the left neighbor when
+win_lo[5] < home_lo and the right neighbor when win_hi[5] >= home_hi. For
+P0 and P1 candidates, whose anchor is the layer-5 hit itself, the layer-5
+window and its four reads are made at entry in the same way as for the other
+layers, and they serve only this rule.
 
-- X's layer-5 list in this event was not cut, and none of the overlapping
-  layer-5 hits read for the seed (up to three) came from X;
-- neither the candidate's layer-0 hit nor its layer-1 hit can have reached
-  X. A hit can have reached X when it came from X, or when it is a home hit
-  among the eight nearest X's boundary (address below 16 for the left
-  neighbor, address at or above home_end - 8 for the right one).
+Neighbor X can report the track when both of these hold:
 
-Otherwise the candidate is dropped, sets ``xsec_drop`` and counts. The rule
-does not cover P0 and P1 candidates, whose anchor is always a home hit.
+- X has a layer-5 hit that fits: X's layer-5 list in this event was cut, or
+  one of the overlapping layer-5 hits read for the seed (up to three) came
+  from X;
+- X can have received the track's inner hits: the candidate's layer-0 hit or
+  its layer-1 hit came from X, or is a home hit among the eight nearest X's
+  boundary (address below 16 for the left neighbor, address at or above
+  home_end - 8 for the right one).
+
+A P2 candidate is dropped when some neighbor it reaches can report the
+track, because that neighbor's P0 owns it. A P0 or P1 candidate is dropped
+when its left neighbor can report the track, so that of two sectors that
+both see a fitting layer-5 hit, the one on the left keeps the track. A
+dropped candidate sets ``xsec_drop`` and counts. The rule errs towards
+dropping when the overlap list was cut, because a track reported twice is
+worse than one lost.
 
 Candidate cap
 -------------
