@@ -30,7 +30,7 @@ lint-format:
 # TABLES
 tables: $(BUILD)/tables/param.hex
 
-$(BUILD)/tables/param.hex: tools/wac_tables.py
+$(BUILD)/tables/param.hex: tools/wac_tables.py tools/wac_geometry.py
 	python3 tools/wac_tables.py --out $(BUILD)/tables
 	python3 tools/wac_tables.py --turn-on --turn-on-csv $(BUILD)/tables/turn_on.csv
 
