@@ -1,0 +1,657 @@
+// ============================================================================
+// ONE EVENT, FROM LINK WORDS TO TRACKS
+// ============================================================================
+class wac_event_proc;
+  wac_tables tables;
+  int num_hyp;
+  model_flags_t flags;
+  longint unsigned counts[NumCounters];
+
+  // hit store
+  wac_hit stream[NumLayers][3][$];  // by layer and source, in emission order
+  wac_hit store[NumLayers][RunMax];
+  int run_start[NumLayers];
+  int run_stop[NumLayers];
+  int home_end[NumLayers];
+  bit cut[NumLayers][3];  // neighbor list cut, by layer and source
+  int index[NumLayers][NumBins+1];
+
+  // seeding and r-phi
+  wac_seed_item items[2][$];  // engine A, engine B
+  wac_seed seeds[$];
+  int anchors_not_examined;
+  wac_cand cands[$];  // accepted by r-phi, in candidate order
+  wac_cand kept[$];  // past redundancy, ownership and the cap
+
+  function new(wac_tables event_tables, int hyps);
+    tables = event_tables;
+    num_hyp = hyps;
+  endfunction
+
+  function void count(counter_e counter, int amount = 1);
+    counts[counter] += longint'(amount);
+  endfunction
+
+  function void run(wac_event_words event_words);
+    ingest(event_words);
+    build_store();
+    build_index();
+    find_seeds();
+    foreach (seeds[i]) begin
+      wac_cand cand = run_rphi(seeds[i]);
+      if (cand != null) cands.push_back(cand);
+    end
+    filter_candidates();
+  endfunction
+
+  // ==========================================================================
+  // CAPS, EDGE CONVERSION AND ROW MERGE
+  // ==========================================================================
+  // The 64 and 8 caps count every cluster word that reaches them, including
+  // words later dropped as order errors. Every share has ended by the time an
+  // event is processed, so the pending cluster of each link is emitted.
+  function void ingest(wac_event_words event_words);
+    for (int link = 0; link < NumLinks; link++) begin
+      wac_hit pending = null;
+      int home_words = 0;
+      int nbr_words[NumLayers] = '{default: 0};
+
+      for (int i = 0; i < event_words.words[link].size(); i++) begin
+        link_word_t word = link_word_t'(event_words.words[link][i]);
+        int layer = int'(word.layer);
+
+        if (word.empty) continue;
+
+        if (link < NumHome) begin
+          home_words++;
+          if (home_words > MaxHome) begin
+            flags[FlagTrunc0+link] = 1'b1;
+            count(CntClusterTrunc);
+            continue;
+          end
+          if (layer != link || int'(word.module_id) >= int'(NumModules)) begin
+            order_error();
+            continue;
+          end
+        end else begin
+          // A neighbor word naming layer 6 or 7 is treated as a reserved
+          // field and dropped as an order error.
+          if (layer >= NumLayers) begin
+            order_error();
+            continue;
+          end
+          if (word.cut) cut[layer][source_of(link)] = 1'b1;  // cap not applied
+          nbr_words[layer]++;
+          if (nbr_words[layer] > MaxNbr) begin
+            flags[FlagNbrTrunc] = 1'b1;
+            count(CntNbrTrunc);
+            continue;
+          end
+          if (int'(word.module_id) >= int'(NumModules)) begin
+            order_error();
+            continue;
+          end
+        end
+
+        pending = merge_rows(pending, convert(link, word, event_words.words[link][i]));
+      end
+
+      if (pending != null) emit(pending);
+    end
+  endfunction
+
+  function src_e source_of(int link);
+    if (link == LinkLeft) return SrcLeft;
+    if (link == LinkRight) return SrcRight;
+    return SrcHome;
+  endfunction
+
+  function void order_error();
+    flags[FlagOrderErr] = 1'b1;
+    count(CntOrderErr);
+  endfunction
+
+  function wac_hit convert(int link, link_word_t word, bit [63:0] raw);
+    wac_hit hit = new();
+    int layer = int'(word.layer);
+    int module_id = int'(word.module_id);
+    int pitch = tables.pitch(layer, module_id);
+    int seg_len = tables.seg_len(layer, module_id);
+    int z_lo;
+
+    hit.lead = wrap16(tables.phi_origin(layer, module_id) +
+                      (word.row ? tables.row_offset(layer, module_id) : 0) +
+                      ((int'(word.strip) * pitch) >> 8));
+    hit.trail = wrap16(hit.lead + (((int'(word.width) + 1) * pitch) >> 8));
+
+    z_lo = tables.z_origin(layer, module_id) + int'(word.zseg) * seg_len;
+    hit.z_lo = int'(signed'(z_lo[ZW-1:0]));
+    z_lo = hit.z_lo + seg_len;
+    hit.z_hi = int'(signed'(z_lo[ZW-1:0]));
+
+    hit.src = source_of(link);
+    hit.link = link;
+    hit.word = raw;
+    hit.layer = layer;
+    hit.module_id = module_id;
+    hit.zseg = int'(word.zseg);
+    hit.row = word.row;
+    return hit;
+  endfunction
+
+  // returns the new pending cluster
+  function wac_hit merge_rows(wac_hit pending, wac_hit cluster);
+    if (pending != null && pending.layer == cluster.layer &&
+        pending.module_id == cluster.module_id && pending.zseg == cluster.zseg &&
+        pending.row != cluster.row &&
+        max_int(pending.lead, cluster.lead) < min_int(pending.trail, cluster.trail)) begin
+      pending.lead = max_int(pending.lead, cluster.lead);
+      pending.trail = min_int(pending.trail, cluster.trail);
+      emit(pending);
+      return null;
+    end
+    if (pending != null) emit(pending);
+    return cluster;
+  endfunction
+
+  // ==========================================================================
+  // TOLERANCE, NEIGHBOR OFFSET AND STREAM ORDER
+  // ==========================================================================
+  function void emit(wac_hit hit);
+    int tol = tables.tolerance(hit.layer);
+    int offset = 0;
+    int source = int'(hit.src);
+
+    if (hit.src == SrcLeft) offset = -tables.sector_width();
+    if (hit.src == SrcRight) offset = tables.sector_width();
+    hit.lead = wrap16(hit.lead - tol + offset);
+    hit.trail = wrap16(hit.trail + tol + offset);
+
+    if (stream[hit.layer][source].size() > 0) begin
+      int previous = stream[hit.layer][source][$].lead;
+      if ((hit.src == SrcLeft) ? (hit.lead > previous) : (hit.lead < previous)) begin
+        order_error();
+        return;
+      end
+    end
+    stream[hit.layer][source].push_back(hit);
+  endfunction
+
+  // ==========================================================================
+  // HIT STORE AND BIN INDEX
+  // ==========================================================================
+  function void build_store();
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int num_left = stream[layer][SrcLeft].size();
+      int num_home = stream[layer][SrcHome].size();
+      int num_right = stream[layer][SrcRight].size();
+
+      run_start[layer] = HomeBase - num_left;
+      home_end[layer] = HomeBase + num_home;
+      run_stop[layer] = home_end[layer] + num_right;
+      for (int addr = 0; addr < RunMax; addr++) store[layer][addr] = null;
+      for (int i = 0; i < num_home; i++) store[layer][HomeBase+i] = stream[layer][SrcHome][i];
+      for (int j = 0; j < num_left; j++) store[layer][HomeBase-1-j] = stream[layer][SrcLeft][j];
+      for (int j = 0; j < num_right; j++) store[layer][home_end[layer]+j] = stream[layer][SrcRight][j];
+    end
+  endfunction
+
+  function void build_index();
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int per_bin[NumBins] = '{default: 0};
+      for (int addr = run_start[layer]; addr < run_stop[layer]; addr++)
+        per_bin[bin_of(store[layer][addr].lead)]++;
+      index[layer][0] = run_start[layer];
+      for (int b = 1; b <= NumBins; b++) index[layer][b] = index[layer][b-1] + per_bin[b-1];
+    end
+  endfunction
+
+  // ==========================================================================
+  // SEED PAIRS AND THE CURVATURE BOUND
+  // ==========================================================================
+  function int inner_layer_of(int pair);
+    return (pair == int'(PairP1)) ? 1 : 0;
+  endfunction
+
+  function int anchor_layer_of(int pair);
+    return (pair == int'(PairP2)) ? 4 : 5;
+  endfunction
+
+  function wac_seed try_seed(int pair, int anchor_addr, int inner_addr);
+    int inner_layer = inner_layer_of(pair);
+    int anchor_layer = anchor_layer_of(pair);
+    wac_hit anchor = store[anchor_layer][anchor_addr];
+    wac_hit inner = store[inner_layer][inner_addr];
+    int lead_trail = anchor.lead - inner.trail;
+    int trail_lead = anchor.trail - inner.lead;
+    bit [NumGrid-1:0] compatible = '0;
+    int lo = -1;
+    int hi = -1;
+    int span;
+    wac_seed seed;
+
+    for (int c = 0; c < NumGrid; c++) begin
+      int bound = tables.seed_const(pair, c);
+      if (lead_trail <= bound && bound <= trail_lead) begin
+        compatible[c] = 1'b1;
+        if (lo < 0) lo = c;
+        hi = c;
+      end
+    end
+    if (lo < 0) return null;
+
+    seed = new();
+    seed.pair = pair;
+    seed.inner_layer = inner_layer;
+    seed.anchor_layer = anchor_layer;
+    seed.inner_addr = inner_addr;
+    seed.anchor_addr = anchor_addr;
+    span = hi - lo + 1;
+    if (span <= NumLanes) begin
+      seed.base = min_int(lo, NumGrid - NumLanes);
+    end else begin
+      seed.base = lo + ((span - NumLanes) >> 1);
+      seed.wide = 1'b1;
+    end
+    for (int k = 0; k < NumLanes; k++) seed.live[k] = compatible[seed.base+k];
+    return seed;
+  endfunction
+
+  // inner addresses examined for one anchor, [first, last)
+  function void examined_range(int pair, wac_hit anchor, output int first, output int last);
+    int inner_layer = inner_layer_of(pair);
+    int lo = sat16(anchor.lead - tables.seed_window(pair) - tables.max_width(inner_layer));
+    int hi = sat16(anchor.trail + tables.seed_window(pair));
+    first = index[inner_layer][bin_of(lo)];
+    last = index[inner_layer][bin_of(hi)+1];
+  endfunction
+
+  // ==========================================================================
+  // SEED ORDER AND BUDGET
+  // ==========================================================================
+  function void build_items(int engine);
+    int pairs[$];
+    int anchor_layer = (engine == 0) ? 5 : 4;
+
+    if (engine == 0) begin
+      if (tables.pair_enabled(int'(PairP0))) pairs.push_back(int'(PairP0));
+      if (tables.pair_enabled(int'(PairP1))) pairs.push_back(int'(PairP1));
+    end else begin
+      if (tables.pair_enabled(int'(PairP2))) pairs.push_back(int'(PairP2));
+    end
+    if (pairs.size() == 0) return;
+
+    for (int anchor_addr = HomeBase; anchor_addr < home_end[anchor_layer]; anchor_addr++) begin
+      int first[NumPairs];
+      int last[NumPairs];
+      int num_items = 1;
+
+      foreach (pairs[i]) begin
+        examined_range(pairs[i], store[anchor_layer][anchor_addr], first[pairs[i]], last[pairs[i]]);
+        num_items = max_int(num_items, (last[pairs[i]] - first[pairs[i]] + 3) / 4);
+      end
+
+      for (int j = 0; j < num_items; j++) begin
+        wac_seed_item item = new();
+        item.anchor_addr = anchor_addr;
+        foreach (pairs[i]) begin
+          int chunk_end = min_int(first[pairs[i]] + 4 * j + 4, last[pairs[i]]);
+          for (int addr = first[pairs[i]] + 4 * j; addr < chunk_end; addr++) begin
+            wac_seed seed = try_seed(pairs[i], anchor_addr, addr);
+            if (seed != null) item.seeds.push_back(seed);
+          end
+        end
+        items[engine].push_back(item);
+      end
+    end
+  endfunction
+
+  function void find_seeds();
+    int current[2] = '{0, 0};
+    int taken[2] = '{0, 0};
+
+    build_items(0);
+    build_items(1);
+
+    for (int step = 0; step < SeedBudget; step++) begin
+      int slot = 0;
+
+      for (int engine = 0; engine < 2; engine++) begin
+        if (current[engine] >= items[engine].size()) continue;
+        while (slot < 2 && taken[engine] < items[engine][current[engine]].seeds.size()) begin
+          wac_seed seed = items[engine][current[engine]].seeds[taken[engine]];
+          seed.step = step;
+          seed.slot = slot;
+          seeds.push_back(seed);
+          if (seed.wide) begin
+            flags[FlagSeedWide] = 1'b1;
+            count(CntSeedWide);
+          end
+          taken[engine]++;
+          slot++;
+        end
+      end
+
+      for (int engine = 0; engine < 2; engine++) begin
+        if (current[engine] < items[engine].size() &&
+            taken[engine] == items[engine][current[engine]].seeds.size()) begin
+          current[engine]++;
+          taken[engine] = 0;
+        end
+      end
+    end
+
+    // Every anchor from the one in progress to the end of the layer counts
+    // as not examined, the one in progress included.
+    for (int engine = 0; engine < 2; engine++) begin
+      int anchor_layer = (engine == 0) ? 5 : 4;
+      if (current[engine] < items[engine].size()) begin
+        anchors_not_examined += home_end[anchor_layer] - items[engine][current[engine]].anchor_addr;
+        flags[FlagSeedCut] = 1'b1;
+      end
+    end
+    count(CntSeedDrop, anchors_not_examined);
+  endfunction
+
+  // ==========================================================================
+  // ROAD WINDOWS
+  // ==========================================================================
+  function wac_road make_road(wac_seed seed, wac_hyp entry);
+    wac_road road = new();
+
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int base_addr;
+      int overlaps = 0;
+
+      road.hit_a[layer] = -1;
+      road.hit_b[layer] = -1;
+      road.win_lo[layer] = 0;
+      road.win_hi[layer] = 0;
+      // The anchor layer is read only when it is layer 5, for the ownership rule.
+      if (layer == seed.inner_layer || (layer == seed.anchor_layer && layer != 5)) continue;
+
+      begin
+        bit first_lane = 1'b1;
+        for (int k = 0; k < NumLanes; k++) begin
+          int shift = tables.rphi_const(layer, seed.base + k);
+          if (!entry.live[k]) continue;
+          if (first_lane || entry.mx[k] + shift < road.win_lo[layer])
+            road.win_lo[layer] = entry.mx[k] + shift;
+          if (first_lane || entry.mn[k] + shift > road.win_hi[layer])
+            road.win_hi[layer] = entry.mn[k] + shift;
+          first_lane = 1'b0;
+        end
+      end
+
+      base_addr = index[layer][bin_of(sat16(road.win_lo[layer] - tables.max_width(layer)))];
+      for (int addr = base_addr; addr < base_addr + NumBanks; addr++) begin
+        wac_hit hit;
+        if (addr >= run_stop[layer]) break;
+        hit = store[layer][addr];
+        if (!(hit.lead <= road.win_hi[layer] && hit.trail >= road.win_lo[layer])) continue;
+        overlaps++;
+        if (overlaps == 1) road.hit_a[layer] = addr;
+        if (overlaps == 2) road.hit_b[layer] = addr;
+        if (overlaps <= 3) road.overlap[layer].push_back(addr);
+      end
+      if (overlaps > 2) begin
+        road.third[layer] = 1'b1;
+        flags[FlagThirdHit] = 1'b1;
+        count(CntThirdHit);
+      end
+    end
+    return road;
+  endfunction
+
+  // ==========================================================================
+  // LAYER STAGES
+  // ==========================================================================
+  function wac_hyp entry_hyp(wac_seed seed);
+    wac_hyp hyp = new();
+    wac_hit inner = store[seed.inner_layer][seed.inner_addr];
+    wac_hit anchor = store[seed.anchor_layer][seed.anchor_addr];
+
+    for (int k = 0; k < NumLanes; k++) begin
+      int grid = seed.base + k;
+      hyp.mx[k] = max_int(inner.lead - tables.rphi_const(seed.inner_layer, grid),
+                          anchor.lead - tables.rphi_const(seed.anchor_layer, grid));
+      hyp.mn[k] = min_int(inner.trail - tables.rphi_const(seed.inner_layer, grid),
+                          anchor.trail - tables.rphi_const(seed.anchor_layer, grid));
+      hyp.live[k] = (hyp.mn[k] - hyp.mx[k] >= 0);
+    end
+    for (int layer = 0; layer < NumLayers; layer++) hyp.addr[layer] = 0;
+    hyp.mask[seed.inner_layer] = 1'b1;
+    hyp.mask[seed.anchor_layer] = 1'b1;
+    hyp.addr[seed.inner_layer] = seed.inner_addr;
+    hyp.addr[seed.anchor_layer] = seed.anchor_addr;
+    hyp.taken_addr = -1;
+    return hyp;
+  endfunction
+
+  // returns null when no lane stays live
+  function wac_hyp take_hit(wac_hyp parent, wac_seed seed, int layer, int addr);
+    wac_hyp child = parent.copy();
+    wac_hit hit = store[layer][addr];
+
+    for (int k = 0; k < NumLanes; k++) begin
+      int shift = tables.rphi_const(layer, seed.base + k);
+      child.mx[k] = max_int(parent.mx[k], hit.lead - shift);
+      child.mn[k] = min_int(parent.mn[k], hit.trail - shift);
+      child.live[k] = parent.live[k] && (child.mn[k] - child.mx[k] >= 0);
+    end
+    if (child.live == '0) return null;
+    child.mask[layer] = 1'b1;
+    child.addr[layer] = addr;
+    child.taken_addr = addr;
+    return child;
+  endfunction
+
+  function bit better(wac_hyp a, wac_hyp b);
+    int best_a = a.best_lane('1);
+    int best_b = b.best_lane('1);
+    int width_a = a.mn[best_a] - a.mx[best_a];
+    int width_b = b.mn[best_b] - b.mx[best_b];
+
+    if (count_ones(a.mask) != count_ones(b.mask)) return count_ones(a.mask) > count_ones(b.mask);
+    if (a.num_live() != b.num_live()) return a.num_live() > b.num_live();
+    if (width_a != width_b) return width_a < width_b;
+    if (a.taken_addr >= 0 && b.taken_addr >= 0) return a.taken_addr < b.taken_addr;
+    return 1'b0;
+  endfunction
+
+  // Children that tie on every rank key (two skips from different parents,
+  // possible only with NumHyp above 1) keep parent order, then skip, A, B.
+  function void rank(ref wac_hyp hyps[$]);
+    wac_hyp ranked[$];
+    foreach (hyps[i]) begin
+      int pos = ranked.size();
+      for (int j = 0; j < ranked.size(); j++) begin
+        if (better(hyps[i], ranked[j])) begin
+          pos = j;
+          break;
+        end
+      end
+      ranked.insert(pos, hyps[i]);
+    end
+    hyps = ranked;
+  endfunction
+
+  function wac_cand run_rphi(wac_seed seed);
+    wac_hyp hyps[$];
+    wac_hyp entry = entry_hyp(seed);
+    wac_road road;
+
+    if (entry.live == '0) return null;
+    road = make_road(seed, entry);
+    hyps.push_back(entry);
+
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      wac_hyp children[$];
+      if (layer == seed.inner_layer || layer == seed.anchor_layer) continue;
+
+      foreach (hyps[i]) begin
+        wac_hyp skip = hyps[i].copy();
+        skip.taken_addr = -1;
+        children.push_back(skip);
+        if (road.hit_a[layer] >= 0) begin
+          wac_hyp child = take_hit(hyps[i], seed, layer, road.hit_a[layer]);
+          if (child != null) children.push_back(child);
+        end
+        if (road.hit_b[layer] >= 0) begin
+          wac_hyp child = take_hit(hyps[i], seed, layer, road.hit_b[layer]);
+          if (child != null) children.push_back(child);
+        end
+      end
+
+      rank(children);
+      if (children.size() > num_hyp) begin
+        if (num_hyp > 1) begin
+          flags[FlagHypDrop] = 1'b1;
+          count(CntHypDrop, children.size() - num_hyp);
+        end
+        children = children[0:num_hyp-1];
+      end
+      hyps = children;
+    end
+
+    return accept(seed, road, hyps);
+  endfunction
+
+  // ==========================================================================
+  // ACCEPTANCE
+  // ==========================================================================
+  function wac_cand accept(wac_seed seed, wac_road road, wac_hyp hyps[$]);
+    foreach (hyps[i]) begin
+      wac_hyp hyp = hyps[i];
+      bit [NumLanes-1:0] qualifying = '0;
+      int best;
+      wac_cand cand;
+
+      for (int k = 0; k < NumLanes; k++)
+        qualifying[k] = hyp.live[k] && count_ones(hyp.mask) >= tables.hits_needed(seed.base + k);
+      if (qualifying == '0) continue;
+
+      best = hyp.best_lane(qualifying);
+      cand = new();
+      cand.seed = seed;
+      cand.road = road;
+      cand.pair = seed.pair;
+      cand.mask = hyp.mask;
+      cand.lane = seed.base + best;
+      cand.mx = hyp.mx[best];
+      cand.mn = hyp.mn[best];
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        wac_hit hit = store[layer][hyp.addr[layer]];
+        cand.addr[layer] = 0;
+        cand.centre[layer] = 0;
+        cand.z_lo[layer] = 0;
+        cand.z_hi[layer] = 0;
+        if (!hyp.mask[layer]) continue;
+        cand.addr[layer] = hyp.addr[layer];
+        cand.centre[layer] = (hit.lead + hit.trail) >> 1;
+        cand.z_lo[layer] = hit.z_lo;
+        cand.z_hi[layer] = hit.z_hi;
+      end
+      return cand;
+    end
+    return null;
+  endfunction
+
+  // ==========================================================================
+  // REDUNDANCY, OWNERSHIP AND THE CANDIDATE CAP
+  // ==========================================================================
+  // Redundant and foreign candidates are removed before the cap, so they take
+  // no place among the first 64.
+  function void filter_candidates();
+    foreach (cands[i]) begin
+      if (redundant(cands[i])) continue;
+      if (!owned(cands[i])) begin
+        flags[FlagXsecDrop] = 1'b1;
+        count(CntXsecDrop);
+        continue;
+      end
+      if (kept.size() >= MaxCands) begin
+        flags[FlagCandCut] = 1'b1;
+        count(CntCandDrop);
+        continue;
+      end
+      kept.push_back(cands[i]);
+    end
+  endfunction
+
+  function bit redundant(wac_cand cand);
+    if (!tables.pair_enabled(int'(PairP0))) return 1'b0;
+    if (cand.pair == int'(PairP1)) return cand.mask[0];
+    if (cand.pair == int'(PairP2))
+      return cand.mask[5] && cand.addr[5] >= HomeBase && cand.addr[5] < home_end[5];
+    return 1'b0;
+  endfunction
+
+  // P2 yields to any neighbor that can report the track, P0 and P1 only to
+  // the left one.
+  function bit owned(wac_cand cand);
+    bit keep = 1'b1;
+    if (cand.road.win_lo[5] < tables.home_lo()) keep &= owned_against(cand, SrcLeft);
+    if (cand.road.win_hi[5] >= tables.home_hi() && cand.pair == int'(PairP2))
+      keep &= owned_against(cand, SrcRight);
+    return keep;
+  endfunction
+
+  // The rule names "the overlapping layer-5 hits read for the seed (up to
+  // three)", so only the first three overlapping reads are checked.
+  function bit owned_against(wac_cand cand, src_e side);
+    bit list_clear = !cut[5][side];
+    bit inner_clear = !(cand.mask[0] && reached(cand, 0, side))
+                   && !(cand.mask[1] && reached(cand, 1, side));
+
+    foreach (cand.road.overlap[5][i])
+      if (store[5][cand.road.overlap[5][i]].src == side) list_clear = 1'b0;
+    return list_clear || inner_clear;
+  endfunction
+
+  function bit reached(wac_cand cand, int layer, src_e side);
+    int addr = cand.addr[layer];
+    wac_hit hit = store[layer][addr];
+    if (hit.src == side) return 1'b1;
+    if (hit.src != SrcHome) return 1'b0;
+    return (side == SrcLeft) ? (addr < HomeBase + 8) : (addr >= home_end[layer] - 8);
+  endfunction
+
+  // ==========================================================================
+  // TRACKS BEFORE THE FITTER
+  // ==========================================================================
+  function int num_tracks();
+    return min_int(kept.size(), MaxTracks);
+  endfunction
+
+  function beat_t track_beat(wac_cand cand);
+    beat_t beat = '0;
+    int phi0 = (cand.mx + cand.mn) >>> 1;
+    beat[127:124] = BeatTrack;
+    beat[105:88] = phi0[17:0];
+    beat[35:30] = cand.mask;
+    beat[26:22] = cand.lane[4:0];
+    return beat;
+  endfunction
+
+  function void fill_result(wac_result res);
+    res.tracks.delete();
+    for (int i = 0; i < num_tracks(); i++) begin
+      wac_track_info info = new();
+      info.beat = track_beat(kept[i]);
+      info.pair = kept[i].pair;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        info.has_hit[layer] = kept[i].mask[layer];
+        info.hit_word[layer] = '0;
+        info.link[layer] = -1;
+        if (!kept[i].mask[layer]) continue;
+        info.hit_word[layer] = store[layer][kept[i].addr[layer]].word;
+        info.link[layer] = store[layer][kept[i].addr[layer]].link;
+      end
+      res.tracks.push_back(info);
+    end
+    res.num_seeds = seeds.size();
+    res.num_cands = kept.size();
+    res.flags = {1'b0, flags};
+  endfunction
+endclass

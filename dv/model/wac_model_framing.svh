@@ -1,0 +1,397 @@
+// ============================================================================
+// FRAMED EVENT
+// ============================================================================
+class wac_frame;
+  bit [7:0] tag;
+  longint number;  // framing order
+  longint t0;
+  longint s;
+  bit bank;
+  int window;
+  bit accepted;
+  bit [7:0] seq;
+  bit closed;
+  wac_event_words words;
+  bit [NumLinks-1:0] ended;  // by TLAST, a new tag or the close
+  model_flags_t flags;
+  wac_expected expected;
+  wac_event_proc proc;
+
+  function new();
+    words = new();
+  endfunction
+
+  function longint release_cycle();
+    return t0 + longint'(Latency);
+  endfunction
+
+  // Flags may still arrive after processing, so the header is rebuilt.
+  function void update_header();
+    if (expected == null || proc == null) return;
+    expected.header = make_header(tag, seq, 8'd0, proc.num_tracks(), flags | proc.flags);
+  endfunction
+endclass
+
+// ============================================================================
+// REFERENCE MODEL
+// ============================================================================
+class wac_model;
+  int hyp_limit;  // NumHyp
+  wac_tables tables[NumBanksCfg];
+  longint unsigned counts[NumCounters];
+
+  // control
+  longint ctrl_cycle[$];
+  bit [31:0] ctrl_value[$];
+  bit enabled;
+  bit active_bank;
+
+  // arming
+  bit armed;
+  bit [NumLinks-1:0] tlast_seen;
+  bit record_active;
+  bit [7:0] record[$];
+
+  // framing
+  wac_frame slot[2];
+  longint frames_opened;
+  bit [7:0] framed_tags[$];  // last four framed events
+  wac_frame in_flight[$];  // accepted, not yet released
+  wac_frame in_order[$];  // accepted, not yet handed to the scoreboard
+  bit has_s_prev;
+  longint s_prev;
+  bit [7:0] next_seq;
+  int next_buffer;  // hit-store buffer of the next accepted event
+  longint buffer_free[NumBufs];  // first cycle each hit-store buffer is free
+  bit early_pending;
+  bit overrun_pending;
+
+  wac_expected expected_queue[$];
+
+  function new(int num_hyp = 1);
+    hyp_limit = num_hyp;
+    foreach (tables[bank]) tables[bank] = new();
+    reset();
+  endfunction
+
+  // Reset leaves the table contents unknown, and the model keeps the old
+  // ones because software reloads them before any event.
+  function void reset();
+    foreach (counts[i]) counts[i] = 0;
+    ctrl_cycle.delete();
+    ctrl_value.delete();
+    enabled = 1'b0;
+    active_bank = 1'b0;
+    armed = 1'b0;
+    tlast_seen = '0;
+    record_active = 1'b0;
+    record.delete();
+    slot[0] = null;
+    slot[1] = null;
+    frames_opened = 0;
+    framed_tags.delete();
+    in_flight.delete();
+    in_order.delete();
+    has_s_prev = 1'b0;
+    s_prev = 0;
+    next_seq = '0;
+    next_buffer = 0;
+    foreach (buffer_free[i]) buffer_free[i] = 0;
+    early_pending = 1'b0;
+    overrun_pending = 1'b0;
+    expected_queue.delete();
+  endfunction
+
+  function void count(counter_e counter, longint unsigned amount = 1);
+    counts[counter] += amount;
+  endfunction
+
+  // ==========================================================================
+  // TABLES AND CONTROL
+  // ==========================================================================
+  function void load_table(bit bank, int table_id, bit [31:0] words[$]);
+    tables[bank].load(table_id, words);
+  endfunction
+
+  function void ctrl_write(longint cycle, bit [31:0] value);
+    ctrl_cycle.push_back(cycle);
+    ctrl_value.push_back(value);
+  endfunction
+
+  // A CTRL write takes effect at the end of its access, so it is applied to
+  // words of later cycles only. This also makes the model independent of
+  // the order in which a testbench reports a write and a word of one cycle.
+  // Only a rising enable restarts the arming and forgets s_prev.
+  function void apply_ctrl(longint last_cycle);
+    while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
+      bit [31:0] value = ctrl_value.pop_front();
+      void'(ctrl_cycle.pop_front());
+      if (value[0] && !enabled) begin
+        armed = 1'b0;
+        tlast_seen = '0;
+        record_active = 1'b0;
+        record.delete();
+        has_s_prev = 1'b0;
+      end
+      enabled = value[0];
+      if (value[1]) active_bank = !active_bank;
+    end
+  endfunction
+
+  // ==========================================================================
+  // LINK WORDS
+  // ==========================================================================
+  function void link_word(longint cycle, int link, bit [63:0] data, bit last);
+    bit [7:0] tag = data[63:56];
+    wac_frame share;
+
+    apply_ctrl(cycle - 1);
+    share = open_share(tag, link);
+
+    // While disabled a word either joins its open share or is a disabled drop,
+    // late words included, and no share is ended by force.
+    if (!enabled) begin
+      if (share != null) add_word(share, link, data, last);
+      else count(CntDisabledDrop);
+      return;
+    end
+
+    // Words of an open share are framed even before arming. The block is
+    // enabled, so the forced end of older shares applies to them.
+    if (!armed) begin
+      remember_tag(tag);
+      if (last) tlast_seen[link] = 1'b1;
+      if (tlast_seen == '1) begin
+        armed = 1'b1;
+        record_active = 1'b1;
+      end
+      if (share != null) frame_word(cycle, link, tag, data, last);
+      else count(CntDisabledDrop);
+      return;
+    end
+
+    if (record_active) begin
+      if (tag inside {record}) begin
+        if (share != null) frame_word(cycle, link, tag, data, last);
+        else count(CntDisabledDrop);
+        return;
+      end
+      record_active = 1'b0;
+      record.delete();
+    end
+
+    frame_word(cycle, link, tag, data, last);
+  endfunction
+
+  // the last four distinct tags, most recent at the back
+  function void remember_tag(bit [7:0] tag);
+    foreach (record[i]) begin
+      if (record[i] == tag) begin
+        record.delete(i);
+        break;
+      end
+    end
+    record.push_back(tag);
+    if (record.size() > 4) void'(record.pop_front());
+  endfunction
+
+  function wac_frame open_slot(bit [7:0] tag);
+    foreach (slot[i]) if (slot[i] != null && slot[i].tag == tag) return slot[i];
+    return null;
+  endfunction
+
+  function wac_frame open_share(bit [7:0] tag, int link);
+    wac_frame frame = open_slot(tag);
+    if (frame != null && !frame.ended[link]) return frame;
+    return null;
+  endfunction
+
+  function void frame_word(longint cycle, int link, bit [7:0] tag, bit [63:0] data, bit last);
+    wac_frame frame = open_slot(tag);
+    int free_slot = -1;
+
+    // step 2, forced end of older shares
+    // A share is unfinished from t0, so a link that skipped an open event is
+    // ended and flagged here as well. Ending a share can close its event and
+    // free the slot for step 5.
+    foreach (slot[i]) begin
+      if (slot[i] == null || slot[i] == frame || slot[i].ended[link]) continue;
+      if (frame != null && slot[i].number > frame.number) continue;
+      slot[i].flags[FlagNoTlast] = 1'b1;
+      count(CntNoTlast);
+      end_share(slot[i], link);
+    end
+
+    // step 3, word of an open share
+    if (frame != null && !frame.ended[link]) begin
+      add_word(frame, link, data, last);
+      return;
+    end
+
+    // step 4, late words
+    if (is_late_tag(tag, link, cycle)) begin
+      late_word(cycle);
+      return;
+    end
+
+    // step 5, a new event
+    foreach (slot[i]) begin
+      if (slot[i] == null) begin
+        free_slot = i;
+        break;
+      end
+    end
+    if (free_slot < 0) begin
+      late_word(cycle);
+      return;
+    end
+    frame = open_event(cycle, tag);
+    slot[free_slot] = frame;
+    add_word(frame, link, data, last);
+  endfunction
+
+  // An event is in flight from t0 up to the cycle before its release.
+  function bit is_late_tag(bit [7:0] tag, int link, longint cycle);
+    foreach (slot[i]) if (slot[i] != null && slot[i].tag == tag && slot[i].ended[link]) return 1'b1;
+    foreach (in_flight[i])
+      if (in_flight[i].closed && in_flight[i].tag == tag && in_flight[i].release_cycle() > cycle)
+        return 1'b1;
+    return tag inside {framed_tags};
+  endfunction
+
+  // A late word with no event left to release it keeps only its count.
+  function void late_word(longint cycle);
+    count(CntLateWord);
+    for (int i = in_flight.size() - 1; i >= 0; i--) begin
+      if (in_flight[i].release_cycle() > cycle) begin
+        in_flight[i].flags[FlagLateWord] = 1'b1;
+        in_flight[i].update_header();
+        return;
+      end
+    end
+  endfunction
+
+  function void add_word(wac_frame frame, int link, bit [63:0] data, bit last);
+    frame.words.words[link].push_back(data);
+    if (last) end_share(frame, link);
+  endfunction
+
+  function void end_share(wac_frame frame, int link);
+    frame.ended[link] = 1'b1;
+    if (frame.ended == '1) close(frame);
+  endfunction
+
+  // ==========================================================================
+  // EVENT START
+  // ==========================================================================
+  function wac_frame open_event(longint cycle, bit [7:0] tag);
+    wac_frame frame = new();
+    int buffer;
+
+    frame.tag = tag;
+    frame.number = frames_opened++;
+    frame.t0 = cycle;
+    frame.bank = active_bank;
+    frame.window = tables[frame.bank].window_cycles();
+    framed_tags.push_back(tag);
+    if (framed_tags.size() > 4) void'(framed_tags.pop_front());
+
+    if (has_s_prev && cycle < s_prev + longint'(EventPeriod) - longint'(StartJitter)) begin
+      early_pending = 1'b1;
+      count(CntEarly);
+      return frame;
+    end
+
+    frame.s = has_s_prev ? ((cycle > s_prev + longint'(EventPeriod)) ?
+                            cycle : s_prev + longint'(EventPeriod)) : cycle;
+    buffer = next_buffer;
+    // Early and overrun events leave s_prev, the sequence number and the
+    // buffer count alone.
+    if (cycle < buffer_free[buffer]) begin
+      overrun_pending = 1'b1;
+      count(CntOverrun);
+      return frame;
+    end
+
+    frame.accepted = 1'b1;
+    frame.seq = next_seq;
+    next_seq++;
+    next_buffer = (next_buffer + 1) % NumBufs;
+    s_prev = frame.s;
+    has_s_prev = 1'b1;
+    buffer_free[buffer] = frame.s + longint'(SeedOffset) + longint'(HitReadSpan);
+    frame.flags[FlagEarlyPrev] = early_pending;
+    frame.flags[FlagOverrunPrev] = overrun_pending;
+    early_pending = 1'b0;
+    overrun_pending = 1'b0;
+    count(CntEvents);
+
+    frame.expected = new();
+    frame.expected.t0 = cycle;
+    frame.expected.release_cycle = frame.release_cycle();
+    frame.expected.tag = tag;
+    frame.expected.seq = frame.seq;
+    in_flight.push_back(frame);
+    in_order.push_back(frame);
+    return frame;
+  endfunction
+
+  // ==========================================================================
+  // EVENT CLOSE
+  // ==========================================================================
+  // The close ends every share still open, without a flag.
+  function void close(wac_frame frame);
+    frame.closed = 1'b1;
+    frame.ended = '1;
+    foreach (slot[i]) if (slot[i] == frame) slot[i] = null;
+    if (!frame.accepted) return;
+
+    frame.proc = new(tables[frame.bank], hyp_limit);
+    frame.proc.run(frame.words);
+    foreach (counts[i]) counts[i] += frame.proc.counts[i];
+    for (int i = 0; i < frame.proc.num_tracks(); i++)
+      frame.expected.tracks.push_back(frame.proc.track_beat(frame.proc.kept[i]));
+    frame.update_header();
+
+    while (in_order.size() > 0 && in_order[0].closed)
+      expected_queue.push_back(in_order.pop_front().expected);
+  endfunction
+
+  // The window holds W_IN cycles, t0 to t0 + W_IN - 1, and a word in cycle
+  // t0 + W_IN is late.
+  function void end_cycle(longint cycle);
+    apply_ctrl(cycle);
+    foreach (slot[i])
+      if (slot[i] != null && cycle >= slot[i].t0 + longint'(slot[i].window) - 1) close(slot[i]);
+    while (in_flight.size() > 0 && in_flight[0].release_cycle() <= cycle) void'(in_flight.pop_front());
+  endfunction
+
+  // ==========================================================================
+  // EXPECTED EVENTS
+  // ==========================================================================
+  function int num_expected();
+    return expected_queue.size();
+  endfunction
+
+  function wac_expected pop_expected();
+    return expected_queue.pop_front();
+  endfunction
+
+  function wac_expected peek_expected();
+    return expected_queue[0];
+  endfunction
+
+  // accepted events not yet handed out, open ones included
+  function int num_unfinished();
+    return in_order.size();
+  endfunction
+
+  // ==========================================================================
+  // ONE EVENT WITHOUT FRAMING
+  // ==========================================================================
+  function void run_event(bit bank, wac_event_words ev, wac_result res);
+    wac_event_proc proc = new(tables[bank], hyp_limit);
+    proc.run(ev);
+    proc.fill_result(res);
+  endfunction
+endclass

@@ -1,0 +1,208 @@
+// ============================================================================
+// HEADER FIELDS
+// ============================================================================
+localparam int HeaderFlagsLsb = 28;  // flags occupy header bits 45:28
+localparam int NumFlags = 18;
+
+// flag bits, counted from header bit 28
+localparam int FlagTrunc0 = 12;  // trunc[5:0] in 17:12
+localparam int FlagNbrTrunc = 11;
+localparam int FlagLateWord = 10;
+localparam int FlagOrderErr = 9;
+localparam int FlagEarlyPrev = 8;
+localparam int FlagOverrunPrev = 7;
+localparam int FlagNoTlast = 6;
+localparam int FlagSeedCut = 5;
+localparam int FlagSeedWide = 4;
+localparam int FlagThirdHit = 3;
+localparam int FlagCandCut = 2;
+localparam int FlagHypDrop = 1;
+localparam int FlagXsecDrop = 0;
+
+localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
+
+typedef bit [NumFlags-1:0] model_flags_t;
+typedef bit [OutW-1:0] beat_t;
+
+// ============================================================================
+// BEAT BUILDERS
+// ============================================================================
+// Beats are built from explicit bit positions and not from the packed structs
+// of wac_pkg, so a format slip in either one shows up as a mismatch.
+function automatic beat_t make_header(bit [7:0] tag, bit [7:0] seq, bit [7:0] lost, int ntracks,
+                                      model_flags_t flags);
+  beat_t beat = '0;
+  beat[127:124] = BeatHeader;
+  beat[123:116] = tag;
+  beat[115:108] = seq;
+  beat[107:100] = lost;
+  beat[99:94] = 6'(ntracks);
+  beat[HeaderFlagsLsb+:NumFlags] = flags;
+  return beat;
+endfunction
+
+function automatic beat_t make_close(beat_e kind, bit [7:0] tag, bit [7:0] seq);
+  beat_t beat = '0;
+  beat[127:124] = kind;
+  beat[123:116] = tag;
+  beat[115:108] = seq;
+  return beat;
+endfunction
+
+// ============================================================================
+// ARITHMETIC
+// ============================================================================
+function automatic int sat16(int value);
+  if (value < 0) return 0;
+  if (value > 65535) return 65535;
+  return value;
+endfunction
+
+function automatic int wrap16(int value);
+  return value & 32'hffff;
+endfunction
+
+function automatic int bin_of(int phi);
+  return phi >> BinShift;
+endfunction
+
+function automatic int max_int(int a, int b);
+  return (a > b) ? a : b;
+endfunction
+
+function automatic int min_int(int a, int b);
+  return (a < b) ? a : b;
+endfunction
+
+function automatic int count_ones(bit [NumLayers-1:0] mask);
+  int ones = 0;
+  for (int i = 0; i < NumLayers; i++) ones += int'(mask[i]);
+  return ones;
+endfunction
+
+// ============================================================================
+// CONTRACT CLASSES
+// ============================================================================
+class wac_expected;
+  longint t0;
+  longint release_cycle;
+  bit [7:0] tag;
+  bit [7:0] seq;
+  bit [127:0] header;  // lost field zero
+  bit [127:0] tracks[$];
+endclass
+
+class wac_event_words;
+  bit [63:0] words[NumLinks][$];
+endclass
+
+class wac_track_info;
+  bit [127:0] beat;
+  bit has_hit[NumLayers];
+  bit [63:0] hit_word[NumLayers];  // earlier word of a merged pair
+  int link[NumLayers];
+  int pair;
+endclass
+
+class wac_result;
+  wac_track_info tracks[$];
+  int num_seeds;
+  int num_cands;  // candidates past redundancy, ownership and the cap
+  bit [18:0] flags;  // header flags in 17:0, bit 18 always zero
+endclass
+
+// ============================================================================
+// EVENT DATA
+// ============================================================================
+class wac_hit;
+  int lead;
+  int trail;
+  int z_lo;
+  int z_hi;
+  src_e src;
+  int link;
+  bit [63:0] word;
+  int layer;
+  int module_id;
+  int zseg;
+  bit row;
+endclass
+
+class wac_seed;
+  int pair;
+  int inner_layer;
+  int anchor_layer;
+  int inner_addr;
+  int anchor_addr;
+  int base;
+  bit [NumLanes-1:0] live;
+  bit wide;
+  int step;
+  int slot;
+endclass
+
+// one anchor's share of an engine's work, offered to the seed steps
+class wac_seed_item;
+  int anchor_addr;
+  wac_seed seeds[$];
+endclass
+
+// road windows and lookups of one seed, fixed at pipeline entry
+class wac_road;
+  int win_lo[NumLayers];
+  int win_hi[NumLayers];
+  int hit_a[NumLayers];  // -1 when absent
+  int hit_b[NumLayers];
+  bit third[NumLayers];
+  int overlap[NumLayers][$];  // first three overlapping addresses
+endclass
+
+class wac_hyp;
+  int mx[NumLanes];
+  int mn[NumLanes];
+  bit [NumLanes-1:0] live;
+  bit [NumLayers-1:0] mask;
+  int addr[NumLayers];
+  int taken_addr;  // hit taken at the current stage, -1 for a skip
+
+  function wac_hyp copy();
+    wac_hyp twin = new();
+    twin.mx = mx;
+    twin.mn = mn;
+    twin.live = live;
+    twin.mask = mask;
+    twin.addr = addr;
+    twin.taken_addr = taken_addr;
+    return twin;
+  endfunction
+
+  function int num_live();
+    int lanes = 0;
+    for (int k = 0; k < NumLanes; k++) lanes += int'(live[k]);
+    return lanes;
+  endfunction
+
+  // widest lane among the allowed live lanes, lowest k on a tie, -1 if none
+  function int best_lane(bit [NumLanes-1:0] allowed);
+    int best = -1;
+    for (int k = 0; k < NumLanes; k++) begin
+      if (!(live[k] && allowed[k])) continue;
+      if (best < 0 || mn[k] - mx[k] > mn[best] - mx[best]) best = k;
+    end
+    return best;
+  endfunction
+endclass
+
+class wac_cand;
+  wac_seed seed;
+  wac_road road;
+  int pair;
+  bit [NumLayers-1:0] mask;
+  int addr[NumLayers];
+  int lane;  // grid point of the best lane
+  int mx;
+  int mn;
+  int centre[NumLayers];
+  int z_lo[NumLayers];
+  int z_hi[NumLayers];
+endclass
