@@ -1,0 +1,133 @@
+#ifndef WAC_REGS_H
+#define WAC_REGS_H
+
+/* REGISTER OFFSETS */
+#define WAC_REG_ID        0x000u
+#define WAC_REG_CTRL      0x004u
+#define WAC_REG_STATUS    0x008u
+#define WAC_REG_TBL_SEL   0x00Cu
+#define WAC_REG_TBL_ADDR  0x010u
+#define WAC_REG_TBL_DATA  0x014u
+#define WAC_REG_COUNT0    0x100u
+#define WAC_REG_COUNT(n)  (WAC_REG_COUNT0 + 4u * (unsigned)(n))
+
+#define WAC_ID_VALUE      0x57410100u
+
+/* CTRL */
+#define WAC_CTRL_ENABLE   0x00000001u
+#define WAC_CTRL_SWITCH   0x00000002u  /* write 1 to swap banks, reads 0 */
+
+/* STATUS */
+#define WAC_STATUS_ARMED           0x00000001u
+#define WAC_STATUS_ACTIVE_BANK     0x00000002u
+#define WAC_STATUS_SWITCH_PENDING  0x00000004u
+#define WAC_STATUS_IN_FLIGHT_MASK  0x00000700u
+#define WAC_STATUS_IN_FLIGHT_SHIFT 8u
+
+/* TBL_SEL AND TBL_ADDR */
+#define WAC_TBL_SEL_TABLE_MASK     0x0000000Fu
+#define WAC_TBL_SEL_TABLE_SHIFT    0u
+#define WAC_TBL_SEL_BANK           0x00000100u
+#define WAC_TBL_SEL(table, bank)   (((unsigned)(table) & WAC_TBL_SEL_TABLE_MASK) | \
+                                    ((bank) ? WAC_TBL_SEL_BANK : 0u))
+#define WAC_TBL_ADDR_MASK          0x000003FFu
+
+/* TABLE NUMBERS AND SIZES */
+#define WAC_TBL_PARAM   0u
+#define WAC_TBL_GEOM    1u
+#define WAC_TBL_RPHI    2u
+#define WAC_TBL_SEED    3u
+#define WAC_TBL_RZ      4u  /* not built, access gives PSLVERR */
+#define WAC_TBL_FIT     5u  /* not built, access gives PSLVERR */
+#define WAC_TBL_CHI2    6u  /* not built, access gives PSLVERR */
+
+#define WAC_PARAM_WORDS 32u
+#define WAC_GEOM_WORDS  96u
+#define WAC_RPHI_WORDS  192u
+#define WAC_SEED_WORDS  96u
+
+#define WAC_NUM_BANKS   2u
+#define WAC_NUM_LAYERS  6u
+#define WAC_NUM_MODULES 8u
+#define WAC_NUM_GRID    32u
+#define WAC_NUM_PAIRS   3u
+
+/* PARAMETER WORDS */
+#define WAC_PAR_PAIR_ENABLE       0u
+#define WAC_PAR_SEED_WIN(pair)    (1u + (unsigned)(pair))
+#define WAC_PAR_WIN               4u
+#define WAC_PAR_HIT_THRESH        5u
+#define WAC_PAR_SHARED            6u
+#define WAC_PAR_Z0_MIN            7u
+#define WAC_PAR_Z0_MAX            8u
+#define WAC_PAR_SECTOR            9u
+#define WAC_PAR_HOME_LO           10u
+#define WAC_PAR_HOME_HI           11u
+#define WAC_PAR_TOL(layer)        (12u + (unsigned)(layer))
+#define WAC_PAR_MAX_WIDTH(layer)  (18u + (unsigned)(layer))
+#define WAC_PAR_PT_THRESH(k)      (24u + (unsigned)(k))  /* selector, not built */
+
+/* PARAMETER FIELDS */
+#define WAC_PAR_PAIR_P0              0x00000001u
+#define WAC_PAR_PAIR_P1              0x00000002u
+#define WAC_PAR_PAIR_P2              0x00000004u
+#define WAC_PAR_SEED_WIN_MASK        0x0000FFFFu
+#define WAC_PAR_WIN_MASK             0x0000007Fu
+#define WAC_PAR_WIN_MAX              80u  /* larger values act as 80 */
+#define WAC_PAR_NHIT_HIGH_MASK       0x00000007u
+#define WAC_PAR_NHIT_HIGH_SHIFT      0u
+#define WAC_PAR_NHIT_LOW_MASK        0x00000070u
+#define WAC_PAR_NHIT_LOW_SHIFT       4u
+#define WAC_PAR_PT_HALF_WIDTH_MASK   0x00001F00u
+#define WAC_PAR_PT_HALF_WIDTH_SHIFT  8u
+#define WAC_PAR_SHARED_MASK          0x00000007u
+#define WAC_PAR_Z0_MASK              0x00000FFFu  /* signed mm */
+#define WAC_PAR_PHI_MASK             0x0000FFFFu  /* sector width, home_lo, home_hi */
+#define WAC_PAR_TOL_MASK             0x00000FFFu
+#define WAC_PAR_MAX_WIDTH_MASK       0x00000FFFu
+#define WAC_PAR_PT_THRESH_MASK       0x0003FFFFu
+
+/* GEOMETRY ENTRIES */
+#define WAC_GEOM_ENTRY(layer, module) (WAC_NUM_MODULES * (unsigned)(layer) + (unsigned)(module))
+#define WAC_GEOM_WORD0(layer, module) (2u * WAC_GEOM_ENTRY(layer, module))
+#define WAC_GEOM_WORD1(layer, module) (2u * WAC_GEOM_ENTRY(layer, module) + 1u)
+
+#define WAC_GEOM_PHI_ORIGIN_MASK   0x0000FFFFu  /* word 0 */
+#define WAC_GEOM_PHI_ORIGIN_SHIFT  0u
+#define WAC_GEOM_PITCH_MASK        0xFFFF0000u  /* word 0, 8 fraction bits */
+#define WAC_GEOM_PITCH_SHIFT       16u
+#define WAC_GEOM_ROW_OFFSET_MASK   0x000000FFu  /* word 1 */
+#define WAC_GEOM_ROW_OFFSET_SHIFT  0u
+#define WAC_GEOM_Z_ORIGIN_MASK     0x000FFF00u  /* word 1, signed mm */
+#define WAC_GEOM_Z_ORIGIN_SHIFT    8u
+#define WAC_GEOM_SEG_LEN_MASK      0x0FF00000u  /* word 1, mm */
+#define WAC_GEOM_SEG_LEN_SHIFT     20u
+
+/* LANE CONSTANTS */
+#define WAC_RPHI_WORD(layer, grid) (WAC_NUM_GRID * (unsigned)(layer) + (unsigned)(grid))
+#define WAC_SEED_WORD(pair, grid)  (WAC_NUM_GRID * (unsigned)(pair) + (unsigned)(grid))
+#define WAC_CONST_MASK             0x0000FFFFu  /* signed 16 bits */
+
+/* COUNTERS */
+#define WAC_CNT_CLUSTER_TRUNC  0u
+#define WAC_CNT_NBR_TRUNC      1u
+#define WAC_CNT_LATE_WORD      2u
+#define WAC_CNT_ORDER_ERR      3u
+#define WAC_CNT_EARLY          4u
+#define WAC_CNT_OVERRUN        5u
+#define WAC_CNT_DISABLED_DROP  6u
+#define WAC_CNT_NO_TLAST       7u
+#define WAC_CNT_SEED_DROP      8u
+#define WAC_CNT_SEED_WIDE      9u
+#define WAC_CNT_THIRD_HIT      10u
+#define WAC_CNT_HYP_DROP       11u
+#define WAC_CNT_CAND_DROP      12u
+#define WAC_CNT_XSEC_DROP      13u
+#define WAC_CNT_RZ_DROP        14u
+#define WAC_CNT_KEPT_DROP      15u
+#define WAC_CNT_SEL_DROP       16u
+#define WAC_CNT_LOST           17u
+#define WAC_CNT_EVENTS         18u
+#define WAC_NUM_COUNTERS       19u
+
+#endif
