@@ -1,0 +1,168 @@
+// Phi-bin counts of one layer, turned in place into the address index.
+module wac_bin_index
+  import wac_pkg::*;
+#(
+    parameter int unsigned NumInc = 3
+) (
+    input  logic                                   clk_i,
+    // The assertions sample rst_ni as well, which Verilator reports as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  buf_strobe_t                            open_i,
+    input  logic        [ NumInc-1:0]              inc_valid_i,
+    input  buf_t        [ NumInc-1:0]              inc_buf_i,
+    input  bin_t        [ NumInc-1:0]              inc_bin_i,
+    input  buf_strobe_t                            index_i,
+    input  hit_addr_t   [NumBufs-1:0]              start_i,
+    output hit_addr_t   [NumBufs-1:0][NumBins-1:0] idx_o,
+    output logic        [NumBufs-1:0]              sealed_o,
+    output logic        [NumBufs-1:0]              ready_o
+);
+
+  `include "wac_assert.svh"
+
+  localparam int unsigned ChunkBins = 16;
+  localparam int unsigned NumChunks = NumBins / ChunkBins;
+  localparam int unsigned ChunkW = $clog2(NumChunks);
+  localparam int unsigned ScanLevels = $clog2(ChunkBins) + 1;
+
+  // Each entry holds a bin count until the build passes its chunk, and
+  // idx(bin) afterwards.
+  hit_addr_t [NumBufs-1:0][NumBins-1:0] bins_q;
+  hit_addr_t [NumBufs-1:0][NumBins-1:0] bins_d;
+
+  logic                                 build_q;
+  logic      [ ChunkW-1:0]              chunk_q;
+  buf_t                                 build_buf_q;
+  hit_addr_t                            base_q;
+  logic      [NumBufs-1:0]              sealed_q;
+  logic      [NumBufs-1:0]              ready_q;
+
+  logic                                 scan_active;
+  logic      [ ChunkW-1:0]              scan_chunk;
+  buf_t                                 scan_buf;
+  hit_addr_t                            scan_base;
+  hit_addr_t [ChunkBins:0]              scan;
+
+  // ==========================================================================
+  // PREFIX SCAN
+  // ==========================================================================
+  // The first chunk is taken in the strobe cycle itself, so the eight chunks
+  // finish in time for S_SEED.
+  always_comb begin
+    scan_active = index_i.valid || build_q;
+    scan_chunk  = index_i.valid ? '0 : chunk_q;
+    scan_buf    = index_i.valid ? index_i.buffer : build_buf_q;
+    scan_base   = index_i.valid ? start_i[index_i.buffer] : base_q;
+  end
+
+  // Inclusive scan of {base, count[0], ..., count[15]}: entry k is idx of the
+  // chunk's bin k, and entry 16 is the base of the next chunk.
+  always_comb begin
+    hit_addr_t [ScanLevels:0][ChunkBins:0] level;
+
+    level       = '0;
+    level[0][0] = scan_base;
+    for (int unsigned k = 1; k <= ChunkBins; k++) begin
+      level[0][k] = bins_q[scan_buf][ChunkBins*scan_chunk+k-1];
+    end
+    for (int unsigned step = 0; step < ScanLevels; step++) begin
+      for (int unsigned k = 0; k <= ChunkBins; k++) begin
+        level[step+1][k] = level[step][k];
+        if (k >= (1 << step)) begin
+          level[step+1][k] = level[step][k] + level[step][k-(1<<step)];
+        end
+      end
+    end
+    scan = level[ScanLevels];
+  end
+
+  // ==========================================================================
+  // COUNTS
+  // ==========================================================================
+  always_comb begin
+    bins_d = bins_q;
+
+    for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
+      for (int unsigned bin = 0; bin < NumBins; bin++) begin
+        hit_addr_t inc;
+        inc = '0;
+        for (int unsigned source = 0; source < NumInc; source++) begin
+          if (inc_valid_i[source] && (inc_buf_i[source] == buf_t'(buffer))
+              && (inc_bin_i[source] == bin_t'(bin))) begin
+            inc = inc + 1'b1;
+          end
+        end
+        bins_d[buffer][bin] = bins_q[buffer][bin] + inc;
+      end
+    end
+
+    if (scan_active) begin
+      for (int unsigned k = 0; k < ChunkBins; k++) begin
+        bins_d[scan_buf][ChunkBins*scan_chunk+k] = scan[k];
+      end
+    end
+
+    if (open_i.valid) begin
+      bins_d[open_i.buffer] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bins_q <= bins_d;
+  end
+
+  // ==========================================================================
+  // BUILD CONTROL
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_q     <= 1'b0;
+      chunk_q     <= '0;
+      build_buf_q <= '0;
+      base_q      <= '0;
+      sealed_q    <= '0;
+      ready_q     <= '0;
+    end else begin
+      if (scan_active) begin
+        build_q     <= (scan_chunk != ChunkW'(NumChunks - 1));
+        chunk_q     <= scan_chunk + 1'b1;
+        build_buf_q <= scan_buf;
+        base_q      <= scan[ChunkBins];
+      end
+      if (index_i.valid) begin
+        sealed_q[index_i.buffer] <= 1'b1;
+      end
+      if (scan_active && (scan_chunk == ChunkW'(NumChunks - 1))) begin
+        ready_q[scan_buf] <= 1'b1;
+      end
+      if (open_i.valid) begin
+        sealed_q[open_i.buffer] <= 1'b0;
+        ready_q[open_i.buffer]  <= 1'b0;
+      end
+    end
+  end
+
+  assign idx_o    = bins_q;
+  assign sealed_o = sealed_q;
+  assign ready_o  = ready_q;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  `WAC_ASSERT_NEVER(IndexWhileBuilding, index_i.valid && build_q)
+  `WAC_ASSERT_NEVER(IndexBufferRange, index_i.valid && (index_i.buffer >= buf_t'(NumBufs)))
+  `WAC_ASSERT_NEVER(OpenBufferRange, open_i.valid && (open_i.buffer >= buf_t'(NumBufs)))
+  `WAC_ASSERT_NEVER(OpenWhileBuilding, open_i.valid && scan_active && (open_i.buffer == scan_buf))
+  `WAC_ASSERT_NEVER(IndexTwice, index_i.valid && sealed_q[index_i.buffer])
+  `WAC_ASSERT_NEVER(BaseOverRun, scan_active && (scan[ChunkBins] > hit_addr_t'(RunMax)))
+
+  for (genvar source = 0; source < NumInc; source++) begin : gen_inc_check
+    `WAC_ASSERT_NEVER(CountAfterSeal,
+                      inc_valid_i[source] && (sealed_q[inc_buf_i[source]]
+                      || (index_i.valid && (index_i.buffer == inc_buf_i[source]))))
+  end
+
+endmodule

@@ -1,0 +1,423 @@
+// Write side of one layer store: order check, run bounds, bank writes and index.
+module wac_hit_layer
+  import wac_pkg::*;
+#(
+    parameter layer_t      Layer    = '0,
+    parameter int unsigned RamAddrW = $clog2(NumBufs * BankDepth)
+) (
+    input  logic                                     clk_i,
+    // The assertions sample rst_ni as well, which Verilator reports as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  ef_out_t                                  home_i,
+    input  ef_out_t                                  left_i,
+    input  ef_out_t                                  right_i,
+    input  buf_strobe_t                              open_i,
+    input  buf_strobe_t                              index_i,
+    output logic        [NumBanks-1:0]               wr_en_o,
+    output logic        [NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
+    output hit_t        [NumBanks-1:0]               wr_data_o,
+    output run_t        [ NumBufs-1:0]               run_o,
+    output hit_addr_t   [ NumBufs-1:0][ NumBins-1:0] idx_o,
+    output logic        [ NumBufs-1:0]               ready_o,
+    output logic        [         2:0]               drop_o,      // home, left, right
+    output seq_t        [         2:0]               drop_seq_o,
+    output buf_t        [         2:0]               drop_buf_o
+);
+
+  `include "wac_assert.svh"
+
+  localparam int unsigned StreamHome = 0;
+  localparam int unsigned StreamLeft = 1;
+  localparam int unsigned StreamRight = 2;
+  localparam int unsigned NumStreams = 3;
+  localparam int unsigned LeftDepth = 2;  // one event holds at most two left hits per bank
+  localparam int unsigned RightDepth = 4;  // two events, because right hits wait for the home share
+  localparam int unsigned NbrIndexW = $clog2(MaxNbr);
+
+  typedef struct packed {
+    buf_t      buffer;
+    hit_addr_t addr;
+    hit_t      hit;
+  } write_t;
+
+  typedef struct packed {
+    buf_t                 buffer;
+    logic [NbrIndexW-1:0] index;   // j, order among the layer's right hits
+    hit_t                 hit;
+  } right_t;
+
+  // ==========================================================================
+  // STREAMS
+  // ==========================================================================
+  buf_t                                   home_buf;
+  buf_t                                   left_buf;
+  buf_t                                   right_buf;
+  logic                                   left_valid;
+  logic                                   right_valid;
+  logic                                   home_keep;
+  logic                                   left_keep;
+  logic                                   right_keep;
+  hit_addr_t                              left_addr;
+  logic      [NbrIndexW-1:0]              right_index;
+
+  hit_addr_t [  NumBufs-1:0]              start_q;
+  hit_addr_t [  NumBufs-1:0]              start_d;
+  hit_addr_t [  NumBufs-1:0]              home_end_q;
+  hit_addr_t [  NumBufs-1:0]              home_end_d;
+  hit_addr_t [  NumBufs-1:0]              stop_q;
+  hit_addr_t [  NumBufs-1:0]              stop_d;
+  logic      [  NumBufs-1:0][NbrIndexW:0] right_count_q;
+  logic      [  NumBufs-1:0][NbrIndexW:0] right_count_d;
+  logic      [  NumBufs-1:0]              home_done_q;
+  logic      [  NumBufs-1:0]              home_done_d;
+  logic      [  NumBufs-1:0]              cut_left_q;
+  logic      [  NumBufs-1:0]              cut_left_d;
+  logic      [  NumBufs-1:0]              cut_right_q;
+  logic      [  NumBufs-1:0]              cut_right_d;
+  phi_t                                   home_lead_q;
+  phi_t                                   left_lead_q;
+  phi_t                                   right_lead_q;
+
+  assign home_buf = home_i.data.buffer;
+  assign left_buf = left_i.data.buffer;
+  assign right_buf = right_i.data.buffer;
+  assign left_valid = left_i.valid && (left_i.data.layer == Layer);
+  assign right_valid = right_i.valid && (right_i.data.layer == Layer);
+
+  // Each stream is checked against its own last kept hit. The first hit of an
+  // event is always kept.
+  assign home_keep  = home_i.valid
+                   && ((home_end_q[home_buf] == hit_addr_t'(HomeBase))
+                   || (home_i.data.hit.lead >= home_lead_q));
+  assign left_keep  = left_valid
+                   && ((start_q[left_buf] == hit_addr_t'(HomeBase))
+                   || (left_i.data.hit.lead <= left_lead_q));
+  assign right_keep = right_valid
+                   && ((right_count_q[right_buf] == '0)
+                   || (right_i.data.hit.lead >= right_lead_q));
+
+  assign left_addr = start_q[left_buf] - 1'b1;
+  assign right_index = right_count_q[right_buf][NbrIndexW-1:0];
+
+  assign drop_o[StreamHome] = home_i.valid && !home_keep;
+  assign drop_o[StreamLeft] = left_valid && !left_keep;
+  assign drop_o[StreamRight] = right_valid && !right_keep;
+  assign drop_seq_o[StreamHome] = home_i.data.seq;
+  assign drop_seq_o[StreamLeft] = left_i.data.seq;
+  assign drop_seq_o[StreamRight] = right_i.data.seq;
+  assign drop_buf_o[StreamHome] = home_buf;
+  assign drop_buf_o[StreamLeft] = left_buf;
+  assign drop_buf_o[StreamRight] = right_buf;
+
+  // ==========================================================================
+  // RUN BOUNDS
+  // ==========================================================================
+  always_comb begin
+    start_d       = start_q;
+    home_end_d    = home_end_q;
+    stop_d        = stop_q;
+    right_count_d = right_count_q;
+    home_done_d   = home_done_q;
+    cut_left_d    = cut_left_q;
+    cut_right_d   = cut_right_q;
+
+    if (home_keep) begin
+      home_end_d[home_buf] = home_end_q[home_buf] + 1'b1;
+      stop_d[home_buf]     = stop_d[home_buf] + 1'b1;
+    end
+    if (home_i.last) begin
+      home_done_d[home_buf] = 1'b1;
+    end
+
+    if (left_keep) begin
+      start_d[left_buf] = left_addr;
+    end
+    if (left_valid && left_i.cut) begin
+      cut_left_d[left_buf] = 1'b1;
+    end
+
+    if (right_keep) begin
+      right_count_d[right_buf] = right_count_q[right_buf] + 1'b1;
+      stop_d[right_buf]        = stop_d[right_buf] + 1'b1;
+    end
+    if (right_valid && right_i.cut) begin
+      cut_right_d[right_buf] = 1'b1;
+    end
+
+    if (open_i.valid) begin
+      start_d[open_i.buffer]       = hit_addr_t'(HomeBase);
+      home_end_d[open_i.buffer]    = hit_addr_t'(HomeBase);
+      stop_d[open_i.buffer]        = hit_addr_t'(HomeBase);
+      right_count_d[open_i.buffer] = '0;
+      home_done_d[open_i.buffer]   = 1'b0;
+      cut_left_d[open_i.buffer]    = 1'b0;
+      cut_right_d[open_i.buffer]   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q       <= {NumBufs{hit_addr_t'(HomeBase)}};
+      home_end_q    <= {NumBufs{hit_addr_t'(HomeBase)}};
+      stop_q        <= {NumBufs{hit_addr_t'(HomeBase)}};
+      right_count_q <= '0;
+      home_done_q   <= '0;
+      cut_left_q    <= '0;
+      cut_right_q   <= '0;
+    end else begin
+      start_q       <= start_d;
+      home_end_q    <= home_end_d;
+      stop_q        <= stop_d;
+      right_count_q <= right_count_d;
+      home_done_q   <= home_done_d;
+      cut_left_q    <= cut_left_d;
+      cut_right_q   <= cut_right_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (home_keep) begin
+      home_lead_q <= home_i.data.hit.lead;
+    end
+    if (left_keep) begin
+      left_lead_q <= left_i.data.hit.lead;
+    end
+    if (right_keep) begin
+      right_lead_q <= right_i.data.hit.lead;
+    end
+  end
+
+  for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_run
+    assign run_o[buffer] = '{
+            start: start_q[buffer],
+            stop: stop_q[buffer],
+            home_end: home_end_q[buffer],
+            cut_left: cut_left_q[buffer],
+            cut_right: cut_right_q[buffer]
+        };
+  end
+
+  // ==========================================================================
+  // WRITE QUEUES
+  // ==========================================================================
+  // Home hits are written the cycle after they arrive. Left hits queue per
+  // bank, and right hits queue by j mod 4, which keeps the hits of one event
+  // on distinct banks once their base 8 + n_home is known.
+  logic                     home_wr_valid_q;
+  write_t                   home_wr_q;
+  logic      [NumBanks-1:0] left_push;
+  logic      [NumBanks-1:0] left_pop;
+  logic      [NumBanks-1:0] left_empty;
+  logic      [NumBanks-1:0] left_full;
+  write_t    [NumBanks-1:0] left_head;
+  logic      [NumBanks-1:0] right_push;
+  logic      [NumBanks-1:0] right_pop;
+  logic      [NumBanks-1:0] right_empty;
+  logic      [NumBanks-1:0] right_full;
+  right_t    [NumBanks-1:0] right_head;
+  logic      [NumBanks-1:0] right_ready;
+  hit_addr_t [NumBanks-1:0] right_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      home_wr_valid_q <= 1'b0;
+    end else begin
+      home_wr_valid_q <= home_keep;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    home_wr_q <= '{buffer: home_buf, addr: home_end_q[home_buf], hit: home_i.data.hit};
+  end
+
+  for (genvar queue = 0; queue < NumBanks; queue++) begin : gen_queue
+    assign left_push[queue]  = left_keep && (left_addr[1:0] == 2'(queue));
+    assign right_push[queue] = right_keep && (right_index[1:0] == 2'(queue));
+
+    wac_fifo #(
+        .Depth (LeftDepth),
+        .data_t(write_t)
+    ) u_left_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (left_push[queue]),
+        .data_i ('{buffer: left_buf, addr: left_addr, hit: left_i.data.hit}),
+        .pop_i  (left_pop[queue]),
+        .data_o (left_head[queue]),
+        .empty_o(left_empty[queue]),
+        .full_o (left_full[queue])
+    );
+
+    wac_fifo #(
+        .Depth (RightDepth),
+        .data_t(right_t)
+    ) u_right_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (right_push[queue]),
+        .data_i ('{buffer: right_buf, index: right_index, hit: right_i.data.hit}),
+        .pop_i  (right_pop[queue]),
+        .data_o (right_head[queue]),
+        .empty_o(right_empty[queue]),
+        .full_o (right_full[queue])
+    );
+
+    assign right_ready[queue] = !right_empty[queue] && home_done_q[right_head[queue].buffer];
+    assign right_addr[queue]  = home_end_q[right_head[queue].buffer]
+                              + hit_addr_t'(right_head[queue].index);
+  end
+
+  // ==========================================================================
+  // BANK WRITES
+  // ==========================================================================
+  write_t [NumBanks-1:0] bank_write;
+
+  always_comb begin
+    wr_en_o = '0;
+    bank_write = '0;
+    left_pop = '0;
+    right_pop = '0;
+
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (home_wr_valid_q && (home_wr_q.addr[1:0] == 2'(bank))) begin
+        wr_en_o[bank] = 1'b1;
+        bank_write[bank] = home_wr_q;
+      end else if (!left_empty[bank]) begin
+        wr_en_o[bank] = 1'b1;
+        bank_write[bank] = left_head[bank];
+        left_pop[bank] = 1'b1;
+      end
+      for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+        if (!wr_en_o[bank] && right_ready[queue] && (right_addr[queue][1:0] == 2'(bank))) begin
+          wr_en_o[bank] = 1'b1;
+          bank_write[bank] = '{
+              buffer: right_head[queue].buffer,
+              addr: right_addr[queue],
+              hit: right_head[queue].hit
+          };
+          right_pop[queue] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
+    assign wr_addr_o[bank] = RamAddrW'(bank_write[bank].buffer) * RamAddrW'(BankDepth)
+                           + RamAddrW'(bank_write[bank].addr[HitAddrW-1:2]);
+    assign wr_data_o[bank] = bank_write[bank].hit;
+  end
+
+  // ==========================================================================
+  // BIN INDEX
+  // ==========================================================================
+  logic [NumStreams-1:0] inc_valid;
+  buf_t [NumStreams-1:0] inc_buf;
+  bin_t [NumStreams-1:0] inc_bin;
+  logic [   NumBufs-1:0] sealed;
+
+  assign inc_valid = {right_keep, left_keep, home_keep};
+  assign inc_buf = {right_buf, left_buf, home_buf};
+  assign inc_bin = {
+    right_i.data.hit.lead[PhiW-1:BinShift],
+    left_i.data.hit.lead[PhiW-1:BinShift],
+    home_i.data.hit.lead[PhiW-1:BinShift]
+  };
+
+  wac_bin_index #(
+      .NumInc(NumStreams)
+  ) u_bin_index (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (open_i),
+      .inc_valid_i(inc_valid),
+      .inc_buf_i  (inc_buf),
+      .inc_bin_i  (inc_bin),
+      .index_i    (index_i),
+      .start_i    (start_q),
+      .idx_o      (idx_o),
+      .sealed_o   (sealed),
+      .ready_o    (ready_o)
+  );
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  `WAC_ASSERT_NEVER(HomeWrongLayer, home_i.valid && (home_i.data.layer != Layer))
+  `WAC_ASSERT_NEVER(HomeCut, home_i.cut)
+  `WAC_ASSERT_NEVER(HomeOverCap,
+                    home_keep && (home_end_q[home_buf] >= hit_addr_t'(HomeBase + MaxHome)))
+  `WAC_ASSERT_NEVER(LeftOverCap, left_keep && (start_q[left_buf] <= hit_addr_t'(HomeBase - MaxNbr)))
+  `WAC_ASSERT_NEVER(RightOverCap,
+                    right_keep && (right_count_q[right_buf] >= (NbrIndexW + 1)'(MaxNbr)))
+  `WAC_COVER(LeftQueueFull, |left_full)
+  `WAC_COVER(RightQueueFull, |right_full)
+  `WAC_COVER(RightWaitsForHome, |(~right_empty & ~right_ready))
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_stream_check
+    `WAC_ASSERT_NEVER(HitInOpenCycle,
+                      open_i.valid && inc_valid[stream] && (inc_buf[stream] == open_i.buffer))
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write_check
+    `WAC_ASSERT_NEVER(WriteAddrOverRun,
+                      wr_en_o[bank] && (bank_write[bank].addr >= hit_addr_t'(RunMax)))
+    `WAC_ASSERT_NEVER(WriteBank, wr_en_o[bank] && (bank_write[bank].addr[1:0] != 2'(bank)))
+    `WAC_ASSERT_NEVER(WriteAfterSeal, wr_en_o[bank] && ready_o[bank_write[bank].buffer])
+  end
+
+`ifndef SYNTHESIS
+  // Every kept hit is written exactly once, and before the index is ready.
+  logic [NumBufs-1:0][HitAddrW-1:0] unwritten_q;
+  logic [NumBufs-1:0][HitAddrW-1:0] unwritten_d;
+  logic [NumBufs-1:0]               left_done_q;
+  logic [NumBufs-1:0]               right_done_q;
+
+  always_comb begin
+    unwritten_d = unwritten_q;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (inc_valid[stream]) begin
+        unwritten_d[inc_buf[stream]] = unwritten_d[inc_buf[stream]] + 1'b1;
+      end
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (wr_en_o[bank]) begin
+        unwritten_d[bank_write[bank].buffer] = unwritten_d[bank_write[bank].buffer] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unwritten_q  <= '0;
+      left_done_q  <= '0;
+      right_done_q <= '0;
+    end else begin
+      unwritten_q <= unwritten_d;
+      if (left_i.last) begin
+        left_done_q[left_buf] <= 1'b1;
+      end
+      if (right_i.last) begin
+        right_done_q[right_buf] <= 1'b1;
+      end
+      if (open_i.valid) begin
+        left_done_q[open_i.buffer]  <= 1'b0;
+        right_done_q[open_i.buffer] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer_check
+    `WAC_ASSERT_NEVER(UnwrittenAtRead, ready_o[buffer] && (unwritten_q[buffer] != '0))
+    `WAC_ASSERT_NEVER(
+        UnwrittenAtOpen,
+        open_i.valid && (open_i.buffer == buf_t'(buffer)) && (unwritten_q[buffer] != '0))
+    `WAC_ASSERT_NEVER(
+        SealedBeforeSharesEnd,
+        sealed[buffer] && !(home_done_q[buffer] && left_done_q[buffer] && right_done_q[buffer]))
+  end
+`endif
+
+endmodule
