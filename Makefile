@@ -18,14 +18,16 @@ all: lint elab test
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/wac_lint.vlt -f $(RTL_F) -f $(MACROS_F)
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F) -DSYNTHESIS
 	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F)
 
 lint-format:
-	verible-verilog-format --verify $(filter %.sv,$(RTL_SRCS))
+	@status=0; for file in $(filter %.sv,$(RTL_SRCS)); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # TABLES
 tables: $(BUILD)/tables/param.hex

@@ -4,14 +4,14 @@ package wac_pkg;
   // ==========================================================================
   // EVENT TIMING
   // ==========================================================================
-  localparam int unsigned EventPeriod = 64;   // nominal cycles between events
-  localparam int unsigned StartJitter = 8;    // J, allowed lag of t0 behind s_prev + 64
-  localparam int unsigned Latency     = 384;  // release at t0 + Latency
-  localparam int unsigned WinMax      = 80;   // largest ingest window W_IN
-  localparam int unsigned SeedOffset  = 96;   // S_SEED - s
-  localparam int unsigned FitOffset   = 252;  // S_FIT - s
-  localparam int unsigned SeedBudget  = 64;   // seed arbiter steps per event
-  localparam int unsigned TimeW       = 12;   // free-running cycle counter
+  localparam int unsigned EventPeriod = 64;  // nominal cycles between events
+  localparam int unsigned StartJitter = 8;  // J, allowed lag of t0 behind s_prev + 64
+  localparam int unsigned Latency = 384;  // release at t0 + Latency
+  localparam int unsigned WinMax = 80;  // largest ingest window W_IN
+  localparam int unsigned SeedOffset = 96;  // S_SEED - s
+  localparam int unsigned FitOffset = 252;  // S_FIT - s
+  localparam int unsigned SeedBudget = 64;  // seed arbiter steps per event
+  localparam int unsigned TimeW = 12;  // free-running cycle counter
   localparam int unsigned MaxInFlight = 7;
 
   typedef logic [TimeW-1:0] time_t;
@@ -19,56 +19,56 @@ package wac_pkg;
   // ==========================================================================
   // LINKS AND EVENTS
   // ==========================================================================
-  localparam int unsigned NumLayers   = 6;
-  localparam int unsigned NumHome     = 6;
-  localparam int unsigned NumLinks    = 8;
-  localparam int unsigned LinkLeft    = 6;
-  localparam int unsigned LinkRight   = 7;
-  localparam int unsigned LinkW       = 64;
-  localparam int unsigned OutW        = 128;
-  localparam int unsigned TagW        = 8;
-  localparam int unsigned SeqW        = 8;
-  localparam int unsigned NumModules  = 8;   // modules per layer per sector
-  localparam int unsigned StripW      = 12;
-  localparam int unsigned WidthW      = 4;
-  localparam int unsigned ZSegW       = 6;
+  localparam int unsigned NumLayers = 6;
+  localparam int unsigned NumHome = 6;
+  localparam int unsigned NumLinks = 8;
+  localparam int unsigned LinkLeft = 6;
+  localparam int unsigned LinkRight = 7;
+  localparam int unsigned LinkW = 64;
+  localparam int unsigned OutW = 128;
+  localparam int unsigned TagW = 8;
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned NumModules = 8;  // modules per layer per sector
+  localparam int unsigned StripW = 12;
+  localparam int unsigned WidthW = 4;
+  localparam int unsigned ZSegW = 6;
 
-  localparam int unsigned MaxHome     = 64;  // home clusters per layer per event
-  localparam int unsigned MaxNbr      = 8;   // overlap clusters per layer per neighbor
-  localparam int unsigned MaxSeeds    = 128;
-  localparam int unsigned MaxCands    = 64;
-  localparam int unsigned MaxTracks   = 32;
+  localparam int unsigned MaxHome = 64;  // home clusters per layer per event
+  localparam int unsigned MaxNbr = 8;  // overlap clusters per layer per neighbor
+  localparam int unsigned MaxSeeds = 128;
+  localparam int unsigned MaxCands = 64;
+  localparam int unsigned MaxTracks = 32;
 
-  typedef logic [TagW-1:0]  tag_t;
-  typedef logic [SeqW-1:0]  seq_t;
-  typedef logic [2:0]       layer_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [2:0] layer_t;
 
   // link word, 64 bits, identical on home and neighbor links
   typedef struct packed {
-    tag_t                 tag;        // [63:56]
-    logic                 empty;      // [55] frame with no cluster
-    logic                 cut;        // [54] neighbor list of this layer was cut
-    layer_t               layer;      // [53:51]
-    logic [5:0]           module_id;  // [50:45]
-    logic                 row;        // [44]
-    logic [StripW-1:0]    strip;      // [43:32] first strip of the cluster
-    logic [WidthW-1:0]    width;      // [31:28] strips minus one
-    logic [ZSegW-1:0]     zseg;       // [27:22]
-    logic [21:0]          reserved;   // [21:0] ignored
+    tag_t              tag;        // [63:56]
+    logic              empty;      // [55] frame with no cluster
+    logic              cut;        // [54] neighbor list of this layer was cut
+    layer_t            layer;      // [53:51]
+    logic [5:0]        module_id;  // [50:45]
+    logic              row;        // [44]
+    logic [StripW-1:0] strip;      // [43:32] first strip of the cluster
+    logic [WidthW-1:0] width;      // [31:28] strips minus one
+    logic [ZSegW-1:0]  zseg;       // [27:22]
+    logic [21:0]       reserved;   // [21:0] ignored
   } link_word_t;
 
   // ==========================================================================
   // COORDINATES
   // ==========================================================================
-  localparam int unsigned PhiW     = 16;  // sector-local phi, 2^-16 rad, sector centre 0x8000
-  localparam int unsigned Phi0W    = 18;  // signed phi0 values inside minmax
-  localparam int unsigned ZW       = 12;  // signed z, 1 mm
-  localparam int unsigned TolW     = 12;
-  localparam int unsigned ConstW   = 16;  // signed table constants
+  localparam int unsigned PhiW = 16;  // sector-local phi, 2^-16 rad, sector centre 0x8000
+  localparam int unsigned Phi0W = 18;  // signed phi0 values inside minmax
+  localparam int unsigned ZW = 12;  // signed z, 1 mm
+  localparam int unsigned TolW = 12;
+  localparam int unsigned ConstW = 16;  // signed table constants
 
-  typedef logic        [PhiW-1:0]   phi_t;
-  typedef logic signed [Phi0W-1:0]  phi0_t;
-  typedef logic signed [ZW-1:0]     z_t;
+  typedef logic [PhiW-1:0] phi_t;
+  typedef logic signed [Phi0W-1:0] phi0_t;
+  typedef logic signed [ZW-1:0] z_t;
   typedef logic signed [ConstW-1:0] const_t;
 
   typedef enum logic [1:0] {
@@ -90,19 +90,19 @@ package wac_pkg;
   // ==========================================================================
   // HIT STORE
   // ==========================================================================
-  localparam int unsigned HitAddrW  = 7;   // address within a layer run, 0..79
-  localparam int unsigned HomeBase  = 8;   // first home address
-  localparam int unsigned RunMax    = 80;
-  localparam int unsigned NumBanks  = 4;   // banked by address mod 4
+  localparam int unsigned HitAddrW = 7;  // address within a layer run, 0..79
+  localparam int unsigned HomeBase = 8;  // first home address
+  localparam int unsigned RunMax = 80;
+  localparam int unsigned NumBanks = 4;  // banked by address mod 4
   localparam int unsigned BankDepth = 20;  // words per bank per event buffer
-  localparam int unsigned NumBufs   = 3;   // event buffers, by sequence number mod 3
-  localparam int unsigned BinShift  = 9;
-  localparam int unsigned NumBins   = 1 << (PhiW - BinShift);  // 128
-  localparam int unsigned BinW      = PhiW - BinShift;
+  localparam int unsigned NumBufs = 3;  // event buffers, by sequence number mod 3
+  localparam int unsigned BinShift = 9;
+  localparam int unsigned NumBins = 1 << (PhiW - BinShift);  // 128
+  localparam int unsigned BinW = PhiW - BinShift;
 
   typedef logic [HitAddrW-1:0] hit_addr_t;
-  typedef logic [1:0]          buf_t;
-  typedef logic [BinW-1:0]     bin_t;
+  typedef logic [1:0] buf_t;
+  typedef logic [BinW-1:0] bin_t;
 
   // edge former output towards the hit store
   typedef struct packed {
@@ -114,27 +114,27 @@ package wac_pkg;
 
   // bounds of one layer run of one event buffer
   typedef struct packed {
-    hit_addr_t start;   // lowest address in use
-    hit_addr_t stop;    // one past the highest address in use
-    hit_addr_t home_end;  // one past the last home hit
-    logic      cut_left;  // left neighbor's list of this layer was cut
+    hit_addr_t start;      // lowest address in use
+    hit_addr_t stop;       // one past the highest address in use
+    hit_addr_t home_end;   // one past the last home hit
+    logic      cut_left;   // left neighbor's list of this layer was cut
     logic      cut_right;
   } run_t;
 
   // four consecutive hits from one quad read
   typedef struct packed {
-    logic [NumBanks-1:0]           valid;
-    hit_addr_t                     base;
-    hit_t [NumBanks-1:0]           hits;   // hits[k] at base + k
+    logic [NumBanks-1:0] valid;
+    hit_addr_t           base;
+    hit_t [NumBanks-1:0] hits;   // hits[k] at base + k
   } quad_t;
 
   // ==========================================================================
   // TABLES AND PARAMETERS
   // ==========================================================================
-  localparam int unsigned NumGrid   = 32;  // curvature and cot(theta) grid points
-  localparam int unsigned NumLanes  = 8;
-  localparam int unsigned GridW     = 5;
-  localparam int unsigned NumPairs  = 3;
+  localparam int unsigned NumGrid = 32;  // curvature and cot(theta) grid points
+  localparam int unsigned NumLanes = 8;
+  localparam int unsigned GridW = 5;
+  localparam int unsigned NumPairs = 3;
   localparam int unsigned NumBanksCfg = 2;
 
   typedef logic [GridW-1:0] grid_t;
@@ -151,25 +151,25 @@ package wac_pkg;
 
   // word counts per table (32-bit words)
   localparam int unsigned ParamWords = 32;
-  localparam int unsigned GeomWords  = NumLayers * NumModules * 2;  // 96
-  localparam int unsigned RphiWords  = NumLayers * NumGrid;         // 192
-  localparam int unsigned SeedWords  = NumPairs * NumGrid;          // 96
-  localparam int unsigned RzWords    = NumLayers * NumGrid;         // 192
+  localparam int unsigned GeomWords = NumLayers * NumModules * 2;  // 96
+  localparam int unsigned RphiWords = NumLayers * NumGrid;  // 192
+  localparam int unsigned SeedWords = NumPairs * NumGrid;  // 96
+  localparam int unsigned RzWords = NumLayers * NumGrid;  // 192
 
   // parameter table word addresses
-  localparam int unsigned ParPairEnable = 0;   // [2:0]
-  localparam int unsigned ParSeedWin0   = 1;   // 1..3, [15:0] per pair
-  localparam int unsigned ParWin        = 4;   // [6:0] W_IN
-  localparam int unsigned ParHitThresh  = 5;   // [2:0] high pT, [6:4] low pT, [12:8] half width
-  localparam int unsigned ParShared     = 6;   // [2:0] N_SHARED
-  localparam int unsigned ParZ0Min      = 7;   // [11:0]
-  localparam int unsigned ParZ0Max      = 8;   // [11:0]
-  localparam int unsigned ParSector     = 9;   // [15:0] sector width in phi units
-  localparam int unsigned ParHomeLo     = 10;  // [15:0]
-  localparam int unsigned ParHomeHi     = 11;  // [15:0]
-  localparam int unsigned ParTol0       = 12;  // 12..17, [11:0] edge tolerance per layer
-  localparam int unsigned ParMaxW0      = 18;  // 18..23, [11:0] largest hit width per layer
-  localparam int unsigned ParPtThresh0  = 24;  // 24..31, selector thresholds
+  localparam int unsigned ParPairEnable = 0;  // [2:0]
+  localparam int unsigned ParSeedWin0 = 1;  // 1..3, [15:0] per pair
+  localparam int unsigned ParWin = 4;  // [6:0] W_IN
+  localparam int unsigned ParHitThresh = 5;  // [2:0] high pT, [6:4] low pT, [12:8] half width
+  localparam int unsigned ParShared = 6;  // [2:0] N_SHARED
+  localparam int unsigned ParZ0Min = 7;  // [11:0]
+  localparam int unsigned ParZ0Max = 8;  // [11:0]
+  localparam int unsigned ParSector = 9;  // [15:0] sector width in phi units
+  localparam int unsigned ParHomeLo = 10;  // [15:0]
+  localparam int unsigned ParHomeHi = 11;  // [15:0]
+  localparam int unsigned ParTol0 = 12;  // 12..17, [11:0] edge tolerance per layer
+  localparam int unsigned ParMaxW0 = 18;  // 18..23, [11:0] largest hit width per layer
+  localparam int unsigned ParPtThresh0 = 24;  // 24..31, selector thresholds
 
   // geometry entry, two words
   typedef struct packed {
@@ -182,51 +182,51 @@ package wac_pkg;
 
   // event-processing parameters of one bank
   typedef struct packed {
-    logic [NumPairs-1:0]                 pair_enable;
-    logic [NumPairs-1:0][15:0]           seed_win;
-    logic [6:0]                          win_in;
-    logic [2:0]                          nhit_high;
-    logic [2:0]                          nhit_low;
-    logic [4:0]                          pt_half_width;
-    logic [2:0]                          n_shared;
-    z_t                                  z0_min;
-    z_t                                  z0_max;
-    phi_t                                sector_width;
-    phi_t                                home_lo;
-    phi_t                                home_hi;
-    logic [NumLayers-1:0][TolW-1:0]      tol;
-    logic [NumLayers-1:0][TolW-1:0]      max_width;
+    logic [NumPairs-1:0]            pair_enable;
+    logic [NumPairs-1:0][15:0]      seed_win;
+    logic [6:0]                     win_in;
+    logic [2:0]                     nhit_high;
+    logic [2:0]                     nhit_low;
+    logic [4:0]                     pt_half_width;
+    logic [2:0]                     n_shared;
+    z_t                             z0_min;
+    z_t                             z0_max;
+    phi_t                           sector_width;
+    phi_t                           home_lo;
+    phi_t                           home_hi;
+    logic [NumLayers-1:0][TolW-1:0] tol;
+    logic [NumLayers-1:0][TolW-1:0] max_width;
   } params_t;
 
   // ==========================================================================
   // EVENT DESCRIPTOR AND FLAGS
   // ==========================================================================
   typedef struct packed {
-    logic [NumLayers-1:0] trunc;        // home layer over 64 clusters
-    logic                 nbr_trunc;    // neighbor layer over 8 clusters
+    logic [NumLayers-1:0] trunc;         // home layer over 64 clusters
+    logic                 nbr_trunc;     // neighbor layer over 8 clusters
     logic                 late_word;
     logic                 order_err;
-    logic                 early_prev;   // an early event was dropped since the last header
-    logic                 overrun_prev; // an overrun event was dropped since the last header
-    logic                 no_tlast;     // a link started a new tag without TLAST
-    logic                 seed_cut;     // seed budget ended with anchors not examined
-    logic                 seed_wide;    // a seed range wider than 8 grid points
-    logic                 third_hit;    // a third hit overlapped a road window
-    logic                 cand_cut;     // candidates over the cap of 64
-    logic                 hyp_drop;     // live hypotheses dropped
-    logic                 xsec_drop;    // candidates dropped by the ownership rule
+    logic                 early_prev;    // an early event was dropped since the last header
+    logic                 overrun_prev;  // an overrun event was dropped since the last header
+    logic                 no_tlast;      // a link started a new tag without TLAST
+    logic                 seed_cut;      // seed budget ended with anchors not examined
+    logic                 seed_wide;     // a seed range wider than 8 grid points
+    logic                 third_hit;     // a third hit overlapped a road window
+    logic                 cand_cut;      // candidates over the cap of 64
+    logic                 hyp_drop;      // live hypotheses dropped
+    logic                 xsec_drop;     // candidates dropped by the ownership rule
   } evt_flags_t;
 
   localparam int unsigned FlagsW = $bits(evt_flags_t);
 
   typedef struct packed {
-    seq_t        seq;
-    buf_t        buffer;   // hit-store buffer, advances mod 3 per accepted event
-    tag_t        tag;
-    time_t       t0;
-    time_t       s;
-    logic        bank;
-    evt_flags_t  flags;
+    seq_t       seq;
+    buf_t       buffer;  // hit-store buffer, advances mod 3 per accepted event
+    tag_t       tag;
+    time_t      t0;
+    time_t      s;
+    logic       bank;
+    evt_flags_t flags;
   } evt_desc_t;
 
   // event strobe, one cycle, at S_SEED, S_FIT or release
@@ -246,43 +246,43 @@ package wac_pkg;
   // SEEDS AND CANDIDATES
   // ==========================================================================
   typedef enum logic [1:0] {
-    PairP0 = 2'd0,   // inner 0, anchor 5
-    PairP1 = 2'd1,   // inner 1, anchor 5
-    PairP2 = 2'd2    // inner 0, anchor 4
+    PairP0 = 2'd0,  // inner 0, anchor 5
+    PairP1 = 2'd1,  // inner 1, anchor 5
+    PairP2 = 2'd2   // inner 0, anchor 4
   } pair_e;
 
   typedef struct packed {
-    seq_t                 seq;
-    buf_t                 buffer;
-    logic                 bank;
-    pair_e                pair;
-    hit_addr_t            inner_addr;
-    hit_addr_t            anchor_addr;
-    hit_t                 inner;
-    hit_t                 anchor;
-    grid_t                base;       // first of the 8 lanes
-    logic [NumLanes-1:0]  live;       // lanes compatible with the two hits
-    logic                 wide;
+    seq_t                seq;
+    buf_t                buffer;
+    logic                bank;
+    pair_e               pair;
+    hit_addr_t           inner_addr;
+    hit_addr_t           anchor_addr;
+    hit_t                inner;
+    hit_t                anchor;
+    grid_t               base;         // first of the 8 lanes
+    logic [NumLanes-1:0] live;         // lanes compatible with the two hits
+    logic                wide;
   } seed_t;
 
   typedef struct packed {
-    phi_t centre;   // (lead + trail) / 2
+    phi_t centre;  // (lead + trail) / 2
     z_t   z_lo;
     z_t   z_hi;
   } cand_point_t;
 
   typedef struct packed {
-    seq_t                                 seq;
-    logic                                 bank;
-    pair_e                                pair;
-    logic [NumLayers-1:0]                 mask;
-    hit_addr_t [NumLayers-1:0]            addr;
-    cand_point_t [NumLayers-1:0]          point;
-    grid_t                                lane;      // best grid point
-    phi0_t                                phi0_max;  // best lane interval
-    phi0_t                                phi0_min;
-    grid_t                                base;
-    logic [NumLanes-1:0]                  live;
+    seq_t                        seq;
+    logic                        bank;
+    pair_e                       pair;
+    logic [NumLayers-1:0]        mask;
+    hit_addr_t [NumLayers-1:0]   addr;
+    cand_point_t [NumLayers-1:0] point;
+    grid_t                       lane;      // best grid point
+    phi0_t                       phi0_max;  // best lane interval
+    phi0_t                       phi0_min;
+    grid_t                       base;
+    logic [NumLanes-1:0]         live;
   } cand_t;
 
   // ==========================================================================
@@ -296,53 +296,53 @@ package wac_pkg;
   } beat_e;
 
   localparam int unsigned NumClasses = 8;
-  localparam int unsigned FitW       = 18;
+  localparam int unsigned FitW = 18;
 
   typedef struct packed {
-    beat_e                          kind;        // [127:124]
-    tag_t                           tag;         // [123:116]
-    seq_t                           seq;         // [115:108]
-    logic [7:0]                     lost;        // [107:100] events lost since last header
-    logic [5:0]                     ntracks;     // [99:94]
-    logic [NumClasses-1:0][5:0]     class_count; // [93:46]
-    evt_flags_t                     flags;       // [45:28]
-    logic [27:0]                    reserved;
+    beat_e                      kind;         // [127:124]
+    tag_t                       tag;          // [123:116]
+    seq_t                       seq;          // [115:108]
+    logic [7:0]                 lost;         // [107:100] events lost since last header
+    logic [5:0]                 ntracks;      // [99:94]
+    logic [NumClasses-1:0][5:0] class_count;  // [93:46]
+    evt_flags_t                 flags;        // [45:28]
+    logic [27:0]                reserved;
   } header_beat_t;
 
   typedef struct packed {
-    beat_e                 kind;      // [127:124]
-    logic signed [FitW-1:0] rho;      // [123:106] curvature, 2^-20 per m
-    logic signed [FitW-1:0] phi0;     // [105:88] 2^-16 rad
-    logic signed [FitW-1:0] cot;      // [87:70] 2^-16
-    logic signed [FitW-1:0] z0;       // [69:52] 2^-6 mm
-    logic [15:0]           chi2;      // [51:36] 2^-4, saturating
-    logic [NumLayers-1:0]  mask;      // [35:30]
-    logic [2:0]            cls;       // [29:27]
-    grid_t                 rphi_lane; // [26:22]
-    grid_t                 rz_lane;   // [21:17]
-    logic [16:0]           reserved;
+    beat_e                  kind;       // [127:124]
+    logic signed [FitW-1:0] rho;        // [123:106] curvature, 2^-20 per m
+    logic signed [FitW-1:0] phi0;       // [105:88] 2^-16 rad
+    logic signed [FitW-1:0] cot;        // [87:70] 2^-16
+    logic signed [FitW-1:0] z0;         // [69:52] 2^-6 mm
+    logic [15:0]            chi2;       // [51:36] 2^-4, saturating
+    logic [NumLayers-1:0]   mask;       // [35:30]
+    logic [2:0]             cls;        // [29:27]
+    grid_t                  rphi_lane;  // [26:22]
+    grid_t                  rz_lane;    // [21:17]
+    logic [16:0]            reserved;
   } track_beat_t;
 
   typedef struct packed {
-    beat_e          kind;   // [127:124]
-    tag_t           tag;    // [123:116]
-    seq_t           seq;    // [115:108]
-    logic [107:0]   reserved;
+    beat_e        kind;      // [127:124]
+    tag_t         tag;       // [123:116]
+    seq_t         seq;       // [115:108]
+    logic [107:0] reserved;
   } close_beat_t;
 
   // ==========================================================================
   // REGISTERS
   // ==========================================================================
   localparam int unsigned ApbAddrW = 12;
-  localparam logic [31:0] BlockId  = 32'h5741_0100;
+  localparam logic [31:0] BlockId = 32'h5741_0100;
 
-  localparam logic [ApbAddrW-1:0] RegId      = 12'h000;
-  localparam logic [ApbAddrW-1:0] RegCtrl    = 12'h004;
-  localparam logic [ApbAddrW-1:0] RegStatus  = 12'h008;
-  localparam logic [ApbAddrW-1:0] RegTblSel  = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegTblSel = 12'h00C;
   localparam logic [ApbAddrW-1:0] RegTblAddr = 12'h010;
   localparam logic [ApbAddrW-1:0] RegTblData = 12'h014;
-  localparam logic [ApbAddrW-1:0] RegCount0  = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegCount0 = 12'h100;
 
   typedef enum logic [4:0] {
     CntClusterTrunc = 5'd0,
@@ -367,29 +367,29 @@ package wac_pkg;
   } counter_e;
 
   localparam int unsigned NumCounters = 19;
-  localparam int unsigned CntIncW     = 5;
+  localparam int unsigned CntIncW = 5;
 
   typedef logic [NumCounters-1:0][CntIncW-1:0] cnt_inc_t;
 
   // ==========================================================================
   // UNIT INTERFACES
   // ==========================================================================
-  localparam int unsigned RoadLatency  = 3;  // road request to quad response
+  localparam int unsigned RoadLatency = 3;  // road request to quad response
   localparam int unsigned RangeLatency = 1;  // range request to response
-  localparam int unsigned QuadLatency  = 2;  // quad request to response
-  localparam int unsigned IndexOffset  = 88; // index build strobe at s + 88
-  localparam int unsigned NumSgQuads   = 5;  // seed-generator read copies
-  localparam int unsigned NumRanges    = 3;  // seed-generator range lookups
+  localparam int unsigned QuadLatency = 2;  // quad request to response
+  localparam int unsigned IndexOffset = 88;  // index build strobe at s + 88
+  localparam int unsigned NumSgQuads = 5;  // seed-generator read copies
+  localparam int unsigned NumRanges = 3;  // seed-generator range lookups
   localparam int unsigned NumResultBufs = 8;
-  localparam int unsigned ReleaseLead  = 2;  // release strobe at t0 + 384 - ReleaseLead
-  localparam int unsigned SeedLatency  = 9;  // S_SEED to the seeds of step 0
+  localparam int unsigned ReleaseLead = 2;  // release strobe at t0 + 384 - ReleaseLead
+  localparam int unsigned SeedLatency = 9;  // S_SEED to the seeds of step 0
 
   // seed-generator copy numbers
-  localparam int unsigned SgCopyP0Inner  = 0;  // layer 0
-  localparam int unsigned SgCopyP2Inner  = 1;  // layer 0
-  localparam int unsigned SgCopyP1Inner  = 2;  // layer 1
-  localparam int unsigned SgCopyAnchorB  = 3;  // layer 4
-  localparam int unsigned SgCopyAnchorA  = 4;  // layer 5
+  localparam int unsigned SgCopyP0Inner = 0;  // layer 0
+  localparam int unsigned SgCopyP2Inner = 1;  // layer 0
+  localparam int unsigned SgCopyP1Inner = 2;  // layer 1
+  localparam int unsigned SgCopyAnchorB = 3;  // layer 4
+  localparam int unsigned SgCopyAnchorA = 4;  // layer 5
 
   // edge former to hit store; end marks the close of this link's share
   typedef struct packed {

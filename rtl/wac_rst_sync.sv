@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, release after two clock edges.
 module wac_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;

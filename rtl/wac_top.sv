@@ -2,32 +2,32 @@
 module wac_top
   import wac_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // cluster links, 0 to 5 home layers, 6 left and 7 right neighbor
-  input  logic [NumLinks-1:0]              link_tvalid_i,
-  output logic [NumLinks-1:0]              link_tready_o,
-  input  logic [NumLinks-1:0][LinkW-1:0]   link_tdata_i,
-  input  logic [NumLinks-1:0]              link_tlast_i,
+    // cluster links, 0 to 5 home layers, 6 left and 7 right neighbor
+    input  logic [NumLinks-1:0]            link_tvalid_i,
+    output logic [NumLinks-1:0]            link_tready_o,
+    input  logic [NumLinks-1:0][LinkW-1:0] link_tdata_i,
+    input  logic [NumLinks-1:0]            link_tlast_i,
 
-  // track output
-  output logic                             out_tvalid_o,
-  input  logic                             out_tready_i,
-  output logic [OutW-1:0]                  out_tdata_o,
-  output logic                             out_tlast_o,
+    // track output
+    output logic            out_tvalid_o,
+    input  logic            out_tready_i,
+    output logic [OutW-1:0] out_tdata_o,
+    output logic            out_tlast_o,
 
-  // configuration
-  input  logic                             psel_i,
-  input  logic                             penable_i,
-  input  logic                             pwrite_i,
-  input  logic [ApbAddrW-1:0]              paddr_i,
-  input  logic [31:0]                      pwdata_i,
-  input  logic [3:0]                       pstrb_i,
-  input  logic [2:0]                       pprot_i,
-  output logic [31:0]                      prdata_o,
-  output logic                             pready_o,
-  output logic                             pslverr_o
+    // configuration
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [        31:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [        31:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o
 );
 
   // ==========================================================================
@@ -36,29 +36,29 @@ module wac_top
   logic rst_n;
 
   wac_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // ==========================================================================
   // CONFIGURATION
   // ==========================================================================
-  logic                                                    enable;
-  logic                                                    active_bank;
-  logic                                                    armed;
-  logic [NumBanksCfg-1:0]                                  bank_busy;
-  logic [3:0]                                              in_flight;
-  params_t [NumBanksCfg-1:0]                               params;
-  geom_t [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0]  geom;
-  const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0]    rphi_const;
-  const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0]     seed_const;
-  cnt_inc_t                                                cnt_inc;
-  cnt_inc_t                                                ingest_cnt;
-  cnt_inc_t                                                store_cnt;
-  cnt_inc_t                                                seed_cnt;
-  cnt_inc_t                                                rphi_cnt;
-  cnt_inc_t                                                out_cnt;
+  logic                                                      enable;
+  logic                                                      active_bank;
+  logic                                                      armed;
+  logic     [NumBanksCfg-1:0]                                bank_busy;
+  logic     [            3:0]                                in_flight;
+  params_t  [NumBanksCfg-1:0]                                params;
+  geom_t    [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom;
+  const_t   [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_const;
+  const_t   [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seed_const;
+  cnt_inc_t                                                  cnt_inc;
+  cnt_inc_t                                                  ingest_cnt;
+  cnt_inc_t                                                  store_cnt;
+  cnt_inc_t                                                  seed_cnt;
+  cnt_inc_t                                                  rphi_cnt;
+  cnt_inc_t                                                  out_cnt;
 
   always_comb begin
     for (int unsigned counter = 0; counter < NumCounters; counter++) begin
@@ -68,72 +68,72 @@ module wac_top
   end
 
   wac_config u_config (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .psel_i       (psel_i),
-    .penable_i    (penable_i),
-    .pwrite_i     (pwrite_i),
-    .paddr_i      (paddr_i),
-    .pwdata_i     (pwdata_i),
-    .pstrb_i      (pstrb_i),
-    .pprot_i      (pprot_i),
-    .prdata_o     (prdata_o),
-    .pready_o     (pready_o),
-    .pslverr_o    (pslverr_o),
-    .enable_o     (enable),
-    .active_bank_o(active_bank),
-    .armed_i      (armed),
-    .bank_busy_i  (bank_busy),
-    .in_flight_i  (in_flight),
-    .params_o     (params),
-    .geom_o       (geom),
-    .rphi_o       (rphi_const),
-    .seedc_o      (seed_const),
-    .cnt_inc_i    (cnt_inc)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .enable_o     (enable),
+      .active_bank_o(active_bank),
+      .armed_i      (armed),
+      .bank_busy_i  (bank_busy),
+      .in_flight_i  (in_flight),
+      .params_o     (params),
+      .geom_o       (geom),
+      .rphi_o       (rphi_const),
+      .seedc_o      (seed_const),
+      .cnt_inc_i    (cnt_inc)
   );
 
   // ==========================================================================
   // INGEST AND EVENT TIMER
   // ==========================================================================
-  logic [NumLinks-1:0]        word_valid;
-  link_word_t [NumLinks-1:0]  word;
-  logic [NumLinks-1:0]        word_end;
-  seq_t [NumLinks-1:0]        word_end_seq;
-  buf_t [NumLinks-1:0]        word_end_buf;
-  seq_t [NumLinks-1:0]        word_seq;
-  buf_t [NumLinks-1:0]        word_buf;
-  logic [NumLinks-1:0]        word_bank;
+  logic        [NumLinks-1:0] word_valid;
+  link_word_t  [NumLinks-1:0] word;
+  logic        [NumLinks-1:0] word_end;
+  seq_t        [NumLinks-1:0] word_end_seq;
+  buf_t        [NumLinks-1:0] word_end_buf;
+  seq_t        [NumLinks-1:0] word_seq;
+  buf_t        [NumLinks-1:0] word_buf;
+  logic        [NumLinks-1:0] word_bank;
   buf_strobe_t                evt_open;
   buf_strobe_t                index_strobe;
   evt_strobe_t                seed_start;
   evt_strobe_t                release_strobe;
 
   wac_ingest u_ingest (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .link_tvalid_i(link_tvalid_i),
-    .link_tready_o(link_tready_o),
-    .link_tdata_i (link_tdata_i),
-    .link_tlast_i (link_tlast_i),
-    .enable_i     (enable),
-    .active_bank_i(active_bank),
-    .params_i     (params),
-    .armed_o      (armed),
-    .bank_busy_o  (bank_busy),
-    .in_flight_o  (in_flight),
-    .word_valid_o (word_valid),
-    .word_o       (word),
-    .word_end_o   (word_end),
-    .word_end_seq_o(word_end_seq),
-    .word_end_buf_o(word_end_buf),
-    .word_seq_o   (word_seq),
-    .word_buf_o   (word_buf),
-    .word_bank_o  (word_bank),
-    .evt_open_o   (evt_open),
-    .index_o      (index_strobe),
-    .seed_start_o (seed_start),
-    .release_o    (release_strobe),
-    .cnt_inc_o    (ingest_cnt)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .link_tvalid_i (link_tvalid_i),
+      .link_tready_o (link_tready_o),
+      .link_tdata_i  (link_tdata_i),
+      .link_tlast_i  (link_tlast_i),
+      .enable_i      (enable),
+      .active_bank_i (active_bank),
+      .params_i      (params),
+      .armed_o       (armed),
+      .bank_busy_o   (bank_busy),
+      .in_flight_o   (in_flight),
+      .word_valid_o  (word_valid),
+      .word_o        (word),
+      .word_end_o    (word_end),
+      .word_end_seq_o(word_end_seq),
+      .word_end_buf_o(word_end_buf),
+      .word_seq_o    (word_seq),
+      .word_buf_o    (word_buf),
+      .word_bank_o   (word_bank),
+      .evt_open_o    (evt_open),
+      .index_o       (index_strobe),
+      .seed_start_o  (seed_start),
+      .release_o     (release_strobe),
+      .cnt_inc_o     (ingest_cnt)
   );
 
   // ==========================================================================
@@ -146,75 +146,75 @@ module wac_top
                               (link == LinkRight) ? SrcRight : SrcHome;
 
     wac_edge_former #(
-      .Source(Source)
+        .Source(Source)
     ) u_edge_former (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .word_valid_i(word_valid[link]),
-      .word_i      (word[link]),
-      .word_end_i  (word_end[link]),
-      .word_end_seq_i(word_end_seq[link]),
-      .word_end_buf_i(word_end_buf[link]),
-      .word_seq_i  (word_seq[link]),
-      .word_buf_i  (word_buf[link]),
-      .word_bank_i (word_bank[link]),
-      .geom_i      (geom),
-      .params_i    (params),
-      .hit_o       (ef_out[link])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .word_valid_i  (word_valid[link]),
+        .word_i        (word[link]),
+        .word_end_i    (word_end[link]),
+        .word_end_seq_i(word_end_seq[link]),
+        .word_end_buf_i(word_end_buf[link]),
+        .word_seq_i    (word_seq[link]),
+        .word_buf_i    (word_buf[link]),
+        .word_bank_i   (word_bank[link]),
+        .geom_i        (geom),
+        .params_i      (params),
+        .hit_o         (ef_out[link])
     );
   end
 
   // ==========================================================================
   // HIT STORE
   // ==========================================================================
-  run_t [NumBufs-1:0][NumLayers-1:0]   run;
-  road_req_t [1:0][NumLayers-1:0]      road_req;
-  quad_t [1:0][NumLayers-1:0]          road_rsp;
-  range_req_t [NumRanges-1:0]          range_req;
-  range_rsp_t [NumRanges-1:0]          range_rsp;
-  quad_req_t [NumSgQuads-1:0]          quad_req;
-  quad_t [NumSgQuads-1:0]              quad_rsp;
-  flag_report_t                        store_flag;
+  run_t         [   NumBufs-1:0][NumLayers-1:0] run;
+  road_req_t    [           1:0][NumLayers-1:0] road_req;
+  quad_t        [           1:0][NumLayers-1:0] road_rsp;
+  range_req_t   [ NumRanges-1:0]                range_req;
+  range_rsp_t   [ NumRanges-1:0]                range_rsp;
+  quad_req_t    [NumSgQuads-1:0]                quad_req;
+  quad_t        [NumSgQuads-1:0]                quad_rsp;
+  flag_report_t                                 store_flag;
 
   wac_hit_store u_hit_store (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .hit_i      (ef_out),
-    .evt_open_i (evt_open),
-    .index_i    (index_strobe),
-    .run_o      (run),
-    .road_req_i (road_req),
-    .road_rsp_o (road_rsp),
-    .range_req_i(range_req),
-    .range_rsp_o(range_rsp),
-    .quad_req_i (quad_req),
-    .quad_rsp_o (quad_rsp),
-    .flag_o     (store_flag),
-    .cnt_inc_o  (store_cnt)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .hit_i      (ef_out),
+      .evt_open_i (evt_open),
+      .index_i    (index_strobe),
+      .run_o      (run),
+      .road_req_i (road_req),
+      .road_rsp_o (road_rsp),
+      .range_req_i(range_req),
+      .range_rsp_o(range_rsp),
+      .quad_req_i (quad_req),
+      .quad_rsp_o (quad_rsp),
+      .flag_o     (store_flag),
+      .cnt_inc_o  (store_cnt)
   );
 
   // ==========================================================================
   // SEED GENERATOR
   // ==========================================================================
-  logic [1:0]  seed_valid;
+  logic [1:0] seed_valid;
   seed_t [1:0] seed;
   flag_report_t seed_flag;
 
   wac_seed_gen u_seed_gen (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .seed_start_i(seed_start),
-    .params_i    (params),
-    .seedc_i     (seed_const),
-    .run_i       (run),
-    .range_req_o (range_req),
-    .range_rsp_i (range_rsp),
-    .quad_req_o  (quad_req),
-    .quad_rsp_i  (quad_rsp),
-    .seed_valid_o(seed_valid),
-    .seed_o      (seed),
-    .flag_o      (seed_flag),
-    .cnt_inc_o   (seed_cnt)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .seed_start_i(seed_start),
+      .params_i    (params),
+      .seedc_i     (seed_const),
+      .run_i       (run),
+      .range_req_o (range_req),
+      .range_rsp_i (range_rsp),
+      .quad_req_o  (quad_req),
+      .quad_rsp_i  (quad_rsp),
+      .seed_valid_o(seed_valid),
+      .seed_o      (seed),
+      .flag_o      (seed_flag),
+      .cnt_inc_o   (seed_cnt)
   );
 
   // ==========================================================================
@@ -226,20 +226,20 @@ module wac_top
   flag_report_t rphi_flag;
 
   wac_rphi u_rphi (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .seed_valid_i(seed_valid),
-    .seed_i      (seed),
-    .params_i    (params),
-    .rphi_i      (rphi_const),
-    .run_i       (run),
-    .road_req_o  (road_req),
-    .road_rsp_i  (road_rsp),
-    .cand_valid_o(cand_valid),
-    .cand_o      (cand),
-    .cand_ready_i(cand_ready),
-    .flag_o      (rphi_flag),
-    .cnt_inc_o   (rphi_cnt)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .seed_valid_i(seed_valid),
+      .seed_i      (seed),
+      .params_i    (params),
+      .rphi_i      (rphi_const),
+      .run_i       (run),
+      .road_req_o  (road_req),
+      .road_rsp_i  (road_rsp),
+      .cand_valid_o(cand_valid),
+      .cand_o      (cand),
+      .cand_ready_i(cand_ready),
+      .flag_o      (rphi_flag),
+      .cnt_inc_o   (rphi_cnt)
   );
 
   // ==========================================================================
@@ -247,26 +247,26 @@ module wac_top
   // ==========================================================================
   // Until the fitter and selector exist, candidates go straight to the output
   // as tracks that carry their minmax estimates.
-  track_t              track;
-  flag_report_t [2:0]  flag_reports;
+  track_t             track;
+  flag_report_t [2:0] flag_reports;
 
   assign track.seq    = cand.seq;
   assign track.beat   = cand_to_track(cand);
   assign flag_reports = {rphi_flag, seed_flag, store_flag};
 
   wac_out_sched u_out_sched (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .track_valid_i(cand_valid),
-    .track_i      (track),
-    .track_ready_o(cand_ready),
-    .flag_i       (flag_reports),
-    .release_i    (release_strobe),
-    .out_tvalid_o (out_tvalid_o),
-    .out_tready_i (out_tready_i),
-    .out_tdata_o  (out_tdata_o),
-    .out_tlast_o  (out_tlast_o),
-    .cnt_inc_o    (out_cnt)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .track_valid_i(cand_valid),
+      .track_i      (track),
+      .track_ready_o(cand_ready),
+      .flag_i       (flag_reports),
+      .release_i    (release_strobe),
+      .out_tvalid_o (out_tvalid_o),
+      .out_tready_i (out_tready_i),
+      .out_tdata_o  (out_tdata_o),
+      .out_tlast_o  (out_tlast_o),
+      .cnt_inc_o    (out_cnt)
   );
 
 endmodule

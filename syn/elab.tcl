@@ -1,5 +1,4 @@
 set root $::env(WAC_ROOT)
-set build $::env(BUILD)
 
 # Macros are black boxes described by their Liberty views.
 foreach macro {fakeregfile_64x64 fakeregfile_128x64} {
