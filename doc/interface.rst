@@ -185,15 +185,17 @@ An event closes when all eight links have ended their shares or at
 t0 + W_IN, whichever comes first. W_IN is a parameter (at most 80), and the
 window holds the cycles t0 to t0 + W_IN - 1. The close ends every share
 still open, as a forced end without a flag. Words of a closed event are late
-words. A late word sets ``late_word`` in the newest
-framed event that will be released, and counts.
+words. A late word taken in cycle c sets ``late_word`` in the newest accepted
+event with c < t0 + 380, because that event's header is not yet built, and
+counts. When no such event exists it only counts.
 
 A new event gets its internal start s = max(t0, s_prev + 64), where s_prev is
 the start of the previous accepted event. The event is early when
 t0 < s_prev + 56. An early event takes a slot and absorbs its words until it
 closes, but it is never released, takes no sequence number, and sets
 ``early_prev`` in the next accepted event's header. The first event after
-reset or enable has no s_prev and is never early.
+reset has no s_prev and is never early. Enable and disable leave s_prev as it
+is, so an event after a quick re-enable can be early.
 
 An accepted event gets the next sequence number (8 bits, wrapping, 0 first
 after reset) and the next hit-store buffer, which counts 0, 1, 2, 0 and so
@@ -206,15 +208,20 @@ Each accepted event is released at exactly t0 + 384. Two internal points in
 time are fixed to s: the bin index is built at s + 88, seeding starts at
 S_SEED = s + 96, and the fitter starts at S_FIT = s + 252.
 
-Caps on words:
+Checks and caps on the words of an accepted event, in this order:
 
-- Home layer: the first 64 cluster words of the share are kept. Further
-  words are dropped, set ``trunc[layer]`` and count as cluster truncations.
-- Neighbor layer: the first 8 cluster words per layer per neighbor are kept.
-  Further words are dropped, set ``nbr_trunc`` and count as neighbor
+- A home word whose ``layer`` differs from its link, a neighbor word with
+  layer 6 or 7, or a word with a reserved module number, is dropped as an
+  order error. Empty-frame words are not checked.
+- Home layer: the first 64 well-formed cluster words of the share are kept.
+  Further words are dropped, set ``trunc[layer]`` and count as cluster
   truncations.
-- A home word whose ``layer`` differs from its link, or a word with a
-  reserved module number, is dropped as an order error.
+- Neighbor layer: the first 8 well-formed cluster words per layer per
+  neighbor are kept. Further words are dropped, set ``nbr_trunc`` and count
+  as neighbor truncations.
+
+Words absorbed by an early or overrun event are neither checked nor counted,
+except that a forced end of one of its shares counts as a missing TLAST.
 
 Enable and disable
 ------------------
