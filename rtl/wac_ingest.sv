@@ -1,0 +1,295 @@
+// Ingest of the eight cluster links, event framing and the event timer.
+module wac_ingest
+  import wac_pkg::*;
+(
+    input logic clk_i,
+    // The disable iff of the assertion macros counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // cluster links
+    input  logic [NumLinks-1:0]            link_tvalid_i,
+    output logic [NumLinks-1:0]            link_tready_o,
+    input  logic [NumLinks-1:0][LinkW-1:0] link_tdata_i,
+    input  logic [NumLinks-1:0]            link_tlast_i,
+
+    // configuration
+    input  logic                      enable_i,
+    input  logic                      active_bank_i,
+    input  params_t [NumBanksCfg-1:0] params_i,
+    output logic                      armed_o,
+    output logic    [NumBanksCfg-1:0] bank_busy_o,
+    output logic    [            3:0] in_flight_o,
+
+    // words towards the edge formers
+    output logic       [NumLinks-1:0] word_valid_o,
+    output link_word_t [NumLinks-1:0] word_o,
+    output logic       [NumLinks-1:0] word_end_o,
+    output seq_t       [NumLinks-1:0] word_end_seq_o,
+    output buf_t       [NumLinks-1:0] word_end_buf_o,
+    output seq_t       [NumLinks-1:0] word_seq_o,
+    output buf_t       [NumLinks-1:0] word_buf_o,
+    output logic       [NumLinks-1:0] word_bank_o,
+
+    // event strobes
+    output buf_strobe_t evt_open_o,
+    output buf_strobe_t index_o,
+    output evt_strobe_t seed_start_o,
+    output evt_strobe_t release_o,
+    output cnt_inc_t    cnt_inc_o
+);
+
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned EntryW = $clog2(MaxInFlight);
+  localparam int unsigned NumEnds = 3;
+
+  // ==========================================================================
+  // INPUT REGISTER
+  // ==========================================================================
+  logic                      tready_q;
+  logic       [NumLinks-1:0] in_valid_q;
+  link_word_t [NumLinks-1:0] in_word_q;
+  logic       [NumLinks-1:0] in_last_q;
+  logic                      in_enable_q;
+  logic                      in_bank_q;
+  time_t                     time_q;  // input cycle of the words held here
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q    <= 1'b0;
+      in_valid_q  <= '0;
+      in_last_q   <= '0;
+      in_enable_q <= 1'b0;
+      in_bank_q   <= 1'b0;
+      time_q      <= '0;
+    end else begin
+      tready_q    <= 1'b1;
+      in_valid_q  <= link_tvalid_i & {NumLinks{tready_q}};
+      in_last_q   <= link_tlast_i;
+      in_enable_q <= enable_i;
+      in_bank_q   <= active_bank_i;
+      time_q      <= time_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_word_q <= link_tdata_i;
+  end
+
+  assign link_tready_o = {NumLinks{tready_q}};
+
+  // ==========================================================================
+  // WINDOW
+  // ==========================================================================
+  // W_IN of zero is taken as one so that the opening word belongs to its event.
+  logic [6:0] win_in;
+  logic [6:0] window;
+
+  assign win_in = params_i[in_bank_q].win_in;
+  assign window = (win_in > 7'(WinMax)) ? 7'(WinMax) : (win_in == '0) ? 7'd1 : win_in;
+
+  // ==========================================================================
+  // FRAMER AND EVENT TIMER
+  // ==========================================================================
+  logic                                      early;
+  logic                                      overrun;
+  seq_t                                      open_seq;
+  buf_t                                      open_buf;
+  logic       [     EntryW-1:0]              open_entry;
+  logic       [MaxInFlight-1:0]              entry_valid;
+  tag_t       [MaxInFlight-1:0]              entry_tag;
+  logic                                      alloc;
+  tag_t                                      alloc_tag;
+  evt_flags_t                                alloc_flags;
+  logic       [   NumSlots-1:0]              flag_valid;
+  logic       [   NumSlots-1:0][ EntryW-1:0] flag_entry;
+  evt_flags_t [   NumSlots-1:0]              flag_bits;
+  logic                                      late;
+  logic                                      restart;
+  logic       [   NumLinks-1:0]              fwd_valid;
+  seq_t       [   NumLinks-1:0]              fwd_seq;
+  buf_t       [   NumLinks-1:0]              fwd_buf;
+  logic       [   NumLinks-1:0]              fwd_bank;
+  logic       [   NumLinks-1:0][NumEnds-1:0] end_valid;
+  seq_t       [   NumLinks-1:0][NumEnds-1:0] end_seq;
+  buf_t       [   NumLinks-1:0][NumEnds-1:0] end_buf;
+  cnt_inc_t                                  cnt_inc;
+
+  wac_ingest_framer u_framer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (in_valid_q),
+      .word_i       (in_word_q),
+      .last_i       (in_last_q),
+      .enable_i     (in_enable_q),
+      .bank_i       (in_bank_q),
+      .window_i     (window),
+      .early_i      (early),
+      .overrun_i    (overrun),
+      .open_seq_i   (open_seq),
+      .open_buf_i   (open_buf),
+      .open_entry_i (open_entry),
+      .entry_valid_i(entry_valid),
+      .entry_tag_i  (entry_tag),
+      .alloc_o      (alloc),
+      .alloc_tag_o  (alloc_tag),
+      .alloc_flags_o(alloc_flags),
+      .flag_valid_o (flag_valid),
+      .flag_entry_o (flag_entry),
+      .flag_bits_o  (flag_bits),
+      .late_o       (late),
+      .restart_o    (restart),
+      .armed_o      (armed_o),
+      .fwd_valid_o  (fwd_valid),
+      .fwd_seq_o    (fwd_seq),
+      .fwd_buf_o    (fwd_buf),
+      .fwd_bank_o   (fwd_bank),
+      .end_valid_o  (end_valid),
+      .end_seq_o    (end_seq),
+      .end_buf_o    (end_buf),
+      .cnt_inc_o    (cnt_inc)
+  );
+
+  wac_event_timer u_timer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .time_i       (time_q),
+      .restart_i    (restart),
+      .early_o      (early),
+      .overrun_o    (overrun),
+      .open_seq_o   (open_seq),
+      .open_buf_o   (open_buf),
+      .open_entry_o (open_entry),
+      .alloc_i      (alloc),
+      .alloc_tag_i  (alloc_tag),
+      .alloc_bank_i (in_bank_q),
+      .alloc_flags_i(alloc_flags),
+      .flag_valid_i (flag_valid),
+      .flag_entry_i (flag_entry),
+      .flag_bits_i  (flag_bits),
+      .late_i       (late),
+      .entry_valid_o(entry_valid),
+      .entry_tag_o  (entry_tag),
+      .bank_busy_o  (bank_busy_o),
+      .in_flight_o  (in_flight_o),
+      .index_o      (index_o),
+      .seed_start_o (seed_start_o),
+      .release_o    (release_o)
+  );
+
+  // ==========================================================================
+  // OUTPUT REGISTERS
+  // ==========================================================================
+  // An end that finds the port taken waits one cycle in a deferred register.
+  // It is needed when two events end on one link in one cycle, after which no
+  // accepted event of that link can end or send a word for at least 40 cycles.
+  logic        [NumLinks-1:0]            word_valid_q;
+  link_word_t  [NumLinks-1:0]            word_q;
+  seq_t        [NumLinks-1:0]            word_seq_q;
+  buf_t        [NumLinks-1:0]            word_buf_q;
+  logic        [NumLinks-1:0]            word_bank_q;
+  logic        [NumLinks-1:0]            end_q;
+  seq_t        [NumLinks-1:0]            end_seq_q;
+  buf_t        [NumLinks-1:0]            end_buf_q;
+  logic        [NumLinks-1:0]            defer_q;
+  seq_t        [NumLinks-1:0]            defer_seq_q;
+  buf_t        [NumLinks-1:0]            defer_buf_q;
+  logic        [NumLinks-1:0]            end_d;
+  seq_t        [NumLinks-1:0]            end_seq_d;
+  buf_t        [NumLinks-1:0]            end_buf_d;
+  logic        [NumLinks-1:0]            defer_d;
+  seq_t        [NumLinks-1:0]            defer_seq_d;
+  buf_t        [NumLinks-1:0]            defer_buf_d;
+  logic        [NumLinks-1:0][NumEnds:0] queued;  // deferred end, then this cycle's three
+  buf_strobe_t                           evt_open_q;
+  cnt_inc_t                              cnt_inc_q;
+
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      seq_t        [NumEnds:0] queued_seq;
+      buf_t        [NumEnds:0] queued_buf;
+      int unsigned             taken;
+
+      queued[k]      = {end_valid[k], defer_q[k]};
+      queued_seq     = {end_seq[k], defer_seq_q[k]};
+      queued_buf     = {end_buf[k], defer_buf_q[k]};
+
+      end_d[k]       = 1'b0;
+      end_seq_d[k]   = '0;
+      end_buf_d[k]   = '0;
+      defer_d[k]     = 1'b0;
+      defer_seq_d[k] = '0;
+      defer_buf_d[k] = '0;
+      taken          = 0;
+      for (int q = 0; q <= NumEnds; q++) begin
+        if (queued[k][q]) begin
+          if (taken == 0) begin
+            end_d[k]     = 1'b1;
+            end_seq_d[k] = queued_seq[q];
+            end_buf_d[k] = queued_buf[q];
+          end else if (taken == 1) begin
+            defer_d[k]     = 1'b1;
+            defer_seq_d[k] = queued_seq[q];
+            defer_buf_d[k] = queued_buf[q];
+          end
+          taken++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= '0;
+      end_q        <= '0;
+      defer_q      <= '0;
+      evt_open_q   <= '0;
+      cnt_inc_q    <= '0;
+    end else begin
+      word_valid_q <= fwd_valid;
+      end_q        <= end_d;
+      defer_q      <= defer_d;
+      evt_open_q   <= '{valid: alloc, buffer: open_buf};
+      cnt_inc_q    <= cnt_inc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    word_q      <= in_word_q;
+    word_seq_q  <= fwd_seq;
+    word_buf_q  <= fwd_buf;
+    word_bank_q <= fwd_bank;
+    end_seq_q   <= end_seq_d;
+    end_buf_q   <= end_buf_d;
+    defer_seq_q <= defer_seq_d;
+    defer_buf_q <= defer_buf_d;
+  end
+
+  assign word_valid_o   = word_valid_q;
+  assign word_o         = word_q;
+  assign word_seq_o     = word_seq_q;
+  assign word_buf_o     = word_buf_q;
+  assign word_bank_o    = word_bank_q;
+  assign word_end_o     = end_q;
+  assign word_end_seq_o = end_seq_q;
+  assign word_end_buf_o = end_buf_q;
+  assign evt_open_o     = evt_open_q;
+  assign cnt_inc_o      = cnt_inc_q;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  `include "wac_assert.svh"
+
+  for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert
+    `WAC_ASSERT(EndNotLost, $countones(queued[k]) <= 2)
+    // an end that belongs before the word must not wait behind it
+    `WAC_ASSERT_NEVER(EndBehindWord, fwd_valid[k] && $countones(queued[k][NumEnds-1:0]) > 1)
+  end
+  `WAC_ASSERT(TreadyHigh, $past(rst_ni) |-> link_tready_o == '1)
+  `WAC_ASSERT_KNOWN(WordValidKnown, word_valid_o)
+  `WAC_ASSERT_KNOWN(WordEndKnown, word_end_o)
+  `WAC_ASSERT(OpenStrobeOneCycle, evt_open_o.valid |=> !evt_open_o.valid)
+
+endmodule
