@@ -1,0 +1,33 @@
+interface wac_tb_if (
+  input logic clk
+);
+  import wac_pkg::*;
+
+  logic                           rst_ni;
+  longint                         cycle;
+
+  // links
+  logic [NumLinks-1:0]            link_tvalid;
+  logic [NumLinks-1:0]            link_tready;
+  logic [NumLinks-1:0][LinkW-1:0] link_tdata;
+  logic [NumLinks-1:0]            link_tlast;
+
+  // track output
+  logic                           out_tvalid;
+  logic                           out_tready;
+  logic [OutW-1:0]                out_tdata;
+  logic                           out_tlast;
+
+  // APB
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic [ApbAddrW-1:0]            paddr;
+  logic [31:0]                    pwdata;
+  logic [3:0]                     pstrb;
+  logic [2:0]                     pprot;
+  logic [31:0]                    prdata;
+  logic                           pready;
+  logic                           pslverr;
+
+endinterface

@@ -1,0 +1,758 @@
+package wac_tb_pkg;
+  import wac_pkg::*;
+  import wac_model_pkg::*;
+  import wac_detector_pkg::*;
+
+  timeunit 1ns;
+  timeprecision 100fs;
+
+  localparam realtime SettleTime = 0.1ns;  // after the falling edge, before sampling
+
+  localparam int NumTables = 5;  // parameters, geometry, r-phi, seed pairs, r-z
+  localparam int ArmCycles = 4;  // longest wait for TREADY and PREADY after release
+
+  // ==========================================================================
+  // TABLE IMAGES
+  // ==========================================================================
+  class wac_table_set;
+    bit [31:0] words[NumTables][$];
+
+    static string file_name[NumTables] = '{"param.hex", "geom.hex", "rphi.hex", "seed.hex", "rz.hex"};
+
+    function bit load(string dir, output string reason);
+      for (int id = 0; id < NumTables; id++) begin
+        int fd;
+        string path = {dir, "/", file_name[id]};
+        words[id].delete();
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+          reason = {"cannot open ", path};
+          return 0;
+        end
+        while (!$feof(fd)) begin
+          bit [31:0] word;
+          if ($fscanf(fd, "%h\n", word) == 1) words[id].push_back(word);
+        end
+        $fclose(fd);
+        if (words[id].size() == 0) begin
+          reason = {path, " is empty"};
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    function wac_table_set copy();
+      wac_table_set twin = new();
+      twin.words = words;
+      return twin;
+    endfunction
+
+    function int param_field(int index, int msb, int lsb);
+      return int'((words[TblParam][index] >> lsb) & ((32'h1 << (msb - lsb + 1)) - 1));
+    endfunction
+
+    function int win_in();
+      int value = param_field(ParWin, 6, 0);
+      return (value > WinMax) ? WinMax : value;
+    endfunction
+
+    function int tol(int layer);
+      return param_field(ParTol0 + layer, 11, 0);
+    endfunction
+
+    function int sector_width();
+      return param_field(ParSector, 15, 0);
+    endfunction
+
+    function int rphi(int layer, int grid);
+      return int'($signed(words[TblRphi][32 * layer + grid][15:0]));
+    endfunction
+
+    function void set_phi_origin(int layer, int module_id, int value);
+      int entry = 8 * layer + module_id;
+      words[TblGeom][2*entry][15:0] = 16'(value);
+    endfunction
+
+    function int phi_origin(int layer, int module_id);
+      return int'(words[TblGeom][2*(8*layer+module_id)][15:0]);
+    endfunction
+
+    // leading and trailing edge of one cluster word, before tolerance
+    function void edges(bit [63:0] word, output int lead, output int trail);
+      int entry = 8 * int'(word[53:51]) + int'(word[50:45]);
+      bit [31:0] g0 = words[TblGeom][2*entry];
+      bit [31:0] g1 = words[TblGeom][2*entry+1];
+      int pitch = int'(g0[31:16]);
+      lead = int'(g0[15:0]) + (word[44] ? int'(g1[7:0]) : 0) + ((int'(word[43:32]) * pitch) >>> 8);
+      lead = lead & 32'hffff;
+      trail = (lead + (((int'(word[31:28]) + 1) * pitch) >>> 8)) & 32'hffff;
+    endfunction
+
+    // hits of one link share after row merge and tolerance, in emission order
+    function void share_hits(bit [63:0] share[$], int link, ref int lead[$], ref int trail[$],
+                             ref int layer[$]);
+      bit have_pending = 0;
+      bit [63:0] pending;
+      int pending_lead, pending_trail;
+      int offset = (link == LinkLeft) ? -sector_width() : (link == LinkRight) ? sector_width() : 0;
+      lead.delete();
+      trail.delete();
+      layer.delete();
+      foreach (share[i]) begin
+        int l, t;
+        bit [63:0] word = share[i];
+        if (word[55]) continue;
+        edges(word, l, t);
+        if (have_pending && pending[53:51] == word[53:51] && pending[50:45] == word[50:45] &&
+            pending[27:22] == word[27:22] && pending[44] != word[44] &&
+            ((pending_lead > l) ? pending_lead : l) < ((pending_trail < t) ? pending_trail : t)) begin
+          push_hit(lead, trail, layer, (pending_lead > l) ? pending_lead : l,
+                   (pending_trail < t) ? pending_trail : t, int'(word[53:51]), offset);
+          have_pending = 0;
+        end else begin
+          if (have_pending) begin
+            push_hit(lead, trail, layer, pending_lead, pending_trail, int'(pending[53:51]), offset);
+          end
+          have_pending = 1;
+          pending = word;
+          pending_lead = l;
+          pending_trail = t;
+        end
+      end
+      if (have_pending) begin
+        push_hit(lead, trail, layer, pending_lead, pending_trail, int'(pending[53:51]), offset);
+      end
+    endfunction
+
+    function void push_hit(ref int lead[$], ref int trail[$], ref int layer[$], input int l,
+                           input int t, input int hit_layer, input int offset);
+      lead.push_back((l - tol(hit_layer) + offset) & 32'hffff);
+      trail.push_back((t + tol(hit_layer) + offset) & 32'hffff);
+      layer.push_back(hit_layer);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // LINK WORDS
+  // ==========================================================================
+  function automatic bit [63:0] empty_word(bit [7:0] tag, int layer);
+    bit [63:0] word = '0;
+    word[63:56] = tag;
+    word[55]    = 1'b1;
+    word[53:51] = 3'(layer);
+    return word;
+  endfunction
+
+  // home share in contract order: module, then leading edge
+  function automatic void sort_home_share(wac_table_set tables, ref bit [63:0] share[$]);
+    int key[$];
+    bit [63:0] sorted[$];
+    foreach (share[i]) begin
+      int lead, trail;
+      tables.edges(share[i], lead, trail);
+      key.push_back(int'(share[i][50:45]) * 65536 + lead);
+    end
+    while (share.size() > 0) begin
+      int best = 0;
+      foreach (share[i]) if (key[i] < key[best]) best = i;
+      sorted.push_back(share[best]);
+      share.delete(best);
+      key.delete(best);
+    end
+    share = sorted;
+  endfunction
+
+  // ==========================================================================
+  // LINK DRIVER
+  // ==========================================================================
+  class wac_link_share;
+    bit [63:0] words[$];
+    longint    earliest;        // first cycle the first word may be presented
+    int        stall_pct;       // chance of TVALID low in a cycle
+    int        stall_budget;    // stalls left in this share, negative for no limit
+    longint    first_cycle = -1;
+    longint    last_cycle = -1;
+  endclass
+
+  class wac_link_driver;
+    int               link;
+    virtual wac_tb_if vif;
+    wac_link_share    queue[$];
+    wac_link_share    current;
+    int               index;
+
+    function new(int link, virtual wac_tb_if vif);
+      this.link = link;
+      this.vif  = vif;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0;
+    endfunction
+
+    function void flush();
+      queue.delete();
+      current = null;
+    endfunction
+
+    function void drive(longint cycle);
+      bit valid = 0;
+      if (current == null && queue.size() > 0 && cycle >= queue[0].earliest) begin
+        current = queue.pop_front();
+        index = 0;
+      end
+      if (current != null) begin
+        valid = 1;
+        if (current.stall_budget != 0 && current.stall_pct > 0 &&
+            $urandom_range(99) < current.stall_pct) begin
+          valid = 0;
+          if (current.stall_budget > 0) current.stall_budget--;
+        end
+      end
+      vif.link_tvalid[link] = valid;
+      if (valid) begin
+        vif.link_tdata[link] = current.words[index];
+        vif.link_tlast[link] = (index == current.words.size() - 1);
+      end else begin
+        vif.link_tdata[link] = {$urandom, $urandom};
+        vif.link_tlast[link] = 1'($urandom);
+      end
+    endfunction
+
+    function bit sample(longint cycle);
+      if (!(vif.link_tvalid[link] && vif.link_tready[link])) return 0;
+      if (index == 0) current.first_cycle = cycle;
+      index++;
+      if (index == current.words.size()) begin
+        current.last_cycle = cycle;
+        current = null;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // APB HOST
+  // ==========================================================================
+  class wac_apb_op;
+    bit          write;
+    bit [11:0]   addr;
+    bit [31:0]   data;
+    bit [3:0]    strb = 4'hf;
+    bit [31:0]   rdata;
+    bit          slverr;
+    bit          done;
+    longint      cycle;
+  endclass
+
+  class wac_apb_host;
+    virtual wac_tb_if vif;
+    wac_apb_op        queue[$];
+    wac_apb_op        current;
+    bit               access;
+
+    function new(virtual wac_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0;
+    endfunction
+
+    function void flush();
+      queue.delete();
+      current = null;
+      access  = 0;
+    endfunction
+
+    function void drive(longint cycle);
+      if (current != null) begin
+        access = 1;
+      end else if (queue.size() > 0) begin
+        current = queue.pop_front();
+        access  = 0;
+      end
+      vif.pprot = 3'($urandom);
+      if (current == null) begin
+        vif.psel    = 0;
+        vif.penable = 0;
+        vif.pwrite  = 1'($urandom);
+        vif.paddr   = 12'($urandom);
+        vif.pwdata  = $urandom;
+        vif.pstrb   = 4'($urandom);
+        return;
+      end
+      vif.psel    = 1;
+      vif.penable = access;
+      vif.pwrite  = current.write;
+      vif.paddr   = current.addr;
+      vif.pwdata  = current.write ? current.data : $urandom;
+      vif.pstrb   = current.write ? current.strb : 4'h0;
+    endfunction
+
+    // returns the op completed in this cycle, if any
+    function wac_apb_op sample(longint cycle);
+      wac_apb_op op;
+      if (current == null || !access || !vif.pready) return null;
+      op        = current;
+      op.rdata  = vif.prdata;
+      op.slverr = vif.pslverr;
+      op.done   = 1;
+      op.cycle  = cycle;
+      current   = null;
+      access    = 0;
+      return op;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // TRIGGER RECEIVER
+  // ==========================================================================
+  class wac_rx_event;
+    longint     present_cycle;  // first cycle the header was presented
+    bit [127:0] header;
+    bit         taken_in_slot;
+    bit [127:0] beats[$];       // beats after the header
+    longint     last_cycle = -1;
+
+    function int tag();
+      return int'(header[123:116]);
+    endfunction
+
+    function int ntracks();
+      return int'(header[99:94]);
+    endfunction
+
+    function int lost();
+      return int'(header[107:100]);
+    endfunction
+
+    function bit [18:0] flags();
+      return header[45:27];
+    endfunction
+
+    function bit closed_lost();
+      return beats.size() == 1 && beats[0][127:124] == BeatLost;
+    endfunction
+  endclass
+
+  typedef enum int {
+    ReadyAlways,
+    ReadyRandom
+  } ready_mode_e;
+
+  class wac_trigger_rx;
+    virtual wac_tb_if vif;
+    ready_mode_e      mode = ReadyAlways;
+    int               ready_pct = 70;
+    longint           low_from[$];    // forced low, inclusive cycle ranges
+    longint           low_to[$];
+    wac_rx_event      events[$];
+    wac_rx_event      current;
+    int               errors;
+    string            first_error;
+
+    bit               prev_valid;
+    bit               prev_ready;
+    bit [127:0]       prev_data;
+    bit               prev_last;
+
+    function new(virtual wac_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void error(string text);
+      $display("ERROR rx: %s", text);
+      if (errors == 0) first_error = text;
+      errors++;
+    endfunction
+
+    function void hold_low(longint from, longint to);
+      low_from.push_back(from);
+      low_to.push_back(to);
+    endfunction
+
+    function void drive(longint cycle);
+      bit ready = (mode == ReadyAlways) ? 1'b1 : ($urandom_range(99) < ready_pct);
+      foreach (low_from[i]) if (cycle >= low_from[i] && cycle <= low_to[i]) ready = 0;
+      vif.out_tready = ready;
+    endfunction
+
+    function void reset();
+      prev_valid = 0;
+      current    = null;
+    endfunction
+
+    function void sample(longint cycle);
+      bit         valid = vif.out_tvalid;
+      bit         ready = vif.out_tready;
+      bit [127:0] data = vif.out_tdata;
+      bit         last = vif.out_tlast;
+
+      if (prev_valid && !prev_ready) begin
+        if (!valid) error($sformatf("cycle %0d: TVALID dropped while a beat waited", cycle));
+        else if (data != prev_data || last != prev_last)
+          error($sformatf("cycle %0d: beat changed while waiting", cycle));
+      end
+
+      if (valid && data[127:124] == BeatHeader && !(prev_valid && !prev_ready)) begin
+        if (current != null) error($sformatf("cycle %0d: header before the previous TLAST", cycle));
+        current = new();
+        current.present_cycle = cycle;
+        current.header = data;
+        current.taken_in_slot = ready;
+        events.push_back(current);
+        if (last) error($sformatf("cycle %0d: header carries TLAST", cycle));
+      end
+
+      if (valid && ready && data[127:124] != BeatHeader) begin
+        if (current == null) begin
+          error($sformatf("cycle %0d: beat of kind %0d outside an event", cycle, data[127:124]));
+        end else begin
+          current.beats.push_back(data);
+          if (last) begin
+            current.last_cycle = cycle;
+            current = null;
+          end
+        end
+      end
+
+      prev_valid = valid;
+      prev_ready = ready;
+      prev_data  = data;
+      prev_last  = last;
+    endfunction
+
+    function wac_rx_event find(int tag, longint after = 0);
+      foreach (events[i]) if (events[i].tag() == tag && events[i].present_cycle >= after) return events[i];
+      return null;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // TRAFFIC SHAPE
+  // ==========================================================================
+  class wac_traffic;
+    int stall_pct;            // random TVALID low inside shares
+    int start_lag_max;        // random extra lag of each share start, cycles
+    int stall_budget[NumLinks] = '{default: -1};  // stalls per share, negative for no limit
+    int lag[NumLinks];        // fixed lag per link, cycles
+  endclass
+
+  class wac_sent_event;
+    wac_gen_event  ev;
+    longint        start;
+    longint        t0 = -1;      // first word taken on any link
+    wac_link_share shares[NumLinks];
+
+    // first word of the event taken on any link
+    function longint first_word();
+      longint first = -1;
+      foreach (shares[link]) begin
+        if (shares[link].first_cycle >= 0 && (first < 0 || shares[link].first_cycle < first))
+          first = shares[link].first_cycle;
+      end
+      return first;
+    endfunction
+
+    // every share of the event started after the given cycle
+    function bit taken_after(longint cycle);
+      foreach (shares[link]) if (shares[link].first_cycle <= cycle) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // ENVIRONMENT
+  // ==========================================================================
+  class wac_env;
+    virtual wac_tb_if vif;
+    wac_model         model;
+    wac_scoreboard    scoreboard;
+    wac_detector      detector;
+    wac_table_set     tables[2];
+    wac_link_driver   links[NumLinks];
+    wac_apb_host      apb;
+    wac_trigger_rx    rx;
+
+    string            test_name;
+    longint           cycle;
+    longint           max_cycles = 200000;
+    int               errors;
+    string            first_error;
+    bit               in_reset;
+    longint           reset_release = -1;
+    longint           out_of_reset = -1;
+    longint           tready_up = -1;
+    longint           pready_up = -1;
+
+    wac_sent_event    sent[$];
+    longint           last_word_of_tag[int];
+    int               cut_words;
+    int               retired_errors;
+    int               retired_checked;
+
+    function new(virtual wac_tb_if vif, int unsigned seed);
+      this.vif = vif;
+      model = new(1);
+      scoreboard = new(model);
+      detector = new(seed);
+      foreach (links[link]) links[link] = new(link, vif);
+      apb = new(vif);
+      rx  = new(vif);
+    endfunction
+
+    function void error(string text);
+      $display("ERROR tb: cycle %0d: %s", cycle, text);
+      if (errors == 0) first_error = text;
+      errors++;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // CLOCK
+    // ------------------------------------------------------------------------
+    // Inputs change just after the falling edge and everything is sampled
+    // once they settle, so each sample holds what the next rising edge sees,
+    // comb APB read data included.
+    task tick();
+      @(negedge vif.clk);
+      cycle++;
+      vif.cycle = cycle;
+      if (cycle > max_cycles) begin
+        $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+        $finish;
+      end
+
+      foreach (links[link]) links[link].drive(cycle);
+      apb.drive(cycle);
+      rx.drive(cycle);
+
+      #(SettleTime);
+      sample();
+    endtask
+
+    task wait_cycles(longint count);
+      repeat (count) tick();
+    endtask
+
+    task wait_until(longint target);
+      while (cycle < target) tick();
+    endtask
+
+    function void sample();
+      wac_apb_op op;
+
+      if (!vif.rst_ni) begin
+        if (vif.link_tready != '0) error("link TREADY high in reset");
+        if (vif.pready) error("PREADY high in reset");
+        if (vif.out_tvalid) error("output TVALID high in reset");
+      end else if (in_reset) begin
+        if (vif.link_tready == '1 && tready_up < 0) tready_up = cycle;
+        if (vif.pready && pready_up < 0) pready_up = cycle;
+        if (tready_up >= 0 && pready_up >= 0) begin
+          in_reset = 0;
+          out_of_reset = (tready_up > pready_up) ? tready_up : pready_up;
+          if (tready_up != reset_release + 2 || pready_up != reset_release + 2)
+            error($sformatf("TREADY high %0d and PREADY high %0d cycles after the release edge",
+                            tready_up - reset_release, pready_up - reset_release));
+        end else if (cycle - reset_release > ArmCycles) begin
+          error("TREADY or PREADY still low after reset release");
+          in_reset = 0;
+        end
+      end else begin
+        if (vif.link_tready != '1) error("link TREADY low out of reset");
+        if (!vif.pready) error("PREADY low out of reset");
+      end
+
+      // link words, link order within the cycle
+      for (int link = 0; link < NumLinks; link++) begin
+        bit [63:0] word;
+        if (!links[link].sample(cycle)) continue;
+        word = vif.link_tdata[link];
+        model.link_word(cycle, link, word, vif.link_tlast[link]);
+        note_word(link, word);
+      end
+
+      op = apb.sample(cycle);
+      if (op != null && op.write && op.addr[11:2] == RegCtrl[11:2] && op.strb == 4'hf)
+        model.ctrl_write(cycle, op.data);
+
+      model.end_cycle(cycle);
+
+      rx.sample(cycle);
+      scoreboard.out_cycle(cycle, vif.out_tvalid, vif.out_tready, vif.out_tdata, vif.out_tlast);
+    endfunction
+
+    function void note_word(int link, bit [63:0] word);
+      int tag = int'(word[63:56]);
+      if (word[54]) cut_words++;
+      if (!last_word_of_tag.exists(tag) || cycle - last_word_of_tag[tag] > 2 * Latency) begin
+        foreach (sent[i]) begin
+          if (sent[i].ev.tag == tag && sent[i].t0 < 0) begin
+            sent[i].t0 = cycle;
+            break;
+          end
+        end
+      end
+      last_word_of_tag[tag] = cycle;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // RESET
+    // ------------------------------------------------------------------------
+    task reset(int cycles);
+      // assert and release away from the clock edges
+      #(0.3ns);
+      vif.rst_ni = 0;
+      in_reset = 1;
+      tready_up = -1;
+      pready_up = -1;
+      foreach (links[link]) links[link].flush();
+      apb.flush();
+      rx.reset();
+      wait_cycles(cycles);
+      #(0.5ns);
+      vif.rst_ni = 1;
+      reset_release = cycle;  // first rising clock edge that sees the pin high
+      while (in_reset) tick();
+    endtask
+
+    // fresh model and scoreboard, for a reset in mid-traffic
+    function void restart_model();
+      retired_errors  += scoreboard.errors;
+      retired_checked += scoreboard.events_checked;
+      model = new(1);
+      scoreboard = new(model);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // APB
+    // ------------------------------------------------------------------------
+    function wac_apb_op post(bit write, bit [11:0] addr, bit [31:0] data = 0, bit [3:0] strb = 4'hf);
+      wac_apb_op op = new();
+      op.write = write;
+      op.addr  = addr;
+      op.data  = data;
+      op.strb  = strb;
+      apb.queue.push_back(op);
+      return op;
+    endfunction
+
+    task wait_op(wac_apb_op op);
+      while (!op.done) tick();
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, bit expect_err = 0);
+      wac_apb_op op = post(1, addr, data);
+      wait_op(op);
+      if (op.slverr != expect_err)
+        error($sformatf("write 0x%03h = 0x%08h: PSLVERR %0b, expected %0b", addr, data, op.slverr,
+                        expect_err));
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0);
+      wac_apb_op op = post(0, addr);
+      wait_op(op);
+      data = op.rdata;
+      if (op.slverr != expect_err)
+        error($sformatf("read 0x%03h: PSLVERR %0b, expected %0b", addr, op.slverr, expect_err));
+    endtask
+
+    task read_counter(int index, output bit [31:0] value);
+      read(RegCount0 + 12'(4 * index), value);
+    endtask
+
+    // The r-z table is listed as not built, so PSLVERR on its words is
+    // accepted and the model gets it only when it loads.
+    task load_bank(bit bank, wac_table_set set, bit readback = 0);
+      for (int id = 0; id < NumTables; id++) begin
+        wac_apb_op ops[$];
+        bit [31:0] written[$];
+        post(1, RegTblSel, {23'd0, bank, 4'd0, 4'(id)});
+        post(1, RegTblAddr, 0);
+        foreach (set.words[id][i]) ops.push_back(post(1, RegTblData, set.words[id][i]));
+        wait_op(ops[$]);
+        foreach (ops[i]) begin
+          if (ops[i].slverr && id != TblRz) begin
+            error($sformatf("table %0d bank %0d word %0d: PSLVERR on load", id, bank, i));
+            break;
+          end
+        end
+        if (id == TblRz && ops[0].slverr) continue;
+        written = set.words[id];
+        model.load_table(bank, id, written);
+        if (readback) begin
+          ops.delete();
+          post(1, RegTblAddr, 0);
+          foreach (set.words[id][i]) ops.push_back(post(0, RegTblData));
+          wait_op(ops[$]);
+          foreach (ops[i]) begin
+            if (ops[i].slverr || ops[i].rdata != set.words[id][i]) begin
+              error($sformatf("table %0d bank %0d word %0d: read 0x%08h, wrote 0x%08h", id, bank,
+                              i, ops[i].rdata, set.words[id][i]));
+              break;
+            end
+          end
+        end
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // EVENTS
+    // ------------------------------------------------------------------------
+    function wac_gen_event new_event(bit [7:0] tag);
+      wac_gen_event ev = new();
+      ev.tag = tag;
+      detector.make_event(ev);
+      return ev;
+    endfunction
+
+    function wac_sent_event send(wac_gen_event ev, longint start, wac_traffic traffic);
+      wac_sent_event record = new();
+      record.ev = ev;
+      record.start = start;
+      for (int link = 0; link < NumLinks; link++) begin
+        wac_link_share share = new();
+        share.words = ev.words[link];
+        share.earliest = start + traffic.lag[link];
+        if (traffic.start_lag_max > 0) share.earliest += $urandom_range(traffic.start_lag_max, 0);
+        share.stall_pct = traffic.stall_pct;
+        share.stall_budget = traffic.stall_budget[link];
+        links[link].queue.push_back(share);
+        record.shares[link] = share;
+      end
+      sent.push_back(record);
+      return record;
+    endfunction
+
+    // empty shares on every link, so that every link arms after enable
+    function wac_sent_event send_empty(bit [7:0] tag, longint start);
+      wac_gen_event ev = new();
+      wac_traffic   plain = new();
+      ev.tag = tag;
+      for (int link = 0; link < NumLinks; link++) begin
+        ev.words[link].push_back(empty_word(tag, (link < NumHome) ? link : 0));
+      end
+      return send(ev, start, plain);
+    endfunction
+
+    function bit links_idle();
+      foreach (links[link]) if (!links[link].idle()) return 0;
+      return 1;
+    endfunction
+
+    task drain(longint extra = 80);
+      longint last_t0 = 0;
+      while (!links_idle()) tick();
+      foreach (sent[i]) if (sent[i].t0 > last_t0) last_t0 = sent[i].t0;
+      wait_until(last_t0 + Latency + extra);
+      while (!apb.idle()) tick();
+    endtask
+
+    task wait_t0(wac_sent_event record);
+      while (record.t0 < 0) tick();
+    endtask
+  endclass
+
+endpackage
