@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Builds the seed-generator testbench and runs every test of tests.txt.
+set -uo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
+build="${1:-$WAC_ROOT/build/unit/seed_gen}"
+mkdir -p "$build"
+
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -j 0 --top-module tb_seed_gen -Mdir "$build/obj" \
+    -o tb_seed_gen -f "$here/seed_gen.f" >"$build/build.log" 2>&1; then
+  echo "FAIL seed_gen_build: Verilator build failed (see $build/build.log)"
+  exit 1
+fi
+
+status=0
+while read -r name seed; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  log="$build/$name.log"
+  "$build/obj/tb_seed_gen" +verilator+rand+reset+2 +TEST="$name" +SEED="$seed" >"$log" 2>&1
+  result="$(grep -E "^(PASS|FAIL) seed_gen_$name" "$log" | tail -n 1)"
+  if [[ -z "$result" ]]; then
+    result="FAIL seed_gen_$name: no result (see $log)"
+  elif grep -qE '^%(Error|Warning)|Assertion failed' "$log" && [[ "$result" == PASS* ]]; then
+    result="FAIL seed_gen_$name: assertion or simulator error (see $log)"
+  fi
+  echo "$result"
+  [[ "$result" == PASS* ]] || status=1
+done <"$here/tests.txt"
+exit $status

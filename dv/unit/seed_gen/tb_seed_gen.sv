@@ -1,0 +1,367 @@
+module tb_seed_gen;
+  import wac_pkg::*;
+  import tb_seed_gen_pkg::*;
+
+  localparam int unsigned ReadWindow = 80;  // cycles after S_SEED in which a buffer may be read
+  localparam int unsigned DrainTime  = 120;
+
+  // ==========================================================================
+  // CLOCK, RESET, DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  evt_strobe_t                                         seed_start;
+  params_t [NumBanksCfg-1:0]                           params;
+  const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0] seedc;
+  run_t [NumBufs-1:0][NumLayers-1:0]                   run;
+  range_req_t [NumRanges-1:0]                          range_req;
+  range_rsp_t [NumRanges-1:0]                          range_rsp;
+  quad_req_t [NumSgQuads-1:0]                          quad_req;
+  quad_t [NumSgQuads-1:0]                              quad_rsp;
+  logic [1:0]                                          seed_valid;
+  seed_t [1:0]                                         seed;
+  flag_report_t                                        flag;
+  cnt_inc_t                                            cnt_inc;
+
+  wac_seed_gen u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .seed_start_i(seed_start),
+    .params_i    (params),
+    .seedc_i     (seedc),
+    .run_i       (run),
+    .range_req_o (range_req),
+    .range_rsp_i (range_rsp),
+    .quad_req_o  (quad_req),
+    .quad_rsp_i  (quad_rsp),
+    .seed_valid_o(seed_valid),
+    .seed_o      (seed),
+    .flag_o      (flag),
+    .cnt_inc_o   (cnt_inc)
+  );
+
+  seed_gen_model model;
+  int            cycle;
+  int            buffer_start[NumBufs];
+  evt_flags_t    seen_flags[int];
+  int            seen_drop;
+  int            seen_wide;
+  int            seen_seeds;
+  int            last_read;  // latest read, in cycles after its event's start
+
+  // ==========================================================================
+  // HIT STORE
+  // ==========================================================================
+  range_rsp_t [RangeLatency-1:0][NumRanges-1:0] range_pipe;
+  quad_t [QuadLatency-1:0][NumSgQuads-1:0]      quad_pipe;
+
+  function automatic int copy_layer(int copy);
+    case (copy)
+      SgCopyP0Inner: return 0;
+      SgCopyP2Inner: return 0;
+      SgCopyP1Inner: return 1;
+      SgCopyAnchorB: return 4;
+      default:       return 5;
+    endcase
+  endfunction
+
+  // An event's buffer may be read from S_SEED up to S_SEED + 80
+  function automatic void check_read(logic valid, buf_t buffer);
+    if (valid && rst_n) begin
+      if (buffer >= NumBufs || cycle < buffer_start[buffer]
+          || cycle - buffer_start[buffer] >= ReadWindow) begin
+        $display("ERROR cycle %0d: read of buffer %0d outside its window", cycle, buffer);
+        model.errors++;
+      end else if (cycle - buffer_start[buffer] > last_read) begin
+        last_read = cycle - buffer_start[buffer];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int port = 0; port < NumRanges; port++) begin
+      check_read(range_req[port].valid, range_req[port].buffer);
+      range_pipe[0][port] <= model.range_answer(range_req[port], (port == PairP1) ? 1 : 0);
+    end
+    for (int copy = 0; copy < NumSgQuads; copy++) begin
+      check_read(quad_req[copy].valid, quad_req[copy].buffer);
+      quad_pipe[0][copy] <= model.quad_answer(quad_req[copy], copy_layer(copy));
+    end
+    for (int stage = 1; stage < RangeLatency; stage++) range_pipe[stage] <= range_pipe[stage-1];
+    for (int stage = 1; stage < QuadLatency; stage++) quad_pipe[stage] <= quad_pipe[stage-1];
+  end
+
+  assign range_rsp = range_pipe[RangeLatency-1];
+  assign quad_rsp  = quad_pipe[QuadLatency-1];
+
+  // ==========================================================================
+  // MONITOR
+  // ==========================================================================
+  function automatic string show(seed_t value);
+    return $sformatf("pair %0d anchor %0d inner %0d base %0d live %b wide %0d seq %0d buf %0d bank %0d",
+                     value.pair, value.anchor_addr, value.inner_addr, value.base, value.live,
+                     value.wide, value.seq, value.buffer, value.bank);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      step_out_t want;
+      want.valid = '0;
+      want.seed  = '0;
+      if (model.expected.exists(cycle)) want = model.expected[cycle];
+      for (int slot = 0; slot < 2; slot++) begin
+        if (seed_valid[slot] !== want.valid[slot]
+            || (want.valid[slot] && seed[slot] !== want.seed[slot])) begin
+          if (model.errors < 20) begin
+            $display("ERROR cycle %0d slot %0d: got %0d {%s} expected %0d {%s}", cycle, slot,
+                     seed_valid[slot], show(seed[slot]), want.valid[slot], show(want.seed[slot]));
+          end
+          model.errors++;
+        end
+      end
+      seen_seeds += int'(seed_valid[0]) + int'(seed_valid[1]);
+      seen_drop  += int'(cnt_inc[CntSeedDrop]);
+      seen_wide  += int'(cnt_inc[CntSeedWide]);
+      for (int counter = 0; counter < NumCounters; counter++) begin
+        if (counter != CntSeedDrop && counter != CntSeedWide && cnt_inc[counter] != '0) begin
+          $display("ERROR cycle %0d: counter %0d incremented", cycle, counter);
+          model.errors++;
+        end
+      end
+      if (flag.valid) begin
+        if (!seen_flags.exists(int'(flag.seq))) seen_flags[int'(flag.seq)] = '0;
+        seen_flags[int'(flag.seq)] |= flag.flags;
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  int    next_seq;
+  string failure;
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic void require(bit condition, string what);
+    if (!condition && failure == "") failure = what;
+  endfunction
+
+  function automatic void publish_tables();
+    params = model.params;
+    seedc  = model.seedc;
+  endfunction
+
+  // Writes the prepared layers into the buffer and starts the event in this cycle
+  task automatic start_event(int bank, int buffer);
+    evt_desc_t desc;
+    desc        = '0;
+    desc.seq    = seq_t'(next_seq++);
+    desc.buffer = buf_t'(buffer);
+    desc.bank   = 1'(bank);
+    desc.tag    = tag_t'(model.rand32());
+    model.write_buffer(buffer);
+    run                  = model.run;
+    buffer_start[buffer] = cycle;
+    model.model_event(cycle, desc);
+    seed_start.valid = 1'b1;
+    seed_start.desc  = desc;
+    @(negedge clk);
+    seed_start.valid = 1'b0;
+    seed_start.desc  = evt_desc_t'({model.rand32(), model.rand32()});
+  endtask
+
+  function automatic void standard_tables();
+    model.load_tables(0, 3'b111, 5000, 4200, 3800, 200);
+    model.load_tables(1, 3'b111, 5200, 4400, 4000, 240);
+    publish_tables();
+  endfunction
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic test_single_track();
+    standard_tables();
+    model.clear_layers();
+    model.add_track(32768, 10.0, 40, 6'b111111);
+    start_event(0, 0);
+    require(model.last_seeds[PairP0] == 1 && model.last_seeds[PairP1] == 1
+            && model.last_seeds[PairP2] == 1, "expected one seed per pair");
+  endtask
+
+  task automatic test_empty_window();
+    standard_tables();
+    model.clear_layers();
+    for (int i = 0; i < 12; i++) begin
+      model.home_hits[5].push_back(model.make_hit(40000 + 300 * i, 30));
+      model.home_hits[4].push_back(model.make_hit(40000 + 300 * i, 30));
+    end
+    model.home_hits[0].push_back(model.make_hit(2000, 30));
+    model.home_hits[1].push_back(model.make_hit(3000, 30));
+    model.home_hits[0].push_back(model.make_hit(64000, 30));
+    start_event(0, 1);
+    require(model.last_seeds.sum() == 0 && model.last_drop == 0, "expected no seeds and no cut");
+  endtask
+
+  task automatic test_nine_inner();
+    standard_tables();
+    model.clear_layers();
+    model.home_hits[5].push_back(model.make_hit(30000, 600));
+    for (int i = 0; i < 9; i++) model.home_hits[0].push_back(model.make_hit(30000 + 20 * i, 600));
+    model.home_hits[1].push_back(model.make_hit(30100, 600));
+    model.home_hits[4].push_back(model.make_hit(30050, 600));
+    start_event(0, 2);
+    require(model.last_seeds[PairP0] == 9, "expected nine P0 seeds from one anchor");
+  endtask
+
+  task automatic test_wide_seed();
+    standard_tables();
+    model.clear_layers();
+    model.add_track(20000, 12.0, 1500, 6'b110011);
+    model.add_track(45000, 20.0, 30, 6'b110011);
+    start_event(1, 0);
+    require(model.last_wide >= 1, "expected a wide seed");
+  endtask
+
+  task automatic test_base_clamp();
+    standard_tables();
+    model.clear_layers();
+    model.add_track(32768, 29.5, 200, 6'b110011);
+    start_event(0, 1);
+    require(model.last_base_clamp >= 1, "expected a seed clamped to base 24");
+  endtask
+
+  task automatic test_pairs_disabled();
+    for (int enable = 0; enable < 8; enable++) begin
+      logic [2:0] used;
+      model.load_tables(0, 3'(enable), 5000, 4200, 3800, 200);
+      model.load_tables(1, 3'(7 - enable), 5200, 4400, 4000, 240);
+      publish_tables();
+      model.clear_layers();
+      for (int track = 0; track < 6; track++) begin
+        model.add_track(12000 + 7000 * track, 4.0 + 4.0 * track, 50, 6'b111111);
+      end
+      model.sort_home();
+      start_event(enable % 2, enable % NumBufs);
+      used = (enable % 2 == 0) ? 3'(enable) : 3'(7 - enable);
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        require((model.last_seeds[pair] != 0) == used[pair], "seeds of a disabled pair");
+      end
+      wait_cycles(80);
+    end
+  endtask
+
+  task automatic test_crowded_budget();
+    standard_tables();
+    model.crowded_layers();
+    start_event(0, 0);
+    require(model.last_seeds[PairP0] + model.last_seeds[PairP1] == 2 * Steps,
+            "engine A should fill every step");
+    require(model.last_seeds[PairP2] == 0, "P2 should be starved");
+    require(model.last_drop > 0, "expected anchors not examined");
+  endtask
+
+  task automatic test_back_to_back();
+    standard_tables();
+    for (int event_index = 0; event_index < 9; event_index++) begin
+      case (event_index % 3)
+        0:       model.crowded_layers();
+        1:       model.random_layers(64, 3000);
+        default: model.random_layers(24, 600);
+      endcase
+      start_event(event_index % 2, event_index % NumBufs);
+      wait_cycles(EventPeriod - 1);
+    end
+  endtask
+
+  task automatic test_random(int events, int max_home, int max_width, bit random_tables);
+    if (random_tables) begin
+      model.load_random_tables(0);
+      model.load_random_tables(1);
+    end else begin
+      model.load_tables(0, 3'b111, model.rand_range(1000, 8000), model.rand_range(1000, 8000),
+                        model.rand_range(1000, 8000), model.rand_range(0, 1000));
+      model.load_tables(1, 3'(model.rand32()), model.rand_range(0, 8000),
+                        model.rand_range(0, 8000), model.rand_range(0, 8000),
+                        model.rand_range(0, 1000));
+    end
+    publish_tables();
+    for (int event_index = 0; event_index < events; event_index++) begin
+      model.random_layers(max_home, max_width);
+      start_event(int'(model.rand32() % 2), event_index % NumBufs);
+      wait_cycles(EventPeriod - 1 + model.rand_range(0, 3) * model.rand_range(0, 12));
+    end
+  endtask
+
+  initial begin
+    string       test;
+    int unsigned seed_value;
+
+    if (!$value$plusargs("TEST=%s", test)) test = "single_track";
+    if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
+    model      = new(seed_value);
+    failure    = "";
+    next_seq   = int'(model.rand32() % 256);
+    seen_drop  = 0;
+    seen_wide  = 0;
+    seen_seeds = 0;
+    last_read  = 0;
+    cycle      = 0;
+    for (int buffer = 0; buffer < NumBufs; buffer++) buffer_start[buffer] = -1000;
+    seed_start = '0;
+    publish_tables();
+    run = model.run;
+
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(3 + int'(model.rand32() % 5));
+
+    case (test)
+      "single_track":   test_single_track();
+      "empty_window":   test_empty_window();
+      "nine_inner":     test_nine_inner();
+      "wide_seed":      test_wide_seed();
+      "base_clamp":     test_base_clamp();
+      "pairs_disabled": test_pairs_disabled();
+      "crowded_budget": test_crowded_budget();
+      "back_to_back":   test_back_to_back();
+      "random_sparse":  test_random(40, 20, 800, 1'b0);
+      "random_dense":   test_random(40, 64, 2500, 1'b0);
+      "random_tables":  test_random(40, 48, 3000, 1'b1);
+      default:          failure = {"unknown test ", test};
+    endcase
+    wait_cycles(DrainTime);
+
+    require(model.errors == 0, $sformatf("%0d mismatches", model.errors));
+    require(SeedLatency <= 9, "SeedLatency above 9");
+    require(seen_drop == model.expected_drop,
+            $sformatf("CntSeedDrop %0d, expected %0d", seen_drop, model.expected_drop));
+    require(seen_wide == model.expected_wide,
+            $sformatf("CntSeedWide %0d, expected %0d", seen_wide, model.expected_wide));
+    foreach (model.expected_flags[seq]) begin
+      evt_flags_t got;
+      got = seen_flags.exists(seq) ? seen_flags[seq] : '0;
+      require(got == model.expected_flags[seq],
+              $sformatf("flags of seq %0d: %b, expected %b", seq, got, model.expected_flags[seq]));
+    end
+    foreach (seen_flags[seq]) begin
+      require(model.expected_flags.exists(seq), $sformatf("flag report for unknown seq %0d", seq));
+    end
+
+    if (failure == "") begin
+      $display("PASS seed_gen_%s (%0d seeds, %0d anchors not examined, %0d wide, reads end at S+%0d)",
+               test, seen_seeds, seen_drop, seen_wide, last_read);
+    end else begin
+      $display("FAIL seed_gen_%s: %s", test, failure);
+    end
+    $finish;
+  end
+
+endmodule
