@@ -7,10 +7,19 @@ export WAC_ROOT="$root"
 build="$(mkdir -p "${1:-$root/build/tb}" && cd "${1:-$root/build/tb}" && pwd)"
 tables="$root/build/tables"
 list="$root/dv/tests/tests.list"
+only="${ONLY:-}"  # optional space-separated test names
 known="$root/dv/tests/known_failures.txt"
 jobs="${JOBS:-8}"
 mkdir -p "$build/logs"
 rm -f "$build/logs/"*.log
+selected="$build/selected.list"
+grep -v '^\s*#' "$list" | grep -v '^\s*$' |
+  awk -v only=" $only " 'only == "  " || index(only, " " $1 " ")' > "$selected"
+if [ ! -s "$selected" ]; then
+  echo "FAIL select: no test matches '$only'"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # TABLES AND BUILD
 if ! python3 "$root/tools/wac_tables.py" --out "$tables" > "$build/tables.log" 2>&1; then
@@ -41,8 +50,7 @@ run_one() {
 export -f run_one
 export build tables
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$selected"
 
 # REPORT
 passed=0
@@ -64,7 +72,7 @@ while read -r name seed rest; do
     echo "FAIL $name: $reason"
     unexpected=$((unexpected + 1))
   fi
-done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+done < "$selected"
 
 echo "$passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]

@@ -3,10 +3,26 @@ ${WAC_ROOT}/rtl/wac_pkg.sv
 ${WAC_ROOT}/rtl/wac_rst_sync.sv
 ${WAC_ROOT}/rtl/wac_ram_1r1w.sv
 ${WAC_ROOT}/rtl/wac_config.sv
+${WAC_ROOT}/rtl/wac_event_timer.sv
+${WAC_ROOT}/rtl/wac_ingest_framer.sv
+${WAC_ROOT}/rtl/wac_ingest_arming.sv
+${WAC_ROOT}/rtl/wac_ingest_opener.sv
 ${WAC_ROOT}/rtl/wac_ingest.sv
 ${WAC_ROOT}/rtl/wac_edge_former.sv
+${WAC_ROOT}/rtl/wac_fifo.sv
+${WAC_ROOT}/rtl/wac_bin_index.sv
+${WAC_ROOT}/rtl/wac_hit_layer.sv
+${WAC_ROOT}/rtl/wac_hit_copy.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
+${WAC_ROOT}/rtl/wac_seed_bound.sv
+${WAC_ROOT}/rtl/wac_seed_engine.sv
 ${WAC_ROOT}/rtl/wac_seed_gen.sv
+${WAC_ROOT}/rtl/wac_rphi_pkg.sv
+${WAC_ROOT}/rtl/wac_rphi_select.sv
+${WAC_ROOT}/rtl/wac_rphi_entry.sv
+${WAC_ROOT}/rtl/wac_rphi_stage.sv
+${WAC_ROOT}/rtl/wac_rphi_accept.sv
+${WAC_ROOT}/rtl/wac_cand_fifo.sv
 ${WAC_ROOT}/rtl/wac_rphi.sv
 ${WAC_ROOT}/rtl/wac_out_sched.sv
 ${WAC_ROOT}/rtl/wac_top.sv

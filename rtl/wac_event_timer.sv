@@ -13,7 +13,6 @@ module wac_event_timer
 
     // input cycle of the registered link words
     input time_t time_i,
-    input logic  restart_i,
 
     // verdict for an event opening in this cycle
     output logic              early_o,
@@ -27,6 +26,7 @@ module wac_event_timer
     input tag_t                                  alloc_tag_i,
     input logic                                  alloc_bank_i,
     input evt_flags_t                            alloc_flags_i,
+    input evt_flags_t                            open_flags_i,
     input logic       [NumSlots-1:0]             flag_valid_i,
     input logic       [NumSlots-1:0][EntryW-1:0] flag_entry_i,
     input evt_flags_t [NumSlots-1:0]             flag_bits_i,
@@ -35,6 +35,8 @@ module wac_event_timer
     // events in flight
     output logic [MaxInFlight-1:0] entry_valid_o,
     output tag_t [MaxInFlight-1:0] entry_tag_o,
+    output logic                   released_valid_o,
+    output tag_t                   released_tag_o,
     output logic [NumBanksCfg-1:0] bank_busy_o,
     output logic [            3:0] in_flight_o,
 
@@ -54,6 +56,7 @@ module wac_event_timer
   localparam time_t SeedDelay = time_t'(SeedOffset - StrobeLead);
   localparam time_t ReleaseDelay = time_t'(Latency - ReleaseLead - StrobeLead);
   localparam time_t BufferHold = time_t'(SeedOffset + SeedReadSpan);
+  localparam int unsigned ReleasedHold = ReleaseLead + StrobeLead - 1;
 
   typedef struct packed {
     logic      valid;
@@ -90,17 +93,25 @@ module wac_event_timer
   logic                                      newest_valid_d;
   logic        [     EntryW-1:0]             newest_q;
   logic        [     EntryW-1:0]             newest_d;
+  logic        [            1:0]             released_left_q;  // word cycles still in flight
+  logic        [            1:0]             released_left_d;
+  tag_t                                      released_tag_q;
+  tag_t                                      released_tag_d;
   buf_strobe_t                               index_q;
   evt_strobe_t                               seed_q;
   evt_strobe_t                               release_q;
 
   // Flag updates are applied one cycle late, to keep the framing decision off
-  // the strobe registers. The late-word target is taken when the word is.
+  // the strobe registers. The late-word target is taken when the word is, and
+  // a late word in the release cycle of the newest event flags nothing. The
+  // flags of an event's first cycle go to the newest entry.
   logic        [   NumSlots-1:0]             flag_valid_q;
   logic        [   NumSlots-1:0][EntryW-1:0] flag_entry_q;
   evt_flags_t  [   NumSlots-1:0]             flag_bits_q;
   logic                                      late_q;
   logic        [     EntryW-1:0]             late_entry_q;
+  logic                                      open_q;
+  evt_flags_t                                open_flags_q;
 
   // ==========================================================================
   // OPENING VERDICT
@@ -165,6 +176,9 @@ module wac_event_timer
       if (late_q && late_entry_q == EntryW'(e)) begin
         flags_next[e] |= late_flag;
       end
+      if (open_q && newest_q == EntryW'(e)) begin
+        flags_next[e] |= open_flags_q;
+      end
       index_hit[e]   = entry_q[e].valid && entry_q[e].index_at == time_i;
       seed_hit[e]    = entry_q[e].valid && entry_q[e].seed_at == time_i;
       release_hit[e] = entry_q[e].valid && entry_q[e].release_at == time_i;
@@ -175,18 +189,20 @@ module wac_event_timer
   // NEXT STATE
   // ==========================================================================
   always_comb begin
-    entry_d        = entry_q;
-    buffer_d       = buffer_q;
-    seq_d          = seq_q;
-    buf_d          = buf_q;
-    prev_s_d       = prev_s_q;
-    prev_valid_d   = prev_valid_q && !restart_i;
-    prev_entry_d   = prev_entry_q;
-    newest_valid_d = newest_valid_q;
-    newest_d       = newest_q;
-    index_next     = '0;
-    seed_next      = '0;
-    release_next   = '0;
+    entry_d         = entry_q;
+    buffer_d        = buffer_q;
+    seq_d           = seq_q;
+    buf_d           = buf_q;
+    prev_s_d        = prev_s_q;
+    prev_valid_d    = prev_valid_q;
+    prev_entry_d    = prev_entry_q;
+    newest_valid_d  = newest_valid_q;
+    newest_d        = newest_q;
+    released_left_d = (released_left_q != '0) ? released_left_q - 1'b1 : '0;
+    released_tag_d  = released_tag_q;
+    index_next      = '0;
+    seed_next       = '0;
+    release_next    = '0;
 
     for (int e = MaxInFlight - 1; e >= 0; e--) begin
       entry_d[e].desc.flags = flags_next[e];
@@ -210,6 +226,12 @@ module wac_event_timer
     for (int e = 0; e < MaxInFlight; e++) begin
       if (release_hit[e]) begin
         entry_d[e].valid = 1'b0;
+        released_left_d  = 2'(ReleasedHold);
+        released_tag_d   = entry_q[e].desc.tag;
+
+        // Only reset forgets s_prev. Dropping it at the release keeps the
+        // wrapping compares valid and changes nothing, because every later
+        // t0 is far past s_prev + 64 by then.
         if (prev_entry_q == EntryW'(e)) begin
           prev_valid_d = 1'b0;
         end
@@ -224,9 +246,9 @@ module wac_event_timer
       end
     end
 
-    // new accepted event
-    if (alloc_i) begin
-      entry_d[free_entry].valid       = 1'b1;
+    // A free entry takes the descriptor of a possible new event in every
+    // cycle, so that only its valid bit waits for the framing decision.
+    if (!table_full) begin
       entry_d[free_entry].desc.seq    = seq_q;
       entry_d[free_entry].desc.buffer = buf_q;
       entry_d[free_entry].desc.tag    = alloc_tag_i;
@@ -237,58 +259,70 @@ module wac_event_timer
       entry_d[free_entry].index_at    = start + IndexDelay;
       entry_d[free_entry].seed_at     = start + SeedDelay;
       entry_d[free_entry].release_at  = time_i + ReleaseDelay;
+    end
 
-      buffer_d[buf_q].valid           = 1'b1;
-      buffer_d[buf_q].free_at         = start + BufferHold;
-      buffer_d[buf_q].entry           = free_entry;
+    // new accepted event
+    if (alloc_i) begin
+      entry_d[free_entry].valid = 1'b1;
+      buffer_d[buf_q].valid     = 1'b1;
+      buffer_d[buf_q].free_at   = start + BufferHold;
+      buffer_d[buf_q].entry     = free_entry;
 
-      seq_d                           = seq_q + 1'b1;
-      buf_d                           = (buf_q == buf_t'(NumBufs - 1)) ? '0 : buf_q + 1'b1;
-      prev_s_d                        = start;
-      prev_valid_d                    = 1'b1;
-      prev_entry_d                    = free_entry;
-      newest_valid_d                  = 1'b1;
-      newest_d                        = free_entry;
+      seq_d                     = seq_q + 1'b1;
+      buf_d                     = (buf_q == buf_t'(NumBufs - 1)) ? '0 : buf_q + 1'b1;
+      prev_s_d                  = start;
+      prev_valid_d              = 1'b1;
+      prev_entry_d              = free_entry;
+      newest_valid_d            = 1'b1;
+      newest_d                  = free_entry;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q        <= '0;
-      buffer_q       <= '0;
-      seq_q          <= '0;
-      buf_q          <= '0;
-      prev_s_q       <= '0;
-      prev_valid_q   <= 1'b0;
-      prev_entry_q   <= '0;
-      newest_valid_q <= 1'b0;
-      newest_q       <= '0;
-      index_q        <= '0;
-      seed_q         <= '0;
-      release_q      <= '0;
-      flag_valid_q   <= '0;
-      flag_entry_q   <= '0;
-      flag_bits_q    <= '0;
-      late_q         <= 1'b0;
-      late_entry_q   <= '0;
+      entry_q         <= '0;
+      buffer_q        <= '0;
+      seq_q           <= '0;
+      buf_q           <= '0;
+      prev_s_q        <= '0;
+      prev_valid_q    <= 1'b0;
+      prev_entry_q    <= '0;
+      newest_valid_q  <= 1'b0;
+      newest_q        <= '0;
+      index_q         <= '0;
+      seed_q          <= '0;
+      release_q       <= '0;
+      flag_valid_q    <= '0;
+      flag_entry_q    <= '0;
+      flag_bits_q     <= '0;
+      late_q          <= 1'b0;
+      late_entry_q    <= '0;
+      open_q          <= 1'b0;
+      open_flags_q    <= '0;
+      released_left_q <= '0;
+      released_tag_q  <= '0;
     end else begin
-      entry_q        <= entry_d;
-      buffer_q       <= buffer_d;
-      seq_q          <= seq_d;
-      buf_q          <= buf_d;
-      prev_s_q       <= prev_s_d;
-      prev_valid_q   <= prev_valid_d;
-      prev_entry_q   <= prev_entry_d;
-      newest_valid_q <= newest_valid_d;
-      newest_q       <= newest_d;
-      index_q        <= index_next;
-      seed_q         <= seed_next;
-      release_q      <= release_next;
-      flag_valid_q   <= flag_valid_i;
-      flag_entry_q   <= flag_entry_i;
-      flag_bits_q    <= flag_bits_i;
-      late_q         <= late_i && newest_valid_q;
-      late_entry_q   <= newest_q;
+      entry_q         <= entry_d;
+      buffer_q        <= buffer_d;
+      seq_q           <= seq_d;
+      buf_q           <= buf_d;
+      prev_s_q        <= prev_s_d;
+      prev_valid_q    <= prev_valid_d;
+      prev_entry_q    <= prev_entry_d;
+      newest_valid_q  <= newest_valid_d;
+      newest_q        <= newest_d;
+      index_q         <= index_next;
+      seed_q          <= seed_next;
+      release_q       <= release_next;
+      flag_valid_q    <= flag_valid_i;
+      flag_entry_q    <= flag_entry_i;
+      flag_bits_q     <= flag_bits_i;
+      late_q          <= late_i && newest_valid_q && !release_hit[newest_q];
+      late_entry_q    <= newest_q;
+      open_q          <= alloc_i;
+      open_flags_q    <= open_flags_i;
+      released_left_q <= released_left_d;
+      released_tag_q  <= released_tag_d;
     end
   end
 
@@ -308,9 +342,12 @@ module wac_event_timer
     end
   end
 
-  assign index_o      = index_q;
-  assign seed_start_o = seed_q;
-  assign release_o    = release_q;
+  assign released_valid_o = released_left_q != '0;
+  assign released_tag_o   = released_tag_q;
+
+  assign index_o          = index_q;
+  assign seed_start_o     = seed_q;
+  assign release_o        = release_q;
 
   // ==========================================================================
   // ASSERTIONS
@@ -327,6 +364,11 @@ module wac_event_timer
   `WAC_ASSERT(SeedStrobeOneCycle, seed_start_o.valid |=> !seed_start_o.valid)
   `WAC_ASSERT(ReleaseStrobeOneCycle, release_o.valid |=> !release_o.valid)
   `WAC_ASSERT_KNOWN(ReleaseKnown, release_o.valid)
+  `WAC_ASSERT(ReleaseSpacing, release_o.valid |=> !release_o.valid [* EarlyGap - 1])
+  `WAC_ASSERT(LateTargetInFlight, late_q |-> entry_q[late_entry_q].valid)
+  `WAC_ASSERT(BufferSteps, alloc_i |=> buf_q == (($past(buf_q) == buf_t'(NumBufs - 1)) ? '0 : $past
+                           (buf_q) + 1'b1))
+  `WAC_ASSERT(BufferHeld, !alloc_i |=> $stable(buf_q))
 
   // With a previous start, accepted events are at least EarlyGap cycles apart,
   // which bounds the release spacing and the number in flight.

@@ -42,12 +42,11 @@ module wac_ingest
 
   localparam int unsigned NumSlots = 2;
   localparam int unsigned EntryW = $clog2(MaxInFlight);
-  localparam int unsigned NumEnds = 3;
+  localparam int unsigned NumEnds = 2 * NumSlots + 2;
 
   // ==========================================================================
   // INPUT REGISTER
   // ==========================================================================
-  logic                      tready_q;
   logic       [NumLinks-1:0] in_valid_q;
   link_word_t [NumLinks-1:0] in_word_q;
   logic       [NumLinks-1:0] in_last_q;
@@ -57,15 +56,13 @@ module wac_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tready_q    <= 1'b0;
       in_valid_q  <= '0;
       in_last_q   <= '0;
       in_enable_q <= 1'b0;
       in_bank_q   <= 1'b0;
       time_q      <= '0;
     end else begin
-      tready_q    <= 1'b1;
-      in_valid_q  <= link_tvalid_i & {NumLinks{tready_q}};
+      in_valid_q  <= link_tvalid_i;
       in_last_q   <= link_tlast_i;
       in_enable_q <= enable_i;
       in_bank_q   <= active_bank_i;
@@ -77,7 +74,9 @@ module wac_ingest
     in_word_q <= link_tdata_i;
   end
 
-  assign link_tready_o = {NumLinks{tready_q}};
+  // TREADY is the released reset itself, so a word is taken in the first cycle
+  // out of reset, as PREADY allows an access there.
+  assign link_tready_o = {NumLinks{rst_ni}};
 
   // ==========================================================================
   // WINDOW
@@ -90,8 +89,9 @@ module wac_ingest
   assign window = (win_in > 7'(WinMax)) ? 7'(WinMax) : (win_in == '0) ? 7'd1 : win_in;
 
   // ==========================================================================
-  // FRAMER AND EVENT TIMER
+  // ARMING, FRAMER AND EVENT TIMER
   // ==========================================================================
+  logic       [   NumLinks-1:0]              pass;
   logic                                      early;
   logic                                      overrun;
   seq_t                                      open_seq;
@@ -99,14 +99,16 @@ module wac_ingest
   logic       [     EntryW-1:0]              open_entry;
   logic       [MaxInFlight-1:0]              entry_valid;
   tag_t       [MaxInFlight-1:0]              entry_tag;
+  logic                                      released_valid;
+  tag_t                                      released_tag;
   logic                                      alloc;
   tag_t                                      alloc_tag;
   evt_flags_t                                alloc_flags;
+  evt_flags_t                                open_flags;
   logic       [   NumSlots-1:0]              flag_valid;
   logic       [   NumSlots-1:0][ EntryW-1:0] flag_entry;
   evt_flags_t [   NumSlots-1:0]              flag_bits;
   logic                                      late;
-  logic                                      restart;
   logic       [   NumLinks-1:0]              fwd_valid;
   seq_t       [   NumLinks-1:0]              fwd_seq;
   buf_t       [   NumLinks-1:0]              fwd_buf;
@@ -116,74 +118,89 @@ module wac_ingest
   buf_t       [   NumLinks-1:0][NumEnds-1:0] end_buf;
   cnt_inc_t                                  cnt_inc;
 
+  wac_ingest_arming u_arming (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (in_valid_q),
+      .word_i  (in_word_q),
+      .last_i  (in_last_q),
+      .enable_i(in_enable_q),
+      .pass_o  (pass),
+      .armed_o (armed_o)
+  );
+
   wac_ingest_framer u_framer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (in_valid_q),
-      .word_i       (in_word_q),
-      .last_i       (in_last_q),
-      .enable_i     (in_enable_q),
-      .bank_i       (in_bank_q),
-      .window_i     (window),
-      .early_i      (early),
-      .overrun_i    (overrun),
-      .open_seq_i   (open_seq),
-      .open_buf_i   (open_buf),
-      .open_entry_i (open_entry),
-      .entry_valid_i(entry_valid),
-      .entry_tag_i  (entry_tag),
-      .alloc_o      (alloc),
-      .alloc_tag_o  (alloc_tag),
-      .alloc_flags_o(alloc_flags),
-      .flag_valid_o (flag_valid),
-      .flag_entry_o (flag_entry),
-      .flag_bits_o  (flag_bits),
-      .late_o       (late),
-      .restart_o    (restart),
-      .armed_o      (armed_o),
-      .fwd_valid_o  (fwd_valid),
-      .fwd_seq_o    (fwd_seq),
-      .fwd_buf_o    (fwd_buf),
-      .fwd_bank_o   (fwd_bank),
-      .end_valid_o  (end_valid),
-      .end_seq_o    (end_seq),
-      .end_buf_o    (end_buf),
-      .cnt_inc_o    (cnt_inc)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (in_valid_q),
+      .word_i          (in_word_q),
+      .last_i          (in_last_q),
+      .pass_i          (pass),
+      .enable_i        (in_enable_q),
+      .bank_i          (in_bank_q),
+      .window_i        (window),
+      .early_i         (early),
+      .overrun_i       (overrun),
+      .open_seq_i      (open_seq),
+      .open_buf_i      (open_buf),
+      .open_entry_i    (open_entry),
+      .entry_valid_i   (entry_valid),
+      .entry_tag_i     (entry_tag),
+      .released_valid_i(released_valid),
+      .released_tag_i  (released_tag),
+      .alloc_o         (alloc),
+      .alloc_tag_o     (alloc_tag),
+      .alloc_flags_o   (alloc_flags),
+      .open_flags_o    (open_flags),
+      .flag_valid_o    (flag_valid),
+      .flag_entry_o    (flag_entry),
+      .flag_bits_o     (flag_bits),
+      .late_o          (late),
+      .fwd_valid_o     (fwd_valid),
+      .fwd_seq_o       (fwd_seq),
+      .fwd_buf_o       (fwd_buf),
+      .fwd_bank_o      (fwd_bank),
+      .end_valid_o     (end_valid),
+      .end_seq_o       (end_seq),
+      .end_buf_o       (end_buf),
+      .cnt_inc_o       (cnt_inc)
   );
 
   wac_event_timer u_timer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .time_i       (time_q),
-      .restart_i    (restart),
-      .early_o      (early),
-      .overrun_o    (overrun),
-      .open_seq_o   (open_seq),
-      .open_buf_o   (open_buf),
-      .open_entry_o (open_entry),
-      .alloc_i      (alloc),
-      .alloc_tag_i  (alloc_tag),
-      .alloc_bank_i (in_bank_q),
-      .alloc_flags_i(alloc_flags),
-      .flag_valid_i (flag_valid),
-      .flag_entry_i (flag_entry),
-      .flag_bits_i  (flag_bits),
-      .late_i       (late),
-      .entry_valid_o(entry_valid),
-      .entry_tag_o  (entry_tag),
-      .bank_busy_o  (bank_busy_o),
-      .in_flight_o  (in_flight_o),
-      .index_o      (index_o),
-      .seed_start_o (seed_start_o),
-      .release_o    (release_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_q),
+      .early_o         (early),
+      .overrun_o       (overrun),
+      .open_seq_o      (open_seq),
+      .open_buf_o      (open_buf),
+      .open_entry_o    (open_entry),
+      .alloc_i         (alloc),
+      .alloc_tag_i     (alloc_tag),
+      .alloc_bank_i    (in_bank_q),
+      .alloc_flags_i   (alloc_flags),
+      .open_flags_i    (open_flags),
+      .flag_valid_i    (flag_valid),
+      .flag_entry_i    (flag_entry),
+      .flag_bits_i     (flag_bits),
+      .late_i          (late),
+      .entry_valid_o   (entry_valid),
+      .entry_tag_o     (entry_tag),
+      .released_valid_o(released_valid),
+      .released_tag_o  (released_tag),
+      .bank_busy_o     (bank_busy_o),
+      .in_flight_o     (in_flight_o),
+      .index_o         (index_o),
+      .seed_start_o    (seed_start_o),
+      .release_o       (release_o)
   );
 
   // ==========================================================================
   // OUTPUT REGISTERS
   // ==========================================================================
   // An end that finds the port taken waits one cycle in a deferred register.
-  // It is needed when two events end on one link in one cycle, after which no
-  // accepted event of that link can end or send a word for at least 40 cycles.
+  // It is needed when two accepted events end on one link in one cycle, and
+  // the next accepted event cannot start on that link for 30 cycles or more.
   logic        [NumLinks-1:0]            word_valid_q;
   link_word_t  [NumLinks-1:0]            word_q;
   seq_t        [NumLinks-1:0]            word_seq_q;
@@ -201,40 +218,34 @@ module wac_ingest
   logic        [NumLinks-1:0]            defer_d;
   seq_t        [NumLinks-1:0]            defer_seq_d;
   buf_t        [NumLinks-1:0]            defer_buf_d;
-  logic        [NumLinks-1:0][NumEnds:0] queued;  // deferred end, then this cycle's three
+  logic        [NumLinks-1:0][NumEnds:0] queued;  // deferred end, then this cycle's
   buf_strobe_t                           evt_open_q;
   cnt_inc_t                              cnt_inc_q;
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      seq_t        [NumEnds:0] queued_seq;
-      buf_t        [NumEnds:0] queued_buf;
-      int unsigned             taken;
+      seq_t [NumEnds:0] queued_seq;
+      buf_t [NumEnds:0] queued_buf;
+      logic [NumEnds:0] first_end;
+      logic [NumEnds:0] second_end;
 
       queued[k]      = {end_valid[k], defer_q[k]};
       queued_seq     = {end_seq[k], defer_seq_q[k]};
       queued_buf     = {end_buf[k], defer_buf_q[k]};
+      first_end      = queued[k] & ~(queued[k] - 1'b1);
+      second_end     = (queued[k] & ~first_end) & ~((queued[k] & ~first_end) - 1'b1);
 
-      end_d[k]       = 1'b0;
+      end_d[k]       = |first_end;
+      defer_d[k]     = |second_end;
       end_seq_d[k]   = '0;
       end_buf_d[k]   = '0;
-      defer_d[k]     = 1'b0;
       defer_seq_d[k] = '0;
       defer_buf_d[k] = '0;
-      taken          = 0;
       for (int q = 0; q <= NumEnds; q++) begin
-        if (queued[k][q]) begin
-          if (taken == 0) begin
-            end_d[k]     = 1'b1;
-            end_seq_d[k] = queued_seq[q];
-            end_buf_d[k] = queued_buf[q];
-          end else if (taken == 1) begin
-            defer_d[k]     = 1'b1;
-            defer_seq_d[k] = queued_seq[q];
-            defer_buf_d[k] = queued_buf[q];
-          end
-          taken++;
-        end
+        end_seq_d[k] |= first_end[q] ? queued_seq[q] : '0;
+        end_buf_d[k] |= first_end[q] ? queued_buf[q] : '0;
+        defer_seq_d[k] |= second_end[q] ? queued_seq[q] : '0;
+        defer_buf_d[k] |= second_end[q] ? queued_buf[q] : '0;
       end
     end
   end

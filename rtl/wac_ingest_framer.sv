@@ -4,7 +4,7 @@ module wac_ingest_framer
 #(
     localparam int unsigned NumSlots = 2,
     localparam int unsigned EntryW   = $clog2(MaxInFlight),
-    localparam int unsigned NumEnds  = 3
+    localparam int unsigned NumEnds  = 2 * NumSlots + 2
 ) (
     input logic clk_i,
     // The disable iff of the assertion macros counts as a synchronous use.
@@ -16,29 +16,33 @@ module wac_ingest_framer
     input logic       [NumLinks-1:0] valid_i,
     input link_word_t [NumLinks-1:0] word_i,
     input logic       [NumLinks-1:0] last_i,
+    input logic       [NumLinks-1:0] pass_i,    // armed, goes through every step
     input logic                      enable_i,
     input logic                      bank_i,
     input logic       [         6:0] window_i,  // W_IN, 1 to 80
 
-    // event timer
-    input  logic                                     early_i,
-    input  logic                                     overrun_i,
-    input  seq_t                                     open_seq_i,
-    input  buf_t                                     open_buf_i,
-    input  logic       [     EntryW-1:0]             open_entry_i,
-    input  logic       [MaxInFlight-1:0]             entry_valid_i,
-    input  tag_t       [MaxInFlight-1:0]             entry_tag_i,
-    output logic                                     alloc_o,
-    output tag_t                                     alloc_tag_o,
-    output evt_flags_t                               alloc_flags_o,
-    output logic       [   NumSlots-1:0]             flag_valid_o,
-    output logic       [   NumSlots-1:0][EntryW-1:0] flag_entry_o,
-    output evt_flags_t [   NumSlots-1:0]             flag_bits_o,
-    output logic                                     late_o,
-    output logic                                     restart_o,
-    output logic                                     armed_o,
+    // state of the event timer
+    input logic                   early_i,
+    input logic                   overrun_i,
+    input seq_t                   open_seq_i,
+    input buf_t                   open_buf_i,
+    input logic [     EntryW-1:0] open_entry_i,
+    input logic [MaxInFlight-1:0] entry_valid_i,
+    input tag_t [MaxInFlight-1:0] entry_tag_i,
+    input logic                   released_valid_i,
+    input tag_t                   released_tag_i,
 
-    // per link outcome, ends 0 and 1 apply before the word and end 2 after it
+    // requests to the event timer
+    output logic                                  alloc_o,
+    output tag_t                                  alloc_tag_o,
+    output evt_flags_t                            alloc_flags_o,
+    output evt_flags_t                            open_flags_o,
+    output logic       [NumSlots-1:0]             flag_valid_o,
+    output logic       [NumSlots-1:0][EntryW-1:0] flag_entry_o,
+    output evt_flags_t [NumSlots-1:0]             flag_bits_o,
+    output logic                                  late_o,
+
+    // per link outcome, the last end applies after the word and the others before it
     output logic     [NumLinks-1:0]              fwd_valid_o,
     output seq_t     [NumLinks-1:0]              fwd_seq_o,
     output buf_t     [NumLinks-1:0]              fwd_buf_o,
@@ -52,9 +56,10 @@ module wac_ingest_framer
   localparam int unsigned NumNbr = NumLinks - NumHome;
   localparam int unsigned HomeCountW = $clog2(MaxHome + 1);
   localparam int unsigned NbrCountW = $clog2(MaxNbr + 1);
-  localparam int unsigned RecordDepth = 4;
   localparam int unsigned HistoryDepth = 4;
-  localparam int unsigned RecordElems = NumLinks + RecordDepth;
+  localparam int unsigned LastLink = NumLinks - 1;
+  localparam int unsigned NumPreEnds = NumEnds - 1;
+  localparam int unsigned NumOpens = 3;  // first, second and reopened event
 
   typedef struct packed {
     logic                                            open;
@@ -65,7 +70,6 @@ module wac_ingest_framer
     seq_t                                            seq;
     buf_t                                            buffer;
     logic                                            bank;
-    logic [NumLinks-1:0]                             started;
     logic [NumLinks-1:0]                             ended;
     logic [NumHome-1:0][HomeCountW-1:0]              home_count;
     logic [NumNbr-1:0][NumLayers-1:0][NbrCountW-1:0] nbr_count;
@@ -75,44 +79,45 @@ module wac_ingest_framer
     return NumLinks'((1 << link) - 1);
   endfunction
 
+  function automatic logic [NumLinks-1:0] through(int unsigned link);
+    return NumLinks'((2 << link) - 1);
+  endfunction
+
+  function automatic logic [HistoryDepth-1:0] kept(int unsigned pushes);
+    return HistoryDepth'((1 << (HistoryDepth - pushes)) - 1);
+  endfunction
+
   // ==========================================================================
   // STATE
   // ==========================================================================
-  slot_t [    NumSlots-1:0]               slot_q;
-  slot_t [    NumSlots-1:0]               slot_d;
-  logic                                   older_q;  // older of two open slots
-  logic                                   older_d;
-  tag_t  [HistoryDepth-1:0]               history_q;  // last framed tags, newest first
-  tag_t  [HistoryDepth-1:0]               history_d;
-  logic  [HistoryDepth-1:0]               history_valid_q;
-  logic  [HistoryDepth-1:0]               history_valid_d;
-  tag_t  [ RecordDepth-1:0]               record_q;  // tags seen while arming, newest first
-  tag_t  [ RecordDepth-1:0]               record_d;
-  logic  [ RecordDepth-1:0]               record_valid_q;
-  logic  [ RecordDepth-1:0]               record_valid_d;
-  logic  [    NumLinks-1:0]               pending_q;
-  logic  [    NumLinks-1:0]               pending_d;
-  logic                                   armed_q;
-  logic                                   armed_d;
-  logic                                   enable_q;
-  logic                                   early_pending_q;
-  logic                                   early_pending_d;
-  logic                                   overrun_pending_q;
-  logic                                   overrun_pending_d;
+  slot_t [    NumSlots-1:0]                   slot_q;
+  slot_t [    NumSlots-1:0]                   slot_d;
+  logic                                       older_q;  // older of two open slots
+  logic                                       older_d;
+  tag_t  [HistoryDepth-1:0]                   history_q;  // last framed tags, newest first
+  tag_t  [HistoryDepth-1:0]                   history_d;
+  logic  [HistoryDepth-1:0]                   history_valid_q;
+  logic  [HistoryDepth-1:0]                   history_valid_d;
+  logic                                       early_pending_q;
+  logic                                       early_pending_d;
+  logic                                       overrun_pending_q;
+  logic                                       overrun_pending_d;
 
   // ==========================================================================
   // WORD AND TAG MATCHES
   // ==========================================================================
-  logic  [    NumLinks-1:0][NumLinks-1:0] same_tag;
-  logic  [    NumSlots-1:0]               slot_live;
-  logic  [    NumSlots-1:0]               slot_expire;
-  logic  [    NumLinks-1:0][NumSlots-1:0] slot_join;  // step 2 into a slot open at cycle start
-  logic  [    NumLinks-1:0][NumSlots-1:0] unfinished;
-  logic  [    NumLinks-1:0]               any_join;
-  logic  [    NumLinks-1:0]               known;
-  logic  [    NumLinks-1:0]               fresh;
-  logic  [    NumLinks-1:0]               cluster;
-  logic  [    NumLinks-1:0]               malformed;
+  logic  [    NumSlots-1:0]                   slot_live;
+  logic  [    NumSlots-1:0]                   slot_expire;
+  logic  [    NumLinks-1:0][    NumLinks-1:0] same_tag;
+  logic  [    NumLinks-1:0][    NumSlots-1:0] slot_match;  // tag of a slot open at cycle start
+  logic  [    NumLinks-1:0][    NumSlots-1:0] slot_join;  // step 3 into such a slot
+  logic  [    NumLinks-1:0]                   any_join;
+  logic  [    NumLinks-1:0]                   known;  // open or in flight
+  logic  [    NumLinks-1:0][HistoryDepth-1:0] framed;
+  logic  [    NumLinks-1:0][    NumOpens-1:0] cand;  // opens at step 5 after n openings
+  logic  [    NumLinks-1:0]                   step2;
+  logic  [    NumLinks-1:0]                   cluster;
+  logic  [    NumLinks-1:0]                   malformed;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -125,21 +130,29 @@ module wac_ingest_framer
         same_tag[j][k] = valid_i[j] && valid_i[k] && (word_i[j].tag == word_i[k].tag);
       end
 
-      known[k] = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
-        slot_join[k][s]  = valid_i[k] && slot_live[s] && (word_i[k].tag == slot_q[s].tag)
-                         && !slot_q[s].ended[k];
-        unfinished[k][s] = slot_live[s] && slot_q[s].started[k] && !slot_q[s].ended[k];
-        known[k] |= slot_live[s] && (word_i[k].tag == slot_q[s].tag);
+        slot_match[k][s] = valid_i[k] && slot_live[s] && (word_i[k].tag == slot_q[s].tag);
+        slot_join[k][s]  = slot_match[k][s] && !slot_q[s].ended[k];
       end
+      any_join[k] = |slot_join[k];
+
+      known[k] = |slot_match[k] || (released_valid_i && word_i[k].tag == released_tag_i);
       for (int e = 0; e < MaxInFlight; e++) begin
         known[k] |= entry_valid_i[e] && (word_i[k].tag == entry_tag_i[e]);
       end
       for (int h = 0; h < HistoryDepth; h++) begin
-        known[k] |= history_valid_q[h] && (word_i[k].tag == history_q[h]);
+        framed[k][h] = history_valid_q[h] && (word_i[k].tag == history_q[h]);
       end
-      any_join[k] = |slot_join[k];
-      fresh[k]    = !any_join[k] && !known[k];
+
+      // Every opening in this cycle pushes the oldest framed tag out of the
+      // history for the links above it.
+      for (int n = 0; n < NumOpens; n++) begin
+        cand[k][n] = pass_i[k] && !known[k] && !(|(framed[k] & kept(n)));
+      end
+
+      // An unarmed word of an open share still ends the older shares, but
+      // nothing is ended by force while the block is disabled.
+      step2[k]   = enable_i && (pass_i[k] || any_join[k]);
 
       cluster[k] = !word_i[k].empty;
       if (k < NumHome) begin
@@ -152,226 +165,153 @@ module wac_ingest_framer
   end
 
   // ==========================================================================
-  // ARMING
+  // FORCED ENDS IN OPEN SLOTS
   // ==========================================================================
-  logic [NumLinks-1:0] armed_at;
-  logic [NumLinks-1:0] recorded;
-  logic [NumLinks-1:0] in_record;
-  logic [NumLinks-1:0] filtered;
-  logic [NumLinks-1:0] pass_pre;  // through step 1 before the first opening
-  logic [NumLinks-1:0] pass_post;  // through step 1 after it, record cleared
-  logic [NumLinks-1:0] join_ok_pre;
-  logic [NumLinks-1:0] join_ok_post;
-  logic [NumLinks-1:0] tlast_seen;
+  // Both slots are first taken as the older one, which needs no age. The
+  // newer slot then holds the shares of links whose word has the older slot's
+  // tag while that slot is still open. This keeps the age select off the
+  // free-slot search.
+  logic [NumLinks-1:0][NumSlots-1:0] forced_base;
+  logic [NumSlots-1:0][NumLinks-1:0] end_base;
+  logic [NumLinks-1:0][NumSlots-1:0] closed_base;  // by the ends of lower links
+  logic [NumSlots-1:0][NumLinks-1:0] held;
+  logic [NumLinks-1:0][NumSlots-1:0] forced;
+  logic [NumSlots-1:0][NumLinks-1:0] end_exist;
+  logic [NumLinks-1:0]               exist_open;  // tag of a slot still open at this link
 
   always_comb begin
-    tlast_seen = valid_i & last_i;
     for (int k = 0; k < NumLinks; k++) begin
-      armed_at[k]  = enable_i && (armed_q || &(pending_q | (tlast_seen & below(k))));
-      recorded[k]  = valid_i[k] && enable_i && !armed_at[k];
-
-      in_record[k] = 1'b0;
-      for (int r = 0; r < RecordDepth; r++) begin
-        in_record[k] |= record_valid_q[r] && (word_i[k].tag == record_q[r]);
+      for (int s = 0; s < NumSlots; s++) begin
+        forced_base[k][s] = step2[k] && slot_live[s] && !slot_q[s].ended[k] && !slot_match[k][s];
+        end_base[s][k]    = forced_base[k][s] || (slot_join[k][s] && last_i[k]);
       end
-      for (int j = 0; j < k; j++) begin
-        in_record[k] |= recorded[j] && same_tag[j][k];
+    end
+    for (int k = 0; k < NumLinks; k++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        closed_base[k][s] = &(slot_q[s].ended | (end_base[s] & below(k)));
       end
+    end
 
-      filtered[k] = armed_at[k] && in_record[k];
-      pass_post[k] = valid_i[k] && armed_at[k];
-      pass_pre[k] = pass_post[k] && !filtered[k];
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int k = 0; k < NumLinks; k++) begin
+        held[s][k] = forced_base[k][s] && (older_q != 1'(s)) && slot_match[k][1-s]
+                   && !closed_base[k][1-s];
+        forced[k][s] = forced_base[k][s] && !held[s][k];
+        end_exist[s][k] = end_base[s][k] && !held[s][k];
+      end
+    end
 
-      // Words of open events keep being framed while the block is disabled.
-      join_ok_pre[k] = enable_i ? pass_pre[k] : valid_i[k];
-      join_ok_post[k] = enable_i ? pass_post[k] : valid_i[k];
+    for (int k = 0; k < NumLinks; k++) begin
+      exist_open[k] = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        exist_open[k] |= slot_match[k][s] && !(closed_base[k][s] && !(|(held[s] & below(k))));
+      end
     end
   end
 
   // ==========================================================================
-  // FIRST OPENING
+  // OPENINGS
   // ==========================================================================
-  // A slot whose last share ends at a lower link is free for a higher link in
-  // the same cycle, so the free test runs on the ends made below each link.
-  logic [NumLinks-1:0][NumSlots-1:0] forced_pre;
-  logic [NumSlots-1:0][NumLinks-1:0] end_pre;
-  logic [NumLinks-1:0][NumSlots-1:0] free_pre;
-  logic [NumLinks-1:0]               cand_pre;
-  logic [NumLinks-1:0]               openable;
+  // A slot is free for an opener once every share has ended, counting the
+  // ends made below it and its own forced end.
+  logic [NumLinks-1:0][NumSlots-1:0] free;
+  tag_t [NumLinks-1:0]               tag;
   logic                              first_found;
-  logic [NumLinks-1:0]               first_hot;
-
-  always_comb begin
-    for (int k = 0; k < NumLinks; k++) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        forced_pre[k][s] = pass_pre[k] && !any_join[k] && unfinished[k][s];
-        end_pre[s][k]    = (join_ok_pre[k] && slot_join[k][s] && last_i[k]) || forced_pre[k][s];
-      end
-      cand_pre[k] = pass_pre[k] && fresh[k];
-    end
-
-    for (int k = 0; k < NumLinks; k++) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        free_pre[k][s] = !slot_live[s] || &(slot_q[s].ended | (end_pre[s] & below(k)));
-      end
-    end
-
-    for (int k = 0; k < NumLinks; k++) begin
-      openable[k] = cand_pre[k] && |free_pre[k];
-    end
-    first_hot   = openable & ~(openable - 1'b1);
-    first_found = |openable;
-  end
-
-  // ==========================================================================
-  // SECOND OPENING
-  // ==========================================================================
-  // Worked out for every possible first opener in parallel and selected once
-  // the first is known, to keep the two searches off one serial path.
-  logic [NumLinks-1:0]                             branch_slot;
-  logic [NumLinks-1:0][NumSlots-1:0][NumLinks-1:0] end_branch;
-  logic [NumLinks-1:0][NumLinks-1:0]               free_other;
-  logic [NumLinks-1:0][NumLinks-1:0]               second_open_br;
-  logic [NumLinks-1:0][NumLinks-1:0]               second_hot_br;
-
-  always_comb begin
-    for (int i = 0; i < NumLinks; i++) begin
-      branch_slot[i] = !free_pre[i][0];
-
-      for (int s = 0; s < NumSlots; s++) begin
-        for (int k = 0; k < NumLinks; k++) begin
-          if (k <= i) begin
-            end_branch[i][s][k] = end_pre[s][k];
-          end else begin
-            end_branch[i][s][k] = (join_ok_post[k] && slot_join[k][s] && last_i[k])
-                                || (pass_post[k] && !any_join[k] && !same_tag[i][k]
-                                    && unfinished[k][s]);
-          end
-        end
-      end
-
-      for (int k = 0; k < NumLinks; k++) begin
-        free_other[i][k] = !slot_live[!branch_slot[i]]
-                         || &(slot_q[!branch_slot[i]].ended
-                              | (end_branch[i][!branch_slot[i]] & below(k)));
-      end
-
-      for (int k = 0; k < NumLinks; k++) begin
-        second_open_br[i][k] = (k > i) && pass_post[k] && fresh[k] && !same_tag[i][k]
-                             && free_other[i][k];
-      end
-      second_hot_br[i] = second_open_br[i] & ~(second_open_br[i] - 1'b1);
-    end
-  end
-
-  logic                              second_found;
-  logic [NumLinks-1:0]               second_hot;
   logic                              first_slot;
-  logic [NumSlots-1:0][NumLinks-1:0] end_final;
-  logic [NumLinks-1:0]               same_as_first;
-  logic [NumLinks-1:0]               same_as_second;
   tag_t                              first_tag;
+  logic [NumLinks-1:0]               after_first;
+  logic [NumLinks-1:0]               in_first;
+  logic [NumLinks-1:0]               forced_first;
+  logic                              first_closes;
+  logic                              second_found;
   tag_t                              second_tag;
+  logic [NumLinks-1:0]               in_second;
+  logic [NumLinks-1:0]               forced_second;
+  logic                              reopen;
 
   always_comb begin
-    second_hot = '0;
-    first_slot = 1'b0;
-    end_final  = first_found ? '0 : end_pre;
-    first_tag  = '0;
-    for (int i = 0; i < NumLinks; i++) begin
-      second_hot |= {NumLinks{first_hot[i]}} & second_hot_br[i];
-      first_slot |= first_hot[i] && branch_slot[i];
-      end_final |= {NumSlots * NumLinks{first_hot[i]}} & end_branch[i];
-      first_tag |= {TagW{first_hot[i]}} & word_i[i].tag;
-    end
-    second_found   = |second_hot;
-
-    same_as_first  = '0;
-    same_as_second = '0;
-    second_tag     = '0;
-    for (int j = 0; j < NumLinks; j++) begin
-      same_as_first |= {NumLinks{first_hot[j]}} & same_tag[j];
-      same_as_second |= {NumLinks{second_hot[j]}} & same_tag[j];
-      second_tag |= {TagW{second_hot[j]}} & word_i[j].tag;
+    for (int k = 0; k < NumLinks; k++) begin
+      tag[k] = word_i[k].tag;
+      for (int s = 0; s < NumSlots; s++) begin
+        free[k][s] = !slot_live[s] ||
+            (&(slot_q[s].ended | (end_base[s] & through(k))) && !(|(held[s] & through(k))));
+      end
     end
   end
+
+  wac_ingest_opener u_opener (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pass_i         (pass_i),
+      .tag_i          (tag),
+      .last_i         (last_i),
+      .same_tag_i     (same_tag),
+      .cand_i         (cand),
+      .free_i         (free),
+      .exist_open_i   (exist_open),
+      .first_found_o  (first_found),
+      .first_slot_o   (first_slot),
+      .first_tag_o    (first_tag),
+      .after_first_o  (after_first),
+      .in_first_o     (in_first),
+      .forced_first_o (forced_first),
+      .first_closes_o (first_closes),
+      .second_found_o (second_found),
+      .second_tag_o   (second_tag),
+      .in_second_o    (in_second),
+      .forced_second_o(forced_second),
+      .reopen_o       (reopen)
+  );
 
   // ==========================================================================
   // LINK OUTCOME
   // ==========================================================================
-  logic                              accept_first;
-  logic                              early_first;
-  logic                              overrun_first;
-  logic                              early_second;
-  logic                              overrun_second;
-  logic [NumLinks-1:0]               after_first;
-  logic [NumLinks-1:0]               is_first;
-  logic [NumLinks-1:0]               is_second;
-  logic [NumLinks-1:0]               join_first;
-  logic [NumLinks-1:0]               join_second;
-  logic [NumLinks-1:0][NumSlots-1:0] join_start;
-  logic [NumLinks-1:0][NumSlots-1:0] forced;
-  logic [NumLinks-1:0]               late;
-  logic [NumLinks-1:0]               dropped;
-  logic [NumLinks-1:0]               in_first;
-  logic [NumLinks-1:0]               in_second;
+  logic                accept_first;
+  logic                early_first;
+  logic                overrun_first;
+  logic                early_second;
+  logic                overrun_second;
+  logic                early_reopen;
+  logic                overrun_reopen;
+  logic [NumLinks-1:0] in_reopen;
+  logic [NumLinks-1:0] late;
+  logic [NumLinks-1:0] dropped;
 
+  // Events opened after the first one in a cycle share its verdict, so they
+  // are early when it is accepted.
   assign accept_first   = first_found && !early_i && !overrun_i;
   assign early_first    = first_found && early_i;
   assign overrun_first  = first_found && !early_i && overrun_i;
   assign early_second   = second_found && (early_i || !overrun_i);
   assign overrun_second = second_found && !early_i && overrun_i;
+  assign early_reopen   = reopen && (early_i || !overrun_i);
+  assign overrun_reopen = reopen && !early_i && overrun_i;
+  assign in_reopen      = {reopen, {(NumLinks - 1) {1'b0}}};
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      after_first[k] = |(first_hot & below(k));
-      is_first[k]    = first_hot[k];
-      is_second[k]   = second_hot[k];
-      join_first[k]  = after_first[k] && pass_post[k] && same_as_first[k];
-      join_second[k] = |(second_hot & below(k)) && pass_post[k] && same_as_second[k];
-
-      for (int s = 0; s < NumSlots; s++) begin
-        join_start[k][s] = (after_first[k] ? join_ok_post[k] : join_ok_pre[k]) && slot_join[k][s];
-        forced[k][s]     = after_first[k]
-                         ? (pass_post[k] && !any_join[k] && !same_as_first[k]
-                            && unfinished[k][s])
-                         : forced_pre[k][s];
-      end
-
-      if (after_first[k]) begin
-        late[k] = pass_post[k] && !any_join[k] && !join_first[k] && !join_second[k]
-                && !is_second[k];
-      end else begin
-        late[k] = pass_pre[k] && !any_join[k] && !is_first[k];
-      end
-
-      in_first[k]  = is_first[k] || join_first[k];
-      in_second[k] = is_second[k] || join_second[k];
-      dropped[k]   = valid_i[k] && !(|join_start[k]) && !in_first[k] && !in_second[k] && !late[k];
+      late[k]    = pass_i[k] && !any_join[k] && !in_first[k] && !in_second[k] && !in_reopen[k];
+      dropped[k] = valid_i[k] && !pass_i[k] && !any_join[k];
     end
   end
 
   // ==========================================================================
-  // WORDS, ENDS AND FLAGS
+  // CHECKS AND CAPS
   // ==========================================================================
-  logic [NumLinks-1:0]                 order_err;
-  logic [NumLinks-1:0]                 home_trunc;
-  logic [NumLinks-1:0]                 nbr_trunc;
-  logic [NumLinks-1:0][  NumSlots-1:0] keep_start;
-  logic [NumSlots-1:0]                 slot_by_age;  // older slot first
-  logic [NumLinks-1:0][2*NumSlots-1:0] pre_end_valid;
-
-  assign slot_by_age = {!older_q, older_q};
+  logic [NumLinks-1:0]               order_err;
+  logic [NumLinks-1:0]               home_trunc;
+  logic [NumLinks-1:0]               nbr_trunc;
+  logic [NumLinks-1:0][NumSlots-1:0] keep_join;
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
       logic accepted_word;
       logic full;
 
-      accepted_word = in_first[k] ? accept_first : 1'b0;
+      accepted_word = in_first[k] && accept_first;
       full          = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
-        if (join_start[k][s]) begin
+        if (slot_join[k][s]) begin
           accepted_word = slot_q[s].accepted;
           if (k < NumHome) begin
             full = slot_q[s].home_count[k] == HomeCountW'(MaxHome);
@@ -386,14 +326,14 @@ module wac_ingest_framer
       nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && (k >= NumHome);
       fwd_valid_o[k] = accepted_word && cluster[k] && !malformed[k] && !full;
       for (int s = 0; s < NumSlots; s++) begin
-        keep_start[k][s] = join_start[k][s] && cluster[k] && !malformed[k] && !full;
+        keep_join[k][s] = slot_join[k][s] && cluster[k] && !malformed[k] && !full;
       end
 
       fwd_seq_o[k]  = open_seq_i;
       fwd_buf_o[k]  = open_buf_i;
       fwd_bank_o[k] = bank_i;
       for (int s = 0; s < NumSlots; s++) begin
-        if (join_start[k][s]) begin
+        if (slot_join[k][s]) begin
           fwd_seq_o[k]  = slot_q[s].seq;
           fwd_buf_o[k]  = slot_q[s].buffer;
           fwd_bank_o[k] = slot_q[s].bank;
@@ -402,42 +342,36 @@ module wac_ingest_framer
     end
   end
 
-  // Ends before the word come from the window close and from step 3, older
-  // slot first. Only two slots exist, so there are never more than two.
+  // ==========================================================================
+  // ENDS AND FLAGS
+  // ==========================================================================
+  // Ends before the word come from the window close and from step 2 in the
+  // slots open at cycle start, older first, then from step 2 in the event
+  // opened below. At most two of all ends belong to accepted events.
+  logic [NumSlots-1:0] slot_by_age;  // older slot first
+
+  assign slot_by_age = {!older_q, older_q};
+
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      seq_t        [2*NumSlots-1:0] pre_seq;
-      buf_t        [2*NumSlots-1:0] pre_buf;
-      int unsigned                  used;
-
       for (int a = 0; a < NumSlots; a++) begin
-        pre_end_valid[k][a]          = slot_expire[slot_by_age[a]] && slot_q[slot_by_age[a]].accepted
-                              && !slot_q[slot_by_age[a]].ended[k];
-        pre_end_valid[k][NumSlots+a] = forced[k][slot_by_age[a]] && slot_q[slot_by_age[a]].accepted;
-        pre_seq[a] = slot_q[slot_by_age[a]].seq;
-        pre_buf[a] = slot_q[slot_by_age[a]].buffer;
-        pre_seq[NumSlots+a] = slot_q[slot_by_age[a]].seq;
-        pre_buf[NumSlots+a] = slot_q[slot_by_age[a]].buffer;
+        end_valid_o[k][a] = slot_expire[slot_by_age[a]] && slot_q[slot_by_age[a]].accepted
+                          && !slot_q[slot_by_age[a]].ended[k];
+        end_valid_o[k][NumSlots+a] = forced[k][slot_by_age[a]] && slot_q[slot_by_age[a]].accepted;
+        end_seq_o[k][a] = slot_q[slot_by_age[a]].seq;
+        end_buf_o[k][a] = slot_q[slot_by_age[a]].buffer;
+        end_seq_o[k][NumSlots+a] = slot_q[slot_by_age[a]].seq;
+        end_buf_o[k][NumSlots+a] = slot_q[slot_by_age[a]].buffer;
       end
+      end_valid_o[k][NumPreEnds-1] = forced_first[k] && accept_first;
+      end_seq_o[k][NumPreEnds-1]   = open_seq_i;
+      end_buf_o[k][NumPreEnds-1]   = open_buf_i;
 
-      end_valid_o[k] = '0;
-      end_seq_o[k]   = '0;
-      end_buf_o[k]   = '0;
-      used           = 0;
-      for (int p = 0; p < 2 * NumSlots; p++) begin
-        if (pre_end_valid[k][p] && used < NumEnds - 1) begin
-          end_valid_o[k][used] = 1'b1;
-          end_seq_o[k][used]   = pre_seq[p];
-          end_buf_o[k][used]   = pre_buf[p];
-          used++;
-        end
-      end
-
-      end_valid_o[k][NumEnds-1] = last_i[k] && in_first[k] && accept_first;
-      end_seq_o[k][NumEnds-1]   = open_seq_i;
-      end_buf_o[k][NumEnds-1]   = open_buf_i;
+      end_valid_o[k][NumEnds-1]    = last_i[k] && in_first[k] && accept_first;
+      end_seq_o[k][NumEnds-1]      = open_seq_i;
+      end_buf_o[k][NumEnds-1]      = open_buf_i;
       for (int s = 0; s < NumSlots; s++) begin
-        if (join_start[k][s]) begin
+        if (slot_join[k][s]) begin
           end_valid_o[k][NumEnds-1] = last_i[k] && slot_q[s].accepted;
           end_seq_o[k][NumEnds-1]   = slot_q[s].seq;
           end_buf_o[k][NumEnds-1]   = slot_q[s].buffer;
@@ -451,7 +385,7 @@ module wac_ingest_framer
     for (int s = 0; s < NumSlots; s++) begin
       flag_bits_o[s] = '0;
       for (int k = 0; k < NumLinks; k++) begin
-        if (join_start[k][s]) begin
+        if (slot_join[k][s]) begin
           if (k < NumHome) begin
             flag_bits_o[s].trunc[k] = home_trunc[k];
           end
@@ -469,8 +403,13 @@ module wac_ingest_framer
     alloc_flags_o              = '0;
     alloc_flags_o.early_prev   = early_pending_q;
     alloc_flags_o.overrun_prev = overrun_pending_q;
-    alloc_flags_o.order_err    = |(order_err & in_first);
-    alloc_flags_o.late_word    = |(late & after_first);
+
+    // Flags of the new event raised in its first cycle go a cycle later, to
+    // keep the descriptor write short.
+    open_flags_o               = '0;
+    open_flags_o.order_err     = |(order_err & in_first);
+    open_flags_o.late_word     = |(late & after_first);
+    open_flags_o.no_tlast      = |forced_first;
 
     late_o                     = |(late & ~(after_first &{NumLinks{accept_first}}));
   end
@@ -487,8 +426,10 @@ module wac_ingest_framer
     logic [NumLinks-1:0]               order_err;
     logic [NumLinks-1:0]               dropped;
     logic [NumLinks-1:0][NumSlots-1:0] forced;
-    logic [1:0]                        early;
-    logic [1:0]                        overrun;
+    logic [NumLinks-1:0]               forced_first;
+    logic [NumLinks-1:0]               forced_second;
+    logic [NumOpens-1:0]               early;
+    logic [NumOpens-1:0]               overrun;
     logic                              accepted;
   } tally_t;
 
@@ -505,8 +446,10 @@ module wac_ingest_framer
           order_err : order_err,
           dropped   : dropped,
           forced    : forced,
-          early     : {early_second, early_first},
-          overrun   : {overrun_second, overrun_first},
+          forced_first: forced_first,
+          forced_second: forced_second,
+          early     : {early_reopen, early_second, early_first},
+          overrun   : {overrun_reopen, overrun_second, overrun_first},
           accepted  : accept_first
       };
     end
@@ -523,10 +466,14 @@ module wac_ingest_framer
       for (int s = 0; s < NumSlots; s++) begin
         cnt_inc_o[CntNoTlast] += CntIncW'(tally_q.forced[k][s]);
       end
+      cnt_inc_o[CntNoTlast] += CntIncW'(tally_q.forced_first[k]);
+      cnt_inc_o[CntNoTlast] += CntIncW'(tally_q.forced_second[k]);
     end
-    cnt_inc_o[CntEarly]   = CntIncW'(tally_q.early[0]) + CntIncW'(tally_q.early[1]);
-    cnt_inc_o[CntOverrun] = CntIncW'(tally_q.overrun[0]) + CntIncW'(tally_q.overrun[1]);
-    cnt_inc_o[CntEvents]  = CntIncW'(tally_q.accepted);
+    for (int i = 0; i < NumOpens; i++) begin
+      cnt_inc_o[CntEarly] += CntIncW'(tally_q.early[i]);
+      cnt_inc_o[CntOverrun] += CntIncW'(tally_q.overrun[i]);
+    end
+    cnt_inc_o[CntEvents] = CntIncW'(tally_q.accepted);
   end
 
   // ==========================================================================
@@ -539,48 +486,26 @@ module wac_ingest_framer
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       logic [NumLinks-1:0] members;
+      logic [NumLinks-1:0] forced_here;
+      logic                opened;
+      logic                vacant;
 
       slot_d[s] = slot_q[s];
-      members   = '0;
 
-      if (slot_live[s]) begin
-        slot_d[s].left = slot_q[s].left - 7'd1;
-        for (int k = 0; k < NumLinks; k++) begin
-          if (join_start[k][s]) begin
-            slot_d[s].started[k] = 1'b1;
-          end
-          if (keep_start[k][s]) begin
-            if (k < NumHome) begin
-              slot_d[s].home_count[k] = slot_q[s].home_count[k] + 1'b1;
-            end else begin
-              slot_d[s].nbr_count[k-NumHome][word_i[k].layer] =
-                  slot_q[s].nbr_count[k-NumHome][word_i[k].layer] + 1'b1;
-            end
-          end
-        end
-        slot_d[s].ended = slot_q[s].ended | end_final[s];
-        slot_d[s].open  = !(&slot_d[s].ended);
-      end else begin
-        slot_d[s].open = 1'b0;
-      end
-
-      // new event in this slot
-      if ((first_found && first_slot == 1'(s)) || (second_found && first_slot != 1'(s))) begin
-        members              = (first_slot == 1'(s)) ? in_first : in_second;
-        slot_d[s].accepted   = (first_slot == 1'(s)) && accept_first;
-        slot_d[s].tag        = (first_slot == 1'(s)) ? first_tag : second_tag;
+      // These fields are the same for every event opened in this cycle, so a
+      // vacant slot takes them without waiting for the opening search. Only
+      // an accepted event reads its counts, and that is the first one.
+      vacant = !slot_live[s] || &(slot_q[s].ended | end_exist[s]);
+      if (vacant) begin
         slot_d[s].left       = window_left;
         slot_d[s].entry      = open_entry_i;
         slot_d[s].seq        = open_seq_i;
         slot_d[s].buffer     = open_buf_i;
         slot_d[s].bank       = bank_i;
-        slot_d[s].started    = members;
-        slot_d[s].ended      = members & last_i;
-        slot_d[s].open       = !(&slot_d[s].ended);
         slot_d[s].home_count = '0;
         slot_d[s].nbr_count  = '0;
         for (int k = 0; k < NumLinks; k++) begin
-          if (members[k] && cluster[k] && !malformed[k]) begin
+          if (in_first[k] && cluster[k] && !malformed[k]) begin
             if (k < NumHome) begin
               slot_d[s].home_count[k] = HomeCountW'(1);
             end else begin
@@ -589,76 +514,79 @@ module wac_ingest_framer
             end
           end
         end
+      end else begin
+        slot_d[s].left = slot_q[s].left - 7'd1;
+        for (int k = 0; k < NumLinks; k++) begin
+          if (keep_join[k][s]) begin
+            if (k < NumHome) begin
+              slot_d[s].home_count[k] = slot_q[s].home_count[k] + 1'b1;
+            end else begin
+              slot_d[s].nbr_count[k-NumHome][word_i[k].layer] =
+                  slot_q[s].nbr_count[k-NumHome][word_i[k].layer] + 1'b1;
+            end
+          end
+        end
+      end
+      slot_d[s].ended = slot_q[s].ended | end_exist[s];
+      slot_d[s].open  = slot_live[s] && !vacant;
+
+      // new event in this slot, the reopened one replacing the first
+      opened          = 1'b0;
+      members         = '0;
+      forced_here     = '0;
+      if (first_found && first_slot == 1'(s)) begin
+        opened             = 1'b1;
+        members            = in_first;
+        forced_here        = forced_first;
+        slot_d[s].accepted = accept_first;
+        slot_d[s].tag      = first_tag;
+      end
+      if (second_found && first_slot != 1'(s)) begin
+        opened             = 1'b1;
+        members            = in_second;
+        forced_here        = forced_second;
+        slot_d[s].accepted = 1'b0;
+        slot_d[s].tag      = second_tag;
+      end
+      if (reopen && first_slot == 1'(s)) begin
+        members            = in_reopen;
+        forced_here        = '0;
+        slot_d[s].accepted = 1'b0;
+        slot_d[s].tag      = word_i[LastLink].tag;
+      end
+      if (opened) begin
+        slot_d[s].ended = (members & last_i) | forced_here;
+        slot_d[s].open  = !(first_closes && first_slot == 1'(s) && !reopen);
       end
     end
 
     // age of the slots
     older_d = older_q;
-    if (first_found && second_found) begin
-      older_d = first_slot;
-    end else if (first_found) begin
-      older_d = !first_slot;
+    if (first_found) begin
+      older_d = (second_found && !reopen) ? first_slot : !first_slot;
     end
 
-    // framed tags
+    // framed tags, in framing order
     history_d       = history_q;
     history_valid_d = history_valid_q;
     if (first_found) begin
-      history_d       = {history_q[HistoryDepth-2:0], first_tag};
-      history_valid_d = {history_valid_q[HistoryDepth-2:0], 1'b1};
-      if (second_found) begin
-        history_d       = {history_q[HistoryDepth-3:0], first_tag, second_tag};
-        history_valid_d = {history_valid_q[HistoryDepth-3:0], 2'b11};
-      end
+      history_d       = {history_d[HistoryDepth-2:0], first_tag};
+      history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
+    end
+    if (second_found) begin
+      history_d       = {history_d[HistoryDepth-2:0], second_tag};
+      history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
+    end
+    if (reopen) begin
+      history_d       = {history_d[HistoryDepth-2:0], word_i[LastLink].tag};
+      history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
     end
 
     // dropped-event flags for the next accepted header
-    early_pending_d = (early_pending_q && !accept_first) || early_first || early_second;
-    overrun_pending_d = (overrun_pending_q && !accept_first) || overrun_first || overrun_second;
-
-    // arming
-    pending_d = enable_i ? (pending_q | tlast_seen) : '0;
-    armed_d = enable_i && (armed_q || &pending_d);
-  end
-
-  // The record keeps the last four distinct tags seen by unarmed links, by
-  // their latest occurrence, with this cycle's words ahead of the stored ones.
-  always_comb begin
-    tag_t        [RecordElems-1:0] elem_tag;
-    logic        [RecordElems-1:0] elem_valid;
-    logic        [RecordElems-1:0] elem_first;
-    int unsigned                   rank;
-
-    for (int k = 0; k < NumLinks; k++) begin
-      elem_tag[k]   = word_i[NumLinks-1-k].tag;
-      elem_valid[k] = recorded[NumLinks-1-k];
-    end
-    for (int r = 0; r < RecordDepth; r++) begin
-      elem_tag[NumLinks+r]   = record_q[r];
-      elem_valid[NumLinks+r] = record_valid_q[r];
-    end
-    for (int a = 0; a < RecordElems; a++) begin
-      elem_first[a] = elem_valid[a];
-      for (int b = 0; b < a; b++) begin
-        if (elem_valid[b] && elem_tag[b] == elem_tag[a]) begin
-          elem_first[a] = 1'b0;
-        end
-      end
-    end
-
-    record_d       = '0;
-    record_valid_d = '0;
-    rank           = 0;
-    for (int a = 0; a < RecordElems; a++) begin
-      if (elem_first[a] && rank < RecordDepth) begin
-        record_d[rank]       = elem_tag[a];
-        record_valid_d[rank] = 1'b1;
-        rank++;
-      end
-    end
-    if (!enable_i || first_found) begin
-      record_valid_d = '0;
-    end
+    early_pending_d = (early_pending_q && !accept_first) || early_first || early_second
+                    || early_reopen;
+    overrun_pending_d = (overrun_pending_q && !accept_first) || overrun_first || overrun_second
+                      || overrun_reopen;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -667,11 +595,6 @@ module wac_ingest_framer
       older_q           <= 1'b0;
       history_q         <= '0;
       history_valid_q   <= '0;
-      record_q          <= '0;
-      record_valid_q    <= '0;
-      pending_q         <= '0;
-      armed_q           <= 1'b0;
-      enable_q          <= 1'b0;
       early_pending_q   <= 1'b0;
       overrun_pending_q <= 1'b0;
     end else begin
@@ -679,18 +602,10 @@ module wac_ingest_framer
       older_q           <= older_d;
       history_q         <= history_d;
       history_valid_q   <= history_valid_d;
-      record_q          <= record_d;
-      record_valid_q    <= record_valid_d;
-      pending_q         <= pending_d;
-      armed_q           <= armed_d;
-      enable_q          <= enable_i;
       early_pending_q   <= early_pending_d;
       overrun_pending_q <= overrun_pending_d;
     end
   end
-
-  assign restart_o = enable_i && !enable_q;
-  assign armed_o   = armed_q;
 
   // ==========================================================================
   // ASSERTIONS
@@ -698,22 +613,34 @@ module wac_ingest_framer
   `include "wac_assert.svh"
 
   `WAC_ASSERT_NEVER(SecondAccepted, second_found && accept_first && !early_second)
-  `WAC_ASSERT_NEVER(SecondWithoutFirst, second_found && !first_found)
-  `WAC_ASSERT(OneFirst, $onehot0(first_hot))
-  `WAC_ASSERT(OneSecond, $onehot0(second_hot))
+  `WAC_ASSERT_NEVER(ReopenAccepted, reopen && accept_first && !early_reopen)
   `WAC_ASSERT_NEVER(SlotsShareTag,
                     slot_q[0].open && slot_q[1].open && slot_q[0].tag == slot_q[1].tag)
-  `WAC_ASSERT_NEVER(OpenSlotAllEnded, slot_q[0].open && &slot_q[0].ended)
-  `WAC_ASSERT_NEVER(WindowTooLong, slot_q[0].open && slot_q[0].left >= 7'(WinMax))
-  `WAC_ASSERT_NEVER(ForwardUnaccepted, |(fwd_valid_o & (in_second | dropped | late)))
-  `WAC_ASSERT_NEVER(ArmedWhileDisabled, armed_q && !enable_q)
+  `WAC_ASSERT_NEVER(ForwardUnaccepted, |(fwd_valid_o & (in_second | in_reopen | dropped | late)))
+  `WAC_ASSERT_NEVER(ForcedWhileDisabled, !enable_i && |{forced, forced_first, forced_second})
+  `WAC_ASSERT_NEVER(OpenWhileDisabled, !enable_i && first_found)
+  `WAC_COVER(ForcedInNewEvent, |forced_first)
+  `WAC_COVER(UnarmedJoin, |(valid_i & ~pass_i & any_join) && enable_i)
+
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_assert
+    `WAC_ASSERT_NEVER(OpenSlotAllEnded, slot_q[s].open && &slot_q[s].ended)
+    `WAC_ASSERT_NEVER(WindowTooLong, slot_q[s].open && slot_q[s].left >= 7'(WinMax))
+  end
 
   for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert
     `WAC_ASSERT(OutcomeExclusive, $onehot0(
-                {dropped[k], late[k], in_first[k], in_second[k], join_start[k]}))
-    `WAC_ASSERT(OutcomeComplete,
-                valid_i[k] |-> |{dropped[k], late[k], in_first[k], in_second[k], join_start[k]})
-    `WAC_ASSERT(AtMostTwoEndsBefore, $countones(pre_end_valid[k]) <= 2)
+                {dropped[k], late[k], in_first[k], in_second[k], in_reopen[k], any_join[k]}))
+    `WAC_ASSERT(
+        OutcomeComplete,
+        valid_i[k] |-> |{dropped[k], late[k], in_first[k], in_second[k], in_reopen[k], any_join[k]})
+    `WAC_ASSERT(AtMostTwoEnds, $countones(end_valid_o[k]) <= 2)
+    `WAC_ASSERT_NEVER(ForcedEndedShare,
+                      (forced[k][0] && slot_q[0].ended[k]) || (forced[k][1] && slot_q[1].ended[k]))
+    `WAC_ASSERT_NEVER(JoinAndForceOneSlot, |(slot_join[k] & forced[k]))
+    // a word of the older event never ends a share of the newer one
+    `WAC_ASSERT_NEVER(NewerSpared,
+                      (slot_join[k][0] && forced[k][1] && !older_q)
+                      || (slot_join[k][1] && forced[k][0] && older_q))
   end
 
 endmodule

@@ -47,9 +47,9 @@ class wac_event_proc;
   // ==========================================================================
   // CAPS, EDGE CONVERSION AND ROW MERGE
   // ==========================================================================
-  // The 64 and 8 caps count every cluster word that reaches them, including
-  // words later dropped as order errors. Every share has ended by the time an
-  // event is processed, so the pending cluster of each link is emitted.
+  // Order errors are taken out first, so the 64 and 8 caps count well-formed
+  // cluster words only. Every share has ended by the time an event is
+  // processed, so the pending cluster of each link is emitted.
   function void ingest(wac_event_words event_words);
     for (int link = 0; link < NumLinks; link++) begin
       wac_hit pending = null;
@@ -63,20 +63,18 @@ class wac_event_proc;
         if (word.empty) continue;
 
         if (link < NumHome) begin
+          if (layer != link || int'(word.module_id) >= int'(NumModules)) begin
+            order_error();
+            continue;
+          end
           home_words++;
           if (home_words > MaxHome) begin
             flags[FlagTrunc0+link] = 1'b1;
             count(CntClusterTrunc);
             continue;
           end
-          if (layer != link || int'(word.module_id) >= int'(NumModules)) begin
-            order_error();
-            continue;
-          end
         end else begin
-          // A neighbor word naming layer 6 or 7 is treated as a reserved
-          // field and dropped as an order error.
-          if (layer >= NumLayers) begin
+          if (layer >= NumLayers || int'(word.module_id) >= int'(NumModules)) begin
             order_error();
             continue;
           end
@@ -85,10 +83,6 @@ class wac_event_proc;
           if (nbr_words[layer] > MaxNbr) begin
             flags[FlagNbrTrunc] = 1'b1;
             count(CntNbrTrunc);
-            continue;
-          end
-          if (int'(word.module_id) >= int'(NumModules)) begin
-            order_error();
             continue;
           end
         end

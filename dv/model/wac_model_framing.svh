@@ -121,7 +121,7 @@ class wac_model;
   // A CTRL write takes effect at the end of its access, so it is applied to
   // words of later cycles only. This also makes the model independent of
   // the order in which a testbench reports a write and a word of one cycle.
-  // Only a rising enable restarts the arming and forgets s_prev.
+  // Only a rising enable restarts the arming. s_prev survives it.
   function void apply_ctrl(longint last_cycle);
     while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
       bit [31:0] value = ctrl_value.pop_front();
@@ -131,7 +131,6 @@ class wac_model;
         tlast_seen = '0;
         record_active = 1'b0;
         record.delete();
-        has_s_prev = 1'b0;
       end
       enabled = value[0];
       if (value[1]) active_bank = !active_bank;
@@ -259,11 +258,12 @@ class wac_model;
     return tag inside {framed_tags};
   endfunction
 
-  // A late word with no event left to release it keeps only its count.
+  // A late word flags the newest accepted event whose header is not yet
+  // built (cycle below t0 + 380), and otherwise keeps only its count.
   function void late_word(longint cycle);
     count(CntLateWord);
     for (int i = in_flight.size() - 1; i >= 0; i--) begin
-      if (in_flight[i].release_cycle() > cycle) begin
+      if (cycle < in_flight[i].release_cycle() - 4) begin
         in_flight[i].flags[FlagLateWord] = 1'b1;
         in_flight[i].update_header();
         return;

@@ -246,9 +246,13 @@ package wac_tb_tests_pkg;
       stream(env.cycle + 8);
       env.drain();
       check_all_released(1);
+      // A track whose layer-5 hit lies in a neighbor belongs to that sector.
       foreach (env.sent[i]) begin
         wac_rx_event rx_event = header_of(env.sent[i]);
-        if (i > 0 && rx_event != null && rx_event.ntracks() == 0)
+        bit          owned = env.sent[i].ev.truth.size() == 1
+                           && env.sent[i].ev.truth[0].has_hit[5]
+                           && env.sent[i].ev.truth[0].sector_of_hit[5] == 0;
+        if (i > 0 && owned && rx_event != null && rx_event.ntracks() == 0)
           fail($sformatf("single track of tag 0x%02h not found", env.sent[i].ev.tag));
       end
       check_counter(CntEvents, num_events, "accepted events");
@@ -554,8 +558,11 @@ package wac_tb_tests_pkg;
         if (rx_event == null) continue;
         check((rx_event.flags() & CapFlags) == 0,
               $sformatf("clean event tag 0x%02h has flags 0x%05h", rx_event.tag(), rx_event.flags()));
-        check(rx_event.ntracks() > 0, $sformatf("clean event tag 0x%02h without its track",
-                                                rx_event.tag()));
+        // a track whose layer-5 hit is in a neighbor belongs to that sector
+        if (env.sent[i].ev.truth.size() == 1 && env.sent[i].ev.truth[0].has_hit[5]
+            && env.sent[i].ev.truth[0].sector_of_hit[5] == 0)
+          check(rx_event.ntracks() > 0, $sformatf("clean event tag 0x%02h without its track",
+                                                  rx_event.tag()));
       end
       check_counter(CntClusterTrunc, words_over, "cluster truncation");
     endtask
@@ -787,7 +794,7 @@ package wac_tb_tests_pkg;
       env.detector.num_tracks = 2;
       env.detector.noise_per_layer = 6;
       traffic.stall_pct = 10;
-      min_events = 8;
+      min_events = 6;  // events in flight at the reset are lost, six follow it
     endfunction
 
     virtual task body();
@@ -972,7 +979,7 @@ package wac_tb_tests_pkg;
       env.detector.num_tracks = 3;
       env.detector.noise_per_layer = 8;
       traffic.stall_pct = 10;
-      min_events = 8;
+      min_events = 6;  // events in flight at the reset are lost, six follow it
     endfunction
 
     virtual task body();

@@ -1,0 +1,523 @@
+// Reference model of the r-phi pipeline and the hit store it reads, written
+// from the algorithm specification with plain integers.
+package rphi_ref_pkg;
+  import wac_pkg::*;
+
+  // ==========================================================================
+  // CONFIGURATION AND STORE
+  // ==========================================================================
+  params_t params [NumBanksCfg];
+  const_t  rphi   [NumBanksCfg][NumLayers][NumGrid];
+  hit_t    store  [NumBufs][NumLayers][RunMax];
+  run_t    run    [NumBufs][NumLayers];
+
+  localparam real RadiusM [NumLayers] = '{0.25, 0.37, 0.50, 0.65, 0.82, 1.00};
+  localparam int  HomeLo = 19900;
+  localparam int  HomeHi = 45636;
+
+  // hits of one layer before they are given addresses
+  typedef struct {
+    int   lead;
+    int   trail;
+    int   z_lo;
+    int   z_hi;
+    src_e src;
+  } raw_hit_t;
+
+  raw_hit_t pending [NumLayers][$];
+  logic     pending_cut_left  [NumLayers];
+  logic     pending_cut_right [NumLayers];
+
+  // ==========================================================================
+  // RANDOM NUMBERS
+  // ==========================================================================
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic void rng_seed(string name);
+    int unsigned hash;
+    hash = 32'h811c_9dc5;
+    foreach (name[i]) begin
+      hash = (hash ^ int'(name[i])) * 32'h0100_0193;
+    end
+    rng_state = (hash == 0) ? 32'h1 : hash;
+  endfunction
+
+  function automatic int unsigned rng();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rng_range(int lo, int hi);
+    return lo + int'(rng() % 32'(hi - lo + 1));
+  endfunction
+
+  // ==========================================================================
+  // TABLES
+  // ==========================================================================
+  function automatic real grid_rho(real grid);
+    return 0.1 * (2.0 * grid - 31.0) / 31.0;
+  endfunction
+
+  function automatic int track_bend(int layer, real grid);
+    return int'($floor($asin(RadiusM[layer] * grid_rho(grid)) * 65536.0 + 0.5));
+  endfunction
+
+  function automatic params_t default_params();
+    params_t p;
+    p               = '0;
+    p.pair_enable   = 3'b111;
+    p.win_in        = 7'd80;
+    p.nhit_high     = 3'd5;
+    p.nhit_low      = 3'd6;
+    p.pt_half_width = 5'd8;
+    p.sector_width  = 16'd25736;
+    p.home_lo       = phi_t'(HomeLo);
+    p.home_hi       = phi_t'(HomeHi);
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      p.tol[layer]       = 12'd90;
+      p.max_width[layer] = 12'd400;
+    end
+    return p;
+  endfunction
+
+  function automatic void load_tables();
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      params[bank] = default_params();
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        for (int grid = 0; grid < NumGrid; grid++) begin
+          rphi[bank][layer][grid] = const_t'(track_bend(layer, real'(grid)));
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // STORE BUILDING
+  // ==========================================================================
+  function automatic void clear_pending();
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      pending[layer].delete();
+      pending_cut_left[layer]  = 1'b0;
+      pending_cut_right[layer] = 1'b0;
+    end
+  endfunction
+
+  function automatic int clip16(int value);
+    return (value < 0) ? 0 : (value > 65535) ? 65535 : value;
+  endfunction
+
+  function automatic void add_hit(int layer, int lead, int trail, src_e src = SrcHome);
+    raw_hit_t hit;
+    hit.lead  = clip16(lead);
+    hit.trail = clip16(trail);
+    hit.z_lo  = rng_range(-1024, 900);
+    hit.z_hi  = hit.z_lo + 32;
+    hit.src   = src;
+    pending[layer].push_back(hit);
+  endfunction
+
+  // Hit of layer L centred on the track, with its source taken from the
+  // home edges.
+  function automatic void add_track_hit(int layer, int phi0, real grid, int half_width);
+    int   centre;
+    src_e src;
+    centre = phi0 + track_bend(layer, grid);
+    src    = (centre < HomeLo) ? SrcLeft : (centre >= HomeHi) ? SrcRight : SrcHome;
+    add_hit(layer, centre - half_width, centre + half_width, src);
+  endfunction
+
+  // Lays the pending hits out as the hit store does: home hits sorted by
+  // lead from address 8, left hits below, right hits after the home hits.
+  // Overlap lists keep the eight hits nearest the boundary.
+  function automatic void write_store(int buffer);
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      raw_hit_t home [$];
+      raw_hit_t left [$];
+      raw_hit_t right [$];
+      int       addr;
+
+      foreach (pending[layer][i]) begin
+        case (pending[layer][i].src)
+          SrcLeft:  left.push_back(pending[layer][i]);
+          SrcRight: right.push_back(pending[layer][i]);
+          default:  home.push_back(pending[layer][i]);
+        endcase
+      end
+      home.sort() with (item.lead);
+      left.rsort() with (item.lead);
+      right.sort() with (item.lead);
+      while (home.size() > MaxHome) void'(home.pop_back());
+      run[buffer][layer]           = '0;
+      run[buffer][layer].cut_left  = pending_cut_left[layer];
+      run[buffer][layer].cut_right = pending_cut_right[layer];
+      if (left.size() > MaxNbr) begin
+        run[buffer][layer].cut_left = 1'b1;
+        while (left.size() > MaxNbr) void'(left.pop_back());
+      end
+      if (right.size() > MaxNbr) begin
+        run[buffer][layer].cut_right = 1'b1;
+        while (right.size() > MaxNbr) void'(right.pop_back());
+      end
+
+      for (int i = 0; i < RunMax; i++) begin
+        store[buffer][layer][i] = '0;
+      end
+      foreach (left[j]) store[buffer][layer][HomeBase-1-j] = to_hit(left[j]);
+      foreach (home[i]) store[buffer][layer][HomeBase+i] = to_hit(home[i]);
+      addr = HomeBase + home.size();
+      foreach (right[j]) store[buffer][layer][addr+j] = to_hit(right[j]);
+      run[buffer][layer].start    = hit_addr_t'(HomeBase - left.size());
+      run[buffer][layer].home_end = hit_addr_t'(addr);
+      run[buffer][layer].stop     = hit_addr_t'(addr + right.size());
+    end
+  endfunction
+
+  function automatic hit_t to_hit(raw_hit_t raw);
+    hit_t hit;
+    hit       = '0;
+    hit.lead  = phi_t'(raw.lead);
+    hit.trail = phi_t'(raw.trail);
+    hit.z_lo  = z_t'(raw.z_lo);
+    hit.z_hi  = z_t'(raw.z_hi);
+    hit.src   = raw.src;
+    return hit;
+  endfunction
+
+  // Address of the hit of a layer with this lead, or -1.
+  function automatic int find_hit(int buffer, int layer, int lead);
+    for (int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++) begin
+      if (int'(store[buffer][layer][addr].lead) == lead) return addr;
+    end
+    return -1;
+  endfunction
+
+  function automatic seed_t make_seed(int seq, int buffer, int bank, pair_e pair, int inner_addr,
+                                      int anchor_addr, int base);
+    seed_t seed;
+    int    inner;
+    int    anchor;
+    inner            = (pair == PairP1) ? 1 : 0;
+    anchor           = (pair == PairP2) ? 4 : 5;
+    seed             = '0;
+    seed.seq         = seq_t'(seq);
+    seed.buffer      = buf_t'(buffer);
+    seed.bank        = bank[0];
+    seed.pair        = pair;
+    seed.inner_addr  = hit_addr_t'(inner_addr);
+    seed.anchor_addr = hit_addr_t'(anchor_addr);
+    seed.inner       = store[buffer][inner][inner_addr];
+    seed.anchor      = store[buffer][anchor][anchor_addr];
+    seed.base        = grid_t'(base);
+    seed.live        = 8'hff;
+    return seed;
+  endfunction
+
+  // ==========================================================================
+  // REFERENCE MODEL
+  // ==========================================================================
+  typedef struct {
+    bit    has_cand;   // a candidate reaches the cap
+    cand_t cand;
+    bit    xsec_drop;
+    bit    redundant;
+    int    third;      // layers with a third overlapping hit
+    bit    road [NumLayers];
+    int    lookup [NumLayers];
+  } outcome_t;
+
+  typedef struct {
+    int mx [NumLanes];
+    int mn [NumLanes];
+    bit live [NumLanes];
+    bit mask [NumLayers];
+    int addr [NumLayers];
+  } model_hyp_t;
+
+  function automatic int lane_const(int bank, int layer, int grid);
+    return int'(rphi[bank][layer][grid]);
+  endfunction
+
+  function automatic int idx(int buffer, int layer, int bin);
+    int count;
+    count = 0;
+    for (int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++) begin
+      if ((int'(store[buffer][layer][addr].lead) >> BinShift) < bin) count++;
+    end
+    return int'(run[buffer][layer].start) + count;
+  endfunction
+
+  function automatic int live_count(model_hyp_t hyp);
+    int count;
+    count = 0;
+    foreach (hyp.live[k]) count += hyp.live[k];
+    return count;
+  endfunction
+
+  function automatic int hit_count(model_hyp_t hyp);
+    int count;
+    count = 0;
+    foreach (hyp.mask[layer]) count += hyp.mask[layer];
+    return count;
+  endfunction
+
+  function automatic int best_width(model_hyp_t hyp);
+    int best;
+    best = -1;
+    foreach (hyp.live[k]) begin
+      if (hyp.live[k] && (hyp.mn[k] - hyp.mx[k]) > best) best = hyp.mn[k] - hyp.mx[k];
+    end
+    return best;
+  endfunction
+
+  // Child ranking: more hits, more live lanes, narrower best lane, lower address.
+  function automatic bit ranks_before(model_hyp_t a, model_hyp_t b, int layer);
+    if (hit_count(a) != hit_count(b)) return hit_count(a) > hit_count(b);
+    if (live_count(a) != live_count(b)) return live_count(a) > live_count(b);
+    if (best_width(a) != best_width(b)) return best_width(a) < best_width(b);
+    return a.addr[layer] < b.addr[layer];
+  endfunction
+
+  function automatic bit hit_reaches(int addr, src_e src, int home_end, src_e side);
+    if (src == side) return 1;
+    if (src != SrcHome) return 0;
+    return (side == SrcLeft) ? (addr < HomeBase + 8) : (addr >= home_end - 8);
+  endfunction
+
+  function automatic outcome_t model_seed(seed_t seed);
+    outcome_t   out;
+    model_hyp_t hyp;
+    params_t    p;
+    int         bank;
+    int         buffer;
+    int         inner;
+    int         anchor;
+    int         hit_a [NumLayers];
+    int         hit_b [NumLayers];
+    int         win_lo [NumLayers];
+    int         win_hi [NumLayers];
+    bit         from_left;
+    bit         from_right;
+    bit         any_live;
+
+    out       = '{default: 0};
+    bank      = int'(seed.bank);
+    buffer    = int'(seed.buffer);
+    p         = params[bank];
+    inner     = (seed.pair == PairP1) ? 1 : 0;
+    anchor    = (seed.pair == PairP2) ? 4 : 5;
+    any_live  = 0;
+    from_left = 0;
+    from_right = 0;
+
+    // seed lanes
+    for (int k = 0; k < NumLanes; k++) begin
+      int grid;
+      int si;
+      int sa;
+      grid       = int'(seed.base) + k;
+      si         = lane_const(bank, inner, grid);
+      sa         = lane_const(bank, anchor, grid);
+      hyp.mx[k]  = max(int'(seed.inner.lead) - si, int'(seed.anchor.lead) - sa);
+      hyp.mn[k]  = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
+      hyp.live[k] = (hyp.mn[k] - hyp.mx[k]) >= 0;
+      any_live   |= hyp.live[k];
+    end
+    if (!any_live) return out;
+
+    // road lookups
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int lookup;
+      int first;
+      int found;
+
+      hit_a[layer] = -1;
+      hit_b[layer] = -1;
+      // the anchor layer is read only when it is layer 5, for ownership
+      if (layer == inner || (layer == anchor && layer != 5)) continue;
+
+      win_lo[layer] = 1 << 30;
+      win_hi[layer] = -(1 << 30);
+      for (int k = 0; k < NumLanes; k++) begin
+        if (!hyp.live[k]) continue;
+        win_lo[layer] = min(win_lo[layer], hyp.mx[k] + lane_const(bank, layer, int'(seed.base) + k));
+        win_hi[layer] = max(win_hi[layer], hyp.mn[k] + lane_const(bank, layer, int'(seed.base) + k));
+      end
+
+      lookup = clip16(win_lo[layer] - int'(p.max_width[layer]));
+      out.road[layer]   = 1;
+      out.lookup[layer] = lookup;
+      first  = idx(buffer, layer, lookup >> BinShift);
+      found  = 0;
+      for (int addr = first; addr < first + 4; addr++) begin
+        hit_t hit;
+        if (addr >= int'(run[buffer][layer].stop)) continue;
+        hit = store[buffer][layer][addr];
+        if (int'(hit.lead) <= win_hi[layer] && int'(hit.trail) >= win_lo[layer]) begin
+          if (found == 0) hit_a[layer] = addr;
+          if (found == 1) hit_b[layer] = addr;
+          found++;
+          if (layer == 5 && hit.src == SrcLeft) from_left = 1;
+          if (layer == 5 && hit.src == SrcRight) from_right = 1;
+        end
+      end
+      if (found >= 3) out.third++;
+    end
+
+    // layer stages
+    foreach (hyp.mask[layer]) begin
+      hyp.mask[layer] = (layer == inner) || (layer == anchor);
+      hyp.addr[layer] = (layer == inner) ? int'(seed.inner_addr)
+                      : (layer == anchor) ? int'(seed.anchor_addr) : 0;
+    end
+
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      model_hyp_t best;
+      int         taken [2];
+
+      if (layer == inner || layer == anchor) continue;
+      best     = hyp;
+      taken[0] = hit_a[layer];
+      taken[1] = hit_b[layer];
+      foreach (taken[h]) begin
+        model_hyp_t child;
+        hit_t       hit;
+        bit         alive;
+        if (taken[h] < 0) continue;
+        hit   = store[buffer][layer][taken[h]];
+        child = hyp;
+        alive = 0;
+        for (int k = 0; k < NumLanes; k++) begin
+          int s;
+          s             = lane_const(bank, layer, int'(seed.base) + k);
+          child.mx[k]   = max(hyp.mx[k], int'(hit.lead) - s);
+          child.mn[k]   = min(hyp.mn[k], int'(hit.trail) - s);
+          child.live[k] = hyp.live[k] && (child.mn[k] - child.mx[k] >= 0);
+          alive        |= child.live[k];
+        end
+        if (!alive) continue;
+        child.mask[layer] = 1;
+        child.addr[layer] = taken[h];
+        if (ranks_before(child, best, layer)) best = child;
+      end
+      hyp = best;
+    end
+
+    // acceptance
+    begin
+      int nhits;
+      int best_k;
+      int half;
+
+      nhits  = hit_count(hyp);
+      half   = int'(p.pt_half_width);
+      best_k = -1;
+      for (int k = 0; k < NumLanes; k++) begin
+        int grid;
+        int threshold;
+        grid      = int'(seed.base) + k;
+        threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
+        if (!hyp.live[k] || nhits < threshold) continue;
+        if (best_k < 0 || (hyp.mn[k] - hyp.mx[k]) > (hyp.mn[best_k] - hyp.mx[best_k])) best_k = k;
+      end
+      if (best_k < 0) return out;
+
+      out.cand      = '0;
+      out.cand.seq  = seed.seq;
+      out.cand.bank = seed.bank;
+      out.cand.pair = seed.pair;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        hit_t hit;
+        if (!hyp.mask[layer]) continue;
+        hit = (layer == inner) ? seed.inner
+            : (layer == anchor) ? seed.anchor : store[buffer][layer][hyp.addr[layer]];
+        out.cand.mask[layer]         = 1'b1;
+        out.cand.addr[layer]         = hit_addr_t'(hyp.addr[layer]);
+        out.cand.point[layer].centre = phi_t'((int'(hit.lead) + int'(hit.trail)) >> 1);
+        out.cand.point[layer].z_lo   = hit.z_lo;
+        out.cand.point[layer].z_hi   = hit.z_hi;
+      end
+      out.cand.lane     = grid_t'(int'(seed.base) + best_k);
+      out.cand.phi0_max = phi0_t'(hyp.mx[best_k]);
+      out.cand.phi0_min = phi0_t'(hyp.mn[best_k]);
+      out.cand.base     = seed.base;
+      for (int k = 0; k < NumLanes; k++) out.cand.live[k] = hyp.live[k];
+    end
+
+    // fallback pairs that P0 covers
+    if (p.pair_enable[0]) begin
+      if (seed.pair == PairP1 && hyp.mask[0]) begin
+        out.redundant = 1;
+        return out;
+      end
+      if (seed.pair == PairP2 && hyp.mask[5] && hyp.addr[5] >= HomeBase
+          && hyp.addr[5] < int'(run[buffer][5].home_end)) begin
+        out.redundant = 1;
+        return out;
+      end
+    end
+
+    // ownership: P2 yields to either neighbor, P0 and P1 to the left one
+    begin
+      bit   reach [2];
+      bit   cut [2];
+      bit   seen [2];
+      src_e side [2];
+      side[0]  = SrcLeft;
+      side[1]  = SrcRight;
+      reach[0] = win_lo[5] < int'(p.home_lo);
+      reach[1] = (seed.pair == PairP2) && win_hi[5] >= int'(p.home_hi);
+      cut[0]   = run[buffer][5].cut_left;
+      cut[1]   = run[buffer][5].cut_right;
+      seen[0]  = from_left;
+      seen[1]  = from_right;
+      for (int s = 0; s < 2; s++) begin
+        bit inner_reach;
+        if (!reach[s]) continue;
+        inner_reach = 0;
+        for (int layer = 0; layer < 2; layer++) begin
+          hit_t hit;
+          if (!hyp.mask[layer]) continue;
+          hit = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
+          inner_reach |= hit_reaches(hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end),
+                                     side[s]);
+        end
+        if (!((!cut[s] && !seen[s]) || !inner_reach)) begin
+          out.xsec_drop = 1;
+          return out;
+        end
+      end
+    end
+
+    out.has_cand = 1;
+    return out;
+  endfunction
+
+  function automatic int max(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int min(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Seed lanes only, for tests that place hits against them.
+  function automatic void seed_bounds(seed_t seed, output int mx [NumLanes], output int mn [NumLanes]);
+    int bank;
+    int inner;
+    int anchor;
+    bank   = int'(seed.bank);
+    inner  = (seed.pair == PairP1) ? 1 : 0;
+    anchor = (seed.pair == PairP2) ? 4 : 5;
+    for (int k = 0; k < NumLanes; k++) begin
+      int grid;
+      grid  = int'(seed.base) + k;
+      mx[k] = max(int'(seed.inner.lead) - lane_const(bank, inner, grid),
+                  int'(seed.anchor.lead) - lane_const(bank, anchor, grid));
+      mn[k] = min(int'(seed.inner.trail) - lane_const(bank, inner, grid),
+                  int'(seed.anchor.trail) - lane_const(bank, anchor, grid));
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,548 @@
+// ==========================================================================
+// HELPERS
+// ==========================================================================
+typedef struct {
+  int  lead [NumLayers];
+  real grid;
+} test_track_t;
+
+test_track_t tracks [$];
+bit          exact_tracks;  // tracks on grid points, seeded on their own lanes
+
+typedef struct {
+  bit    right;
+  bit    cut;
+  bit    fillers;
+  bit    neighbor_hit;
+  bit    kept;
+  string what;
+} owner_case_t;
+
+// Adds the hits of a track to the pending lists and returns their leads.
+function automatic test_track_t track(int phi0, real grid, int half_width, bit [NumLayers-1:0] layers);
+  test_track_t t;
+  t.grid = grid;
+  for (int layer = 0; layer < NumLayers; layer++) begin
+    t.lead[layer] = -1;
+    if (layers[layer]) begin
+      t.lead[layer] = clip16(phi0 + track_bend(layer, grid) - half_width);
+      add_track_hit(layer, phi0, grid, half_width);
+    end
+  end
+  return t;
+endfunction
+
+function automatic seed_t track_seed(int seq, int buffer, int bank, pair_e pair, test_track_t t,
+                                     int base);
+  int inner;
+  int anchor;
+  int inner_addr;
+  int anchor_addr;
+  inner       = (pair == PairP1) ? 1 : 0;
+  anchor      = (pair == PairP2) ? 4 : 5;
+  inner_addr  = find_hit(buffer, inner, t.lead[inner]);
+  anchor_addr = find_hit(buffer, anchor, t.lead[anchor]);
+  check(inner_addr >= 0 && anchor_addr >= 0, "seed hits are in the store");
+  return make_seed(seq, buffer, bank, pair, inner_addr, anchor_addr, base);
+endfunction
+
+// Road window of a layer over the seed's live lanes.
+function automatic void window_of(seed_t s, int layer, output int lo, output int hi);
+  int mx [NumLanes];
+  int mn [NumLanes];
+  seed_bounds(s, mx, mn);
+  lo = 1 << 30;
+  hi = -(1 << 30);
+  for (int k = 0; k < NumLanes; k++) begin
+    if (mn[k] - mx[k] < 0) continue;
+    lo = min(lo, mx[k] + lane_const(int'(s.bank), layer, int'(s.base) + k));
+    hi = max(hi, mn[k] + lane_const(int'(s.bank), layer, int'(s.base) + k));
+  end
+endfunction
+
+// Lets every queued seed finish its road reads before a buffer is rewritten.
+task automatic flush_steps();
+  while (steps.size() > 0) @(negedge clk);
+  repeat (EntryLatency + RoadLatency + 4) @(negedge clk);
+endtask
+
+function automatic void store_event(int buffer);
+  write_store(buffer);
+  push_config();
+endfunction
+
+// ==========================================================================
+// DIRECTED TESTS
+// ==========================================================================
+// A P2 road in layer 5 fans the lanes out, so an bound can sit exactly on one
+// lane's bound while a neighboring lane keeps the child alive.
+task automatic test_lane_edge(string name, int offset);
+  int       seq;
+  int       buffer;
+  int       bound;
+  int       mx [NumLanes];
+  int       mn [NumLanes];
+  test_track_t   t;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test(name);
+  params[0].pair_enable = 3'b110;
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+
+  clear_pending();
+  t = track(32768, 20.0, 300, 6'b011111);
+  store_event(buffer);
+  s = track_seed(seq, buffer, 0, PairP2, t, 16);
+  seed_bounds(s, mx, mn);
+  bound = mn[4] + lane_const(0, 5, 20) + offset;
+  add_hit(5, bound, bound + 60);
+  store_event(buffer);
+
+  s   = track_seed(seq, buffer, 0, PairP2, t, 16);
+  out = add_one(s);
+  check(out.has_cand && out.cand.mask[5], "layer 5 taken");
+  check(out.cand.live[4] == (offset == 0), "lane 4 live only on the exact bound");
+  check(out.cand.live[5], "lane 5 stays live");
+  end_test(name);
+endtask
+
+task automatic test_straddle();
+  int       seq;
+  int       buffer;
+  int       lo;
+  int       hi;
+  test_track_t   t;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test("straddle");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  t = track(32768, 20.0, 300, 6'b110111);
+  store_event(buffer);
+  s = track_seed(seq, buffer, 0, PairP0, t, 16);
+  window_of(s, 3, lo, hi);
+  add_hit(3, lo - 30, lo + 30);
+  store_event(buffer);
+
+  s   = track_seed(seq, buffer, 0, PairP0, t, 16);
+  out = add_one(s);
+  check(out.has_cand && out.cand.mask[3], "straddling hit taken");
+  check(int'(out.cand.addr[3]) == find_hit(buffer, 3, lo - 30), "straddling hit address");
+  end_test("straddle");
+endtask
+
+// Noise hits that start after the lookup point but end before the window
+// take read slots ahead of the true hit.
+task automatic test_four_read();
+  int       lo;
+  int       hi;
+  test_track_t   t;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test("four_read");
+  for (int noise = 2; noise <= 4; noise += 2) begin
+    int seq;
+    int buffer;
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    flush_steps();
+    clear_pending();
+    t = track(32768, 20.0, 300, 6'b111111);
+    store_event(buffer);
+    s = track_seed(seq, buffer, 0, PairP0, t, 16);
+    window_of(s, 3, lo, hi);
+    check(lo == t.lead[3], "true hit starts on the window bound");
+    if (noise == 2) begin
+      add_hit(3, lo - 300, lo - 250);
+      add_hit(3, lo - 200, lo - 150);
+    end else begin
+      add_hit(3, lo - 390, lo - 370);
+      add_hit(3, lo - 300, lo - 250);
+      add_hit(3, lo - 200, lo - 150);
+      add_hit(3, lo - 100, lo - 50);
+    end
+    store_event(buffer);
+
+    s   = track_seed(seq, buffer, 0, PairP0, t, 16);
+    out = add_one(s);
+    check(out.has_cand, "candidate found");
+    if (noise == 2) begin
+      check(out.cand.mask[3] && int'(out.cand.addr[3]) == find_hit(buffer, 3, t.lead[3]),
+            "true hit read third");
+    end else begin
+      check(!out.cand.mask[3], "true hit beyond four reads");
+    end
+  end
+  end_test("four_read");
+endtask
+
+task automatic test_two_compatible();
+  int       seq;
+  int       buffer;
+  int       centre [NumLayers];
+  test_track_t   t;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test("two_compatible");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  t = track(32768, 20.0, 300, 6'b100011);
+  for (int layer = 2; layer <= 4; layer++) centre[layer] = 32768 + track_bend(layer, 20.0);
+
+  // layer 2: B keeps three lanes, A one
+  add_hit(2, centre[2] - 290, centre[2] - 200);
+  add_hit(2, centre[2] - 50, centre[2] + 50);
+  // layer 3: identical hits, the lower address wins
+  add_hit(3, centre[3] - 50, centre[3] + 50);
+  add_hit(3, centre[3] - 50, centre[3] + 50);
+  // layer 4: B is narrower
+  add_hit(4, centre[4] - 40, centre[4] + 40);
+  add_hit(4, centre[4] - 30, centre[4] + 20);
+  store_event(buffer);
+
+  s   = track_seed(seq, buffer, 0, PairP0, t, 16);
+  out = add_one(s);
+  check(out.has_cand && out.cand.mask == 6'b111111, "all layers taken");
+  check(int'(out.cand.addr[2]) == find_hit(buffer, 2, centre[2] - 50), "more live lanes win");
+  check(int'(out.cand.addr[3]) == find_hit(buffer, 3, centre[3] - 50), "lower address wins");
+  check(int'(out.cand.addr[4]) == find_hit(buffer, 4, centre[4] - 30), "narrower interval wins");
+  end_test("two_compatible");
+endtask
+
+task automatic test_thresholds();
+  int     seq;
+  int     buffer;
+  real    grid [7] = '{20.0, 28.0, 28.0, 23.0, 24.0, 8.0, 7.0};
+  bit     full [7] = '{0, 0, 1, 0, 0, 0, 0};
+  bit     found [7] = '{1, 0, 1, 1, 0, 1, 0};
+  test_track_t t [7];
+
+  begin_test("thresholds");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  for (int i = 0; i < 7; i++) begin
+    t[i] = track(22000 + 3500 * i, grid[i], 40, full[i] ? 6'b111111 : 6'b110111);
+  end
+  store_event(buffer);
+
+  for (int i = 0; i < 7; i++) begin
+    outcome_t out;
+    int       base;
+    base = int'(grid[i]) - 4;
+    base = (base < 0) ? 0 : (base > 24) ? 24 : base;
+    out  = add_one(track_seed(seq, buffer, 0, PairP0, t[i], base));
+    check(out.has_cand == found[i], $sformatf("class threshold at grid point %0d", int'(grid[i])));
+  end
+  end_test("thresholds");
+endtask
+
+task automatic test_redundancy();
+  int       seq [2];
+  int       buffer [2];
+  test_track_t   t;
+  outcome_t out;
+
+  begin_test("redundancy");
+  params[1].pair_enable = 3'b110;
+  clear_pending();
+  t = track(32768, 20.0, 40, 6'b111111);
+  for (int bank = 0; bank < 2; bank++) begin
+    seq[bank]    = new_seq();
+    buffer[bank] = seq[bank] % NumBufs;
+    store_event(buffer[bank]);
+  end
+
+  out = add_one(track_seed(seq[0], buffer[0], 0, PairP0, t, 16));
+  check(out.has_cand, "P0 kept");
+  out = add_one(track_seed(seq[0], buffer[0], 0, PairP1, t, 16));
+  check(!out.has_cand && out.redundant, "P1 with a layer-0 hit dropped");
+  out = add_one(track_seed(seq[0], buffer[0], 0, PairP2, t, 16));
+  check(!out.has_cand && out.redundant, "P2 with a home layer-5 hit dropped");
+  out = add_one(track_seed(seq[1], buffer[1], 1, PairP1, t, 16));
+  check(out.has_cand, "P1 kept without P0");
+  out = add_one(track_seed(seq[1], buffer[1], 1, PairP2, t, 16));
+  check(out.has_cand, "P2 kept without P0");
+  end_test("redundancy");
+endtask
+
+// P2 tracks whose layer-5 road crosses a home bound, with P0 disabled so that
+// only the ownership rule applies.
+task automatic test_ownership();
+  owner_case_t cases [6] = '{
+    '{0, 0, 0, 0, 1, "left list complete, no left hit"},
+    '{0, 1, 0, 0, 0, "left list cut, inner hits near the bound"},
+    '{0, 1, 1, 0, 1, "left list cut, inner hits beyond the eight nearest"},
+    '{0, 0, 0, 1, 0, "left layer-5 hit read, inner hits near the bound"},
+    '{1, 1, 0, 0, 0, "right list cut, inner hits near the bound"},
+    '{1, 1, 1, 0, 1, "right list cut, inner hits beyond the eight nearest"}
+  };
+
+  begin_test("ownership");
+  params[0].pair_enable = 3'b110;
+  foreach (cases[i]) begin
+    int       seq;
+    int       buffer;
+    int       phi0;
+    real      grid;
+    test_track_t   t;
+    outcome_t out;
+
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    grid   = cases[i].right ? 31.0 : 0.0;
+    phi0   = cases[i].right ? HomeHi - 6600 : HomeLo + 6600;
+    flush_steps();
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    if (cases[i].fillers) begin
+      for (int layer = 0; layer < 2; layer++) begin
+        for (int n = 0; n < 8; n++) begin
+          int lead;
+          lead = cases[i].right ? HomeHi - 500 + 50 * n : HomeLo + 100 + 50 * n;
+          add_hit(layer, lead, lead + 10);
+        end
+      end
+    end
+    if (cases[i].neighbor_hit) add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
+    if (cases[i].right) pending_cut_right[5] = cases[i].cut;
+    else pending_cut_left[5] = cases[i].cut;
+    store_event(buffer);
+
+    out = add_one(track_seed(seq, buffer, 0, PairP2, t, cases[i].right ? 24 : 0));
+    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
+  end
+  end_test("ownership");
+endtask
+
+// Windows at the ends of the phi range, where the lookup point saturates.
+task automatic test_lookup_saturation();
+  int       seq;
+  int       buffer;
+  int       centre;
+  int       lead [NumLayers];
+  outcome_t out;
+
+  begin_test("lookup_saturation");
+  params[0].max_width[5] = 12'd100;
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  for (int layer = 0; layer < NumLayers; layer++) begin
+    centre      = 150 + track_bend(layer, 16.0);
+    lead[layer] = centre - 100;
+    add_hit(layer, centre - 100, centre + 100);
+  end
+  for (int layer = 0; layer < 5; layer++) begin
+    centre = 60000 + track_bend(layer, 31.0);
+    add_hit(layer, centre - 100, centre + 100);
+  end
+  store_event(buffer);
+
+  out = add_one(make_seed(seq, buffer, 0, PairP0, find_hit(buffer, 0, lead[0]),
+                          find_hit(buffer, 5, lead[5]), 12));
+  check(out.has_cand && out.lookup[1] == 0, "low end lookup at zero");
+  out = add_one(make_seed(seq, buffer, 0, PairP2, int'(run[buffer][0].stop) - 1,
+                          int'(run[buffer][4].stop) - 1, 24));
+  check(out.road[5] && out.lookup[5] == 65535, "high end lookup at the top");
+  end_test("lookup_saturation");
+endtask
+
+task automatic test_cand_cap();
+  int     seq;
+  int     buffer;
+  test_track_t t;
+  seed_t  s;
+
+  begin_test("cand_cap");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  t = track(32768, 20.0, 40, 6'b111111);
+  store_event(buffer);
+  s = track_seed(seq, buffer, 0, PairP0, t, 16);
+  for (int step = 0; step < 40; step++) add_step(2'b11, s, s);
+
+  seq = new_seq();
+  s.seq = seq_t'(seq);
+  for (int step = 0; step < 5; step++) add_step(2'b11, s, s);
+  check(expected.size() == MaxCands + 10, "first 64 of each event kept");
+  end_test("cand_cap");
+endtask
+
+// ==========================================================================
+// RANDOM EVENTS
+// ==========================================================================
+function automatic void random_event(int buffer, int num_tracks, int noise, int edge_percent,
+                                     int cut_percent);
+  clear_pending();
+  tracks.delete();
+  for (int i = 0; i < num_tracks; i++) begin
+    int               phi0;
+    real              grid;
+    bit [NumLayers-1:0] layers;
+    grid = exact_tracks ? real'(rng_range(0, 31)) : real'(rng_range(0, 3100)) / 100.0;
+    if (rng_range(0, 99) < edge_percent) begin
+      phi0 = (rng_range(0, 1) == 1) ? HomeLo + rng_range(-3000, 3000) : HomeHi + rng_range(-3000, 3000);
+    end else begin
+      phi0 = rng_range(HomeLo + 1500, HomeHi - 1500);
+    end
+    for (int layer = 0; layer < NumLayers; layer++) layers[layer] = exact_tracks || rng_range(0, 99) < 93;
+    tracks.push_back(track(phi0, grid, exact_tracks ? rng_range(100, 200) : rng_range(20, 160),
+                           layers));
+  end
+  for (int layer = 0; layer < NumLayers; layer++) begin
+    for (int n = 0; n < noise; n++) begin
+      int   centre;
+      int   half_width;
+      src_e src;
+      centre     = rng_range(HomeLo - 2500, HomeHi + 2500);
+      half_width = rng_range(10, 140);
+      src        = (centre < HomeLo) ? SrcLeft : (centre >= HomeHi) ? SrcRight : SrcHome;
+      add_hit(layer, centre - half_width, centre + half_width, src);
+    end
+    pending_cut_left[layer]  = rng_range(0, 99) < cut_percent;
+    pending_cut_right[layer] = rng_range(0, 99) < cut_percent;
+  end
+  store_event(buffer);
+endfunction
+
+function automatic bit random_seed(int seq, int buffer, int bank, output seed_t s);
+  pair_e pair;
+  int    inner;
+  int    anchor;
+  int    inner_addr;
+  int    anchor_addr;
+  int    base;
+
+  do begin
+    pair = pair_e'(rng_range(0, 2));
+  end while (!params[bank].pair_enable[pair] && params[bank].pair_enable != '0);
+  inner       = (pair == PairP1) ? 1 : 0;
+  anchor      = (pair == PairP2) ? 4 : 5;
+  inner_addr  = -1;
+  anchor_addr = -1;
+  base        = rng_range(0, 24);
+
+  if (tracks.size() > 0 && rng_range(0, 99) < (exact_tracks ? 95 : 75)) begin
+    test_track_t t;
+    t           = tracks[rng_range(0, tracks.size() - 1)];
+    inner_addr  = find_hit(buffer, inner, t.lead[inner]);
+    anchor_addr = find_hit(buffer, anchor, t.lead[anchor]);
+    base        = int'(t.grid + 0.5) - 4 + (exact_tracks ? 0 : rng_range(-1, 1));
+    base        = (base < 0) ? 0 : (base > 24) ? 24 : base;
+  end
+  if (inner_addr < 0 || anchor_addr < HomeBase || anchor_addr >= int'(run[buffer][anchor].home_end)) begin
+    if (run[buffer][anchor].home_end == hit_addr_t'(HomeBase)) return 0;
+    if (run[buffer][inner].stop == run[buffer][inner].start) return 0;
+    inner_addr  = rng_range(int'(run[buffer][inner].start), int'(run[buffer][inner].stop) - 1);
+    anchor_addr = rng_range(HomeBase, int'(run[buffer][anchor].home_end) - 1);
+  end
+  s = make_seed(seq, buffer, bank, pair, inner_addr, anchor_addr, base);
+  return 1;
+endfunction
+
+// Queues up to 64 steps of seeds of one event, never more than 128 seeds.
+function automatic void random_steps(int seq, int buffer, int bank, int num_steps, int fill_percent);
+  for (int step = 0; step < num_steps; step++) begin
+    seed_t      s [2];
+    logic [1:0] valid;
+    valid = '0;
+    s[0]  = '0;
+    s[1]  = '0;
+    if (rng_range(0, 99) < fill_percent) begin
+      valid[0] = random_seed(seq, buffer, bank, s[0]);
+      if (valid[0] && rng_range(0, 99) < fill_percent) valid[1] = random_seed(seq, buffer, bank, s[1]);
+    end
+    add_step(valid, s[0], s[1]);
+  end
+endfunction
+
+function automatic params_t random_params();
+  params_t p;
+  p               = default_params();
+  p.pair_enable   = 3'(rng_range(1, 7));
+  p.nhit_high     = 3'(rng_range(3, 6));
+  p.nhit_low      = 3'(rng_range(4, 7));
+  p.pt_half_width = 5'(rng_range(0, 17));
+  p.home_lo       = phi_t'(HomeLo + rng_range(-400, 400));
+  p.home_hi       = phi_t'(HomeHi + rng_range(-400, 400));
+  for (int layer = 0; layer < NumLayers; layer++) p.max_width[layer] = 12'(rng_range(40, 1200));
+  return p;
+endfunction
+
+task automatic test_random(string name, int num_events, int num_tracks, int noise,
+                           int edge_percent, int cut_percent, int fill_percent, int ready,
+                           bit shuffle_params);
+  begin_test(name);
+  ready_percent = ready;
+  if (shuffle_params) begin
+    params[0] = random_params();
+    params[1] = random_params();
+    push_config();
+  end
+  for (int event_index = 0; event_index < num_events; event_index++) begin
+    int seq;
+    int buffer;
+    int bank;
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    bank   = rng_range(0, 1);
+    flush_steps();
+    random_event(buffer, num_tracks, noise, edge_percent, cut_percent);
+    random_steps(seq, buffer, bank, rng_range(8, 64), fill_percent);
+    idle(rng_range(0, 20));
+  end
+  end_test(name);
+endtask
+
+// Two events of 64 full steps each, one right after the other, with most
+// seeds on real tracks and a slow reader, so that the cap acts on both events
+// and the FIFO fills.
+task automatic test_back_to_back();
+  int seq [2];
+  int buffer [2];
+
+  begin_test("back_to_back");
+  ready_percent = 25;
+  exact_tracks  = 1'b1;
+  params[0].pair_enable = 3'b001;
+  push_config();
+  for (int event_index = 0; event_index < 2; event_index++) begin
+    seq[event_index]    = new_seq();
+    buffer[event_index] = seq[event_index] % NumBufs;
+    random_event(buffer[event_index], 10, 12, 0, 0);
+    random_steps(seq[event_index], buffer[event_index], 0, SeedBudget, 100);
+  end
+  exact_tracks = 1'b0;
+  check(expected.size() == 2 * MaxCands, $sformatf("both events reach the cap (%0d)", expected.size()));
+  end_test("back_to_back");
+endtask
+
+// ==========================================================================
+// TEST LIST
+// ==========================================================================
+task automatic run_tests(string only);
+  if (only == "" || only == "edge_equal") test_lane_edge("edge_equal", 0);
+  if (only == "" || only == "edge_outside") test_lane_edge("edge_outside", 1);
+  if (only == "" || only == "straddle") test_straddle();
+  if (only == "" || only == "four_read") test_four_read();
+  if (only == "" || only == "two_compatible") test_two_compatible();
+  if (only == "" || only == "thresholds") test_thresholds();
+  if (only == "" || only == "redundancy") test_redundancy();
+  if (only == "" || only == "ownership") test_ownership();
+  if (only == "" || only == "lookup_saturation") test_lookup_saturation();
+  if (only == "" || only == "cand_cap") test_cand_cap();
+  if (only == "" || only == "back_to_back") test_back_to_back();
+  if (only == "" || only == "random_sparse") test_random("random_sparse", 8, 3, 3, 10, 0, 40, 100, 0);
+  if (only == "" || only == "random_dense") test_random("random_dense", 8, 12, 30, 20, 30, 90, 60, 0);
+  if (only == "" || only == "random_edges") test_random("random_edges", 8, 10, 10, 90, 50, 80, 80, 0);
+  if (only == "" || only == "random_config") test_random("random_config", 10, 8, 15, 30, 30, 80, 75, 1);
+endtask

@@ -1,0 +1,471 @@
+// Seed entry of the r-phi pipeline: lanes, road windows, road lookups.
+`include "wac_assert.svh"
+
+module wac_rphi_entry
+  import wac_pkg::*;
+  import wac_rphi_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                                  seed_valid_i,
+    // The seed's own live mask and wide bit are not used by this pipeline.
+    // verilator lint_off UNUSEDSIGNAL
+    input seed_t                                                 seed_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input params_t [NumBanksCfg-1:0]                             params_i,
+    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input run_t    [    NumBufs-1:0][NumLayers-1:0]              run_i,
+
+    output road_req_t [NumLayers-1:0] road_req_o,
+    input  quad_t     [NumLayers-1:0] road_rsp_i,
+
+    output logic                                        valid_o,      // a seed was in the slot
+    output seed_info_t                                  info_o,
+    output logic                                        hyp_valid_o,  // the seed has a live lane
+    output hyp_t                                        hyp_o,
+    output road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] road_o
+);
+
+  localparam int unsigned NumUnits = 5;  // road windows per seed
+  localparam int unsigned CtxDepth = EntryLatency + RoadLatency;
+
+  typedef struct packed {
+    seq_t                      seq;
+    buf_t                      buffer;
+    logic                      bank;
+    pair_e                     pair;
+    grid_t                     base;
+    hit_addr_t                 inner_addr;
+    hit_addr_t                 anchor_addr;
+    hit_t                      inner;
+    hit_t                      anchor;
+    hit_addr_t [NumLayers-1:0] stop;
+    hit_addr_t                 home_end0;
+    hit_addr_t                 home_end1;
+    hit_addr_t                 home_end5;
+    logic                      cut_left;
+    logic                      cut_right;
+  } seed_ctx_t;
+
+  // Window unit 0 serves layer 0 or 1, whichever is not the inner layer. Unit
+  // 4 serves layer 5, which P0 and P1 read only for the ownership rule.
+  function automatic layer_t unit_layer(int unsigned unit, pair_e pair);
+    case (unit)
+      0:       return (pair == PairP1) ? layer_t'(0) : layer_t'(1);
+      1:       return layer_t'(2);
+      2:       return layer_t'(3);
+      3:       return layer_t'(4);
+      default: return layer_t'(5);
+    endcase
+  endfunction
+
+  function automatic int unsigned layer_unit(int unsigned layer);
+    return (layer <= 1) ? 0 : layer - 1;
+  endfunction
+
+  function automatic phi_t centre(phi_t lead, phi_t trail);
+    logic [PhiW:0] sum;
+    sum = (PhiW + 1)'(lead) + (PhiW + 1)'(trail);
+    return phi_t'(sum >> 1);
+  endfunction
+
+  // ==========================================================================
+  // VALID PIPE
+  // ==========================================================================
+  logic [CtxDepth:1] valid_q;
+  logic [CtxDepth:3] live_any_q;
+
+  // ==========================================================================
+  // CYCLE 0: SEED EDGES AGAINST THEIR OWN LAYERS
+  // ==========================================================================
+  seed_ctx_t ctx_d;
+  lanes_t    inner_lead_d;
+  lanes_t    inner_trail_d;
+  lanes_t    anchor_lead_d;
+  lanes_t    anchor_trail_d;
+
+  always_comb begin
+    const_t [NumLanes-1:0] inner_const;
+    const_t [NumLanes-1:0] anchor_const;
+
+    inner_const  = lane_consts(rphi_i[seed_i.bank][inner_layer(seed_i.pair)], seed_i.base);
+    anchor_const = lane_consts(rphi_i[seed_i.bank][anchor_layer(seed_i.pair)], seed_i.base);
+
+    for (int k = 0; k < NumLanes; k++) begin
+      inner_lead_d[k]   = edge_phi0(seed_i.inner.lead) - const_phi0(inner_const[k]);
+      inner_trail_d[k]  = edge_phi0(seed_i.inner.trail) - const_phi0(inner_const[k]);
+      anchor_lead_d[k]  = edge_phi0(seed_i.anchor.lead) - const_phi0(anchor_const[k]);
+      anchor_trail_d[k] = edge_phi0(seed_i.anchor.trail) - const_phi0(anchor_const[k]);
+    end
+
+    // The run is taken now because the buffer can be reopened for a later
+    // event before this seed leaves the pipeline.
+    ctx_d.seq         = seed_i.seq;
+    ctx_d.buffer      = seed_i.buffer;
+    ctx_d.bank        = seed_i.bank;
+    ctx_d.pair        = seed_i.pair;
+    ctx_d.base        = seed_i.base;
+    ctx_d.inner_addr  = seed_i.inner_addr;
+    ctx_d.anchor_addr = seed_i.anchor_addr;
+    ctx_d.inner       = seed_i.inner;
+    ctx_d.anchor      = seed_i.anchor;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      ctx_d.stop[layer] = run_i[seed_i.buffer][layer].stop;
+    end
+    ctx_d.home_end0 = run_i[seed_i.buffer][0].home_end;
+    ctx_d.home_end1 = run_i[seed_i.buffer][1].home_end;
+    ctx_d.home_end5 = run_i[seed_i.buffer][5].home_end;
+    ctx_d.cut_left  = run_i[seed_i.buffer][5].cut_left;
+    ctx_d.cut_right = run_i[seed_i.buffer][5].cut_right;
+  end
+
+  seed_ctx_t [CtxDepth:1] ctx_q;
+  lanes_t                 inner_lead_q;
+  lanes_t                 inner_trail_q;
+  lanes_t                 anchor_lead_q;
+  lanes_t                 anchor_trail_q;
+
+  always_ff @(posedge clk_i) begin
+    ctx_q[1]       <= ctx_d;
+    inner_lead_q   <= inner_lead_d;
+    inner_trail_q  <= inner_trail_d;
+    anchor_lead_q  <= anchor_lead_d;
+    anchor_trail_q <= anchor_trail_d;
+    for (int stage = 2; stage <= CtxDepth; stage++) begin
+      ctx_q[stage] <= ctx_q[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // CYCLE 1: SEED INTERVAL PER LANE
+  // ==========================================================================
+  lanes_t mx_d;
+  lanes_t mn_d;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      mx_d[k] = (anchor_lead_q[k] > inner_lead_q[k]) ? anchor_lead_q[k] : inner_lead_q[k];
+      mn_d[k] = (anchor_trail_q[k] < inner_trail_q[k]) ? anchor_trail_q[k] : inner_trail_q[k];
+    end
+  end
+
+  lanes_t [CtxDepth:2] mx_q;
+  lanes_t [CtxDepth:2] mn_q;
+
+  always_ff @(posedge clk_i) begin
+    mx_q[2] <= mx_d;
+    mn_q[2] <= mn_d;
+    for (int stage = 3; stage <= CtxDepth; stage++) begin
+      mx_q[stage] <= mx_q[stage-1];
+      mn_q[stage] <= mn_q[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // CYCLE 2: LIVE LANES AND SHIFTED INTERVALS
+  // ==========================================================================
+  // The context taps below use a few fields each.
+  // verilator lint_off UNUSEDSIGNAL
+  seed_ctx_t                ctx2;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [NumLanes-1:0] live_d;
+  logic      [NumLanes-1:0] high_pt_d;
+  lanes_t    [NumUnits-1:0] lane_lo_d;
+  lanes_t    [NumUnits-1:0] lane_hi_d;
+
+  assign ctx2 = ctx_q[2];
+
+  always_comb begin
+    logic [GridW+1:0] half_width;
+
+    half_width = (GridW + 2)'(params_i[ctx2.bank].pt_half_width);
+
+    for (int k = 0; k < NumLanes; k++) begin
+      phi0_t             width;
+      logic  [GridW+1:0] grid;
+      width = mn_q[2][k] - mx_q[2][k];
+      live_d[k] = !width[Phi0W-1];
+      grid = (GridW + 2)'(ctx2.base) + (GridW + 2)'(k);
+      high_pt_d[k] = (grid + half_width >= (GridW + 2)'(16)) && (grid <= half_width + (GridW + 2)'(15));
+    end
+
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      const_t [NumLanes-1:0] unit_const;
+      unit_const = lane_consts(rphi_i[ctx2.bank][unit_layer(unit, ctx2.pair)], ctx2.base);
+      for (int k = 0; k < NumLanes; k++) begin
+        lane_lo_d[unit][k] = mx_q[2][k] + const_phi0(unit_const[k]);
+        lane_hi_d[unit][k] = mn_q[2][k] + const_phi0(unit_const[k]);
+      end
+    end
+  end
+
+  logic   [  CtxDepth:3][NumLanes-1:0] live_q;
+  logic   [  CtxDepth:3][NumLanes-1:0] high_pt_q;
+  lanes_t [NumUnits-1:0]               lane_lo_q;
+  lanes_t [NumUnits-1:0]               lane_hi_q;
+
+  always_ff @(posedge clk_i) begin
+    live_q[3]    <= live_d;
+    high_pt_q[3] <= high_pt_d;
+    lane_lo_q    <= lane_lo_d;
+    lane_hi_q    <= lane_hi_d;
+    for (int stage = 4; stage <= CtxDepth; stage++) begin
+      live_q[stage]    <= live_q[stage-1];
+      high_pt_q[stage] <= high_pt_q[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // CYCLE 3: WINDOW EDGES OVER LANE GROUPS
+  // ==========================================================================
+  pick_t [NumUnits-1:0][1:0] lo_pick_d;
+  pick_t [NumUnits-1:0][1:0] hi_pick_d;
+
+  always_comb begin
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      for (int group = 0; group < 2; group++) begin
+        lo_pick_d[unit][group] = pick4(lane_lo_q[unit][group*4+:4], live_q[3][group*4+:4], 1'b0);
+        hi_pick_d[unit][group] = pick4(lane_hi_q[unit][group*4+:4], live_q[3][group*4+:4], 1'b1);
+      end
+    end
+  end
+
+  pick_t [NumUnits-1:0][1:0] lo_pick_q;
+  pick_t [NumUnits-1:0][1:0] hi_pick_q;
+
+  always_ff @(posedge clk_i) begin
+    lo_pick_q <= lo_pick_d;
+    hi_pick_q <= hi_pick_d;
+  end
+
+  // ==========================================================================
+  // CYCLE 4: WINDOWS AND LOOKUP POINTS
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  seed_ctx_t                ctx4;
+  // verilator lint_on UNUSEDSIGNAL
+  window_t   [NumUnits-1:0] window_d;
+  phi_t      [NumUnits-1:0] lookup_d;
+
+  assign ctx4 = ctx_q[4];
+
+  // The lookup point is taken from both group minima in parallel with their
+  // compare, to keep the subtract off the compare path.
+  always_comb begin
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      logic        [TolW-1:0] max_width;
+      logic signed [ Phi0W:0] low_edge  [2];
+      logic signed [ Phi0W:0] point;
+      logic                   lo_second;
+
+      max_width = params_i[ctx4.bank].max_width[unit_layer(unit, ctx4.pair)];
+      for (int group = 0; group < 2; group++) begin
+        low_edge[group] = (Phi0W + 1)'(lo_pick_q[unit][group].value) - (Phi0W + 1)'(max_width);
+      end
+
+      lo_second = second_wins(lo_pick_q[unit][0], lo_pick_q[unit][1], 1'b0);
+      window_d[unit].lo = lo_second ? lo_pick_q[unit][1].value : lo_pick_q[unit][0].value;
+      window_d[unit].hi = second_wins(hi_pick_q[unit][0], hi_pick_q[unit][1], 1'b1) ?
+          hi_pick_q[unit][1].value : hi_pick_q[unit][0].value;
+      point = lo_second ? low_edge[1] : low_edge[0];
+
+      if (point < 0) begin
+        lookup_d[unit] = '0;
+      end else if (point > (Phi0W + 1)'(2 ** PhiW - 1)) begin
+        lookup_d[unit] = '1;
+      end else begin
+        lookup_d[unit] = phi_t'(point);
+      end
+    end
+  end
+
+  window_t [  CtxDepth:5][NumUnits-1:0] window_q;
+  phi_t    [NumUnits-1:0]               lookup_q;
+
+  always_ff @(posedge clk_i) begin
+    window_q[5] <= window_d;
+    lookup_q    <= lookup_d;
+    for (int stage = 6; stage <= CtxDepth; stage++) begin
+      window_q[stage] <= window_q[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // CYCLE 5: ROAD REQUESTS AND HOME EDGES
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  seed_ctx_t ctx5;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      reach_left_d;
+  logic      reach_right_d;
+
+  assign ctx5 = ctx_q[5];
+
+  always_comb begin
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      road_req_o[layer].valid = valid_q[5] && live_any_q[5] &&
+          is_read_layer(ctx5.pair, layer_t'(layer));
+      road_req_o[layer].buffer = ctx5.buffer;
+      road_req_o[layer].phi = lookup_q[layer_unit(layer)];
+    end
+  end
+
+  // P2 yields to either neighbor, P0 and P1 only to the left one.
+  assign reach_left_d = (window_q[5][4].lo < edge_phi0(params_i[ctx5.bank].home_lo));
+  assign reach_right_d = (ctx5.pair == PairP2) && (window_q[5][4].hi >= edge_phi0(
+      params_i[ctx5.bank].home_hi
+  ));
+
+  logic [CtxDepth:6] reach_left_q;
+  logic [CtxDepth:6] reach_right_q;
+
+  always_ff @(posedge clk_i) begin
+    reach_left_q[6]  <= reach_left_d;
+    reach_right_q[6] <= reach_right_d;
+    for (int stage = 7; stage <= CtxDepth; stage++) begin
+      reach_left_q[stage]  <= reach_left_q[stage-1];
+      reach_right_q[stage] <= reach_right_q[stage-1];
+    end
+  end
+
+  // ==========================================================================
+  // CYCLE 8: ROAD RESPONSES
+  // ==========================================================================
+  // Neighbor sources are needed for layer 5 only, and the buffer is done
+  // with once the lookups are issued.
+  // verilator lint_off UNUSEDSIGNAL
+  seed_ctx_t                 ctx8;
+  logic      [NumLayers-1:0] from_left;
+  logic      [NumLayers-1:0] from_right;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [NumLayers-1:0] third;
+
+  assign ctx8 = ctx_q[CtxDepth];
+
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_select
+    logic road_enable;
+
+    assign road_enable = valid_q[CtxDepth] && live_any_q[CtxDepth] && is_read_layer(
+        ctx8.pair, layer_t'(layer)
+    );
+
+    wac_rphi_select u_select (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .enable_i    (road_enable),
+        .window_i    (window_q[CtxDepth][layer_unit(layer)]),
+        .stop_i      (ctx8.stop[layer]),
+        .quad_i      (road_rsp_i[layer]),
+        .hit_o       (road_o[layer]),
+        .third_o     (third[layer]),
+        .from_left_o (from_left[layer]),
+        .from_right_o(from_right[layer])
+    );
+  end
+
+  // ==========================================================================
+  // CYCLE 9: INFO AND ENTRY HYPOTHESIS
+  // ==========================================================================
+  seed_info_t info_d;
+  hyp_t       hyp_d;
+
+  always_comb begin
+    layer_t inner;
+    layer_t anchor;
+
+    info_d                     = '0;
+    info_d.seq                 = ctx8.seq;
+    info_d.bank                = ctx8.bank;
+    info_d.pair                = ctx8.pair;
+    info_d.base                = ctx8.base;
+    info_d.high_pt             = high_pt_q[CtxDepth];
+    info_d.nhit_high           = params_i[ctx8.bank].nhit_high;
+    info_d.nhit_low            = params_i[ctx8.bank].nhit_low;
+    info_d.p0_enable           = params_i[ctx8.bank].pair_enable[PairP0];
+    info_d.home_end0           = ctx8.home_end0;
+    info_d.home_end1           = ctx8.home_end1;
+    info_d.home_end5           = ctx8.home_end5;
+    info_d.cut_left            = ctx8.cut_left;
+    info_d.cut_right           = ctx8.cut_right;
+    info_d.reach_left          = reach_left_q[CtxDepth];
+    info_d.reach_right         = reach_right_q[CtxDepth];
+
+    inner                      = inner_layer(ctx8.pair);
+    anchor                     = anchor_layer(ctx8.pair);
+    hyp_d                      = '0;
+    hyp_d.mx                   = mx_q[CtxDepth];
+    hyp_d.mn                   = mn_q[CtxDepth];
+    hyp_d.mask[inner]          = 1'b1;
+    hyp_d.mask[anchor]         = 1'b1;
+    hyp_d.addr[inner]          = ctx8.inner_addr;
+    hyp_d.addr[anchor]         = ctx8.anchor_addr;
+    hyp_d.point[inner].centre  = centre(ctx8.inner.lead, ctx8.inner.trail);
+    hyp_d.point[inner].z_lo    = ctx8.inner.z_lo;
+    hyp_d.point[inner].z_hi    = ctx8.inner.z_hi;
+    hyp_d.point[anchor].centre = centre(ctx8.anchor.lead, ctx8.anchor.trail);
+    hyp_d.point[anchor].z_lo   = ctx8.anchor.z_lo;
+    hyp_d.point[anchor].z_hi   = ctx8.anchor.z_hi;
+    hyp_d.src[inner]           = ctx8.inner.src;
+    hyp_d.src[anchor]          = ctx8.anchor.src;
+  end
+
+  seed_info_t info_q;
+  hyp_t       hyp_q;
+
+  always_ff @(posedge clk_i) begin
+    info_q <= info_d;
+    hyp_q  <= hyp_d;
+  end
+
+  // Neighbor sources and third hits come straight from the layer selects,
+  // which register them in the same cycle.
+  always_comb begin
+    info_o           = info_q;
+    info_o.nbr_left  = from_left[5];
+    info_o.nbr_right = from_right[5];
+    info_o.third_hit = third;
+  end
+
+  assign hyp_o = hyp_q;
+
+  // ==========================================================================
+  // VALID REGISTERS
+  // ==========================================================================
+  logic valid_out_q;
+  logic hyp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      live_any_q  <= '0;
+      valid_out_q <= 1'b0;
+      hyp_valid_q <= 1'b0;
+    end else begin
+      valid_q     <= {valid_q[CtxDepth-1:1], seed_valid_i};
+      live_any_q  <= {live_any_q[CtxDepth-1:3], |live_d};
+      valid_out_q <= valid_q[CtxDepth];
+      hyp_valid_q <= valid_q[CtxDepth] && live_any_q[CtxDepth];
+    end
+  end
+
+  assign valid_o     = valid_out_q;
+  assign hyp_valid_o = hyp_valid_q;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  `WAC_ASSERT_KNOWN(EntryValidKnown, seed_valid_i)
+  `WAC_ASSERT(EntryBaseInGrid, seed_valid_i |-> (seed_i.base <= grid_t'(NumGrid - NumLanes)))
+  logic road_any;
+
+  always_comb begin
+    road_any = 1'b0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      road_any |= road_req_o[layer].valid;
+    end
+  end
+
+  `WAC_ASSERT(EntryNoRoadWithoutSeed, road_any |-> valid_q[EntryLatency])
+
+endmodule

@@ -1,0 +1,194 @@
+// Internal types, timing and helpers of the r-phi minmax pipeline.
+package wac_rphi_pkg;
+  import wac_pkg::*;
+
+  // ==========================================================================
+  // PIPELINE TIMING
+  // ==========================================================================
+  localparam int unsigned NumSlots = 2;  // seeds entering per cycle
+  localparam int unsigned NumRoadHits = 2;  // hits A and B per layer
+  localparam int unsigned NumReads = 4;  // hits read per road lookup
+  localparam int unsigned EntryLatency = 5;  // seed to road request
+  localparam int unsigned SelectLatency = 1;  // road response to hits A and B
+  localparam int unsigned StageLatency = 3;  // hypotheses in to out, per layer
+  localparam int unsigned AcceptLatency = 3;
+
+  localparam int unsigned RoadReady = EntryLatency + RoadLatency + SelectLatency;
+  localparam int unsigned HypStart = RoadReady + 1;
+  localparam int unsigned AcceptStart = HypStart + NumLayers * StageLatency;
+  localparam int unsigned PipeLatency = AcceptStart + AcceptLatency;  // seed to cap stage
+
+  // ==========================================================================
+  // TYPES
+  // ==========================================================================
+  localparam int unsigned LaneCountW = $clog2(NumLanes + 1);
+  localparam int unsigned HitCountW = $clog2(NumLayers + 1);
+  localparam int unsigned DropW = CntIncW;
+
+  typedef logic [LaneCountW-1:0] lane_count_t;
+  typedef logic [HitCountW-1:0] hit_count_t;
+  typedef logic [DropW-1:0] drop_count_t;
+  typedef logic [$clog2(NumLanes)-1:0] lane_t;
+
+  typedef phi0_t [NumLanes-1:0] lanes_t;
+
+  // hit kept from a road lookup
+  typedef struct packed {
+    logic      valid;
+    hit_addr_t addr;
+    phi_t      lead;
+    phi_t      trail;
+    z_t        z_lo;
+    z_t        z_hi;
+    src_e      src;
+  } road_hit_t;
+
+  typedef struct packed {
+    phi0_t lo;
+    phi0_t hi;
+  } window_t;
+
+  // lane bounds and chosen hits of one hypothesis
+  typedef struct packed {
+    lanes_t                      mx;
+    lanes_t                      mn;
+    logic [NumLayers-1:0]        mask;
+    hit_addr_t [NumLayers-1:0]   addr;
+    cand_point_t [NumLayers-1:0] point;
+    src_e [NumLayers-1:0]        src;
+  } hyp_t;
+
+  // facts of one seed that travel beside its hypotheses
+  typedef struct packed {
+    seq_t                 seq;
+    logic                 bank;
+    pair_e                pair;
+    grid_t                base;
+    logic [NumLanes-1:0]  high_pt;      // lane is in the high-pT class
+    logic [2:0]           nhit_high;
+    logic [2:0]           nhit_low;
+    logic                 p0_enable;
+    hit_addr_t            home_end0;
+    hit_addr_t            home_end1;
+    hit_addr_t            home_end5;
+    logic                 cut_left;     // layer-5 overlap lists
+    logic                 cut_right;
+    logic                 reach_left;   // layer-5 window crosses a home edge
+    logic                 reach_right;
+    logic                 nbr_left;     // an overlapping layer-5 hit came from that side
+    logic                 nbr_right;
+    logic [NumLayers-1:0] third_hit;
+  } seed_info_t;
+
+  // best of a group of lanes
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] index;
+    phi0_t      value;
+  } pick_t;
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  function automatic phi0_t edge_phi0(phi_t value);
+    return phi0_t'(value);
+  endfunction
+
+  function automatic phi0_t const_phi0(const_t value);
+    return phi0_t'(value);
+  endfunction
+
+  function automatic layer_t inner_layer(pair_e pair);
+    return (pair == PairP1) ? layer_t'(1) : layer_t'(0);
+  endfunction
+
+  function automatic layer_t anchor_layer(pair_e pair);
+    return (pair == PairP2) ? layer_t'(4) : layer_t'(5);
+  endfunction
+
+  function automatic logic is_seed_layer(pair_e pair, layer_t layer);
+    return (layer == inner_layer(pair)) || (layer == anchor_layer(pair));
+  endfunction
+
+  // Layers with a road read. The anchor layer is read when it is layer 5, for
+  // the ownership rule only.
+  function automatic logic is_read_layer(pair_e pair, layer_t layer);
+    return (layer != inner_layer(pair)) && ((layer != anchor_layer(pair)) || (layer == 3'd5));
+  endfunction
+
+  // Lane constants of grid points base to base + 7, taken by a shift of the
+  // whole table row so that the eight lanes share one shifter.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic const_t [NumLanes-1:0] lane_consts(const_t [NumGrid-1:0] row, grid_t base);
+    localparam int unsigned ShiftW = GridW + $clog2(ConstW);
+    logic [        ShiftW-1:0] amount;
+    logic [NumGrid*ConstW-1:0] shifted;
+    amount  = ShiftW'(base) << $clog2(ConstW);
+    shifted = row >> amount;
+    return shifted[NumLanes*ConstW-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Best of four, the lowest index on a tie. One comparator per pair.
+  function automatic pick_t pick4(phi0_t [3:0] value, logic [3:0] valid, logic want_max);
+    logic  [3:0][3:0] later_better;
+    logic  [3:0]      win;
+    pick_t            pick;
+
+    later_better = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        later_better[i][j] = want_max ? (value[j] > value[i]) : (value[j] < value[i]);
+      end
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      win[i] = valid[i];
+      for (int j = 0; j < 4; j++) begin
+        if (j < i && valid[j]) begin
+          win[i] &= later_better[j][i];
+        end else if (j > i && valid[j]) begin
+          win[i] &= !later_better[i][j];
+        end
+      end
+    end
+
+    pick = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (win[i]) begin
+        pick.valid = 1'b1;
+        pick.index = 2'(i);
+        pick.value = value[i];
+      end
+    end
+    return pick;
+  endfunction
+
+  // Merge of two group picks, the first group on a tie.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic second_wins(pick_t first, pick_t second, logic want_max);
+    logic better;
+    better = want_max ? (second.value > first.value) : (second.value < first.value);
+    return second.valid && (!first.valid || better);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic lane_count_t count_lanes(logic [NumLanes-1:0] lanes);
+    lane_count_t count;
+    count = '0;
+    for (int k = 0; k < NumLanes; k++) begin
+      count += lane_count_t'(lanes[k]);
+    end
+    return count;
+  endfunction
+
+  function automatic hit_count_t count_hits(logic [NumLayers-1:0] mask);
+    hit_count_t count;
+    count = '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      count += hit_count_t'(mask[layer]);
+    end
+    return count;
+  endfunction
+
+endpackage

@@ -1,0 +1,91 @@
+// Choice of hits A and B of one layer from a four-hit road read.
+`include "wac_assert.svh"
+
+module wac_rphi_select
+  import wac_pkg::*;
+  import wac_rphi_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        enable_i,     // this layer's road was read
+    input  window_t                     window_i,
+    input  hit_addr_t                   stop_i,
+    input  quad_t                       quad_i,
+    output road_hit_t [NumRoadHits-1:0] hit_o,
+    output logic                        third_o,
+    output logic                        from_left_o,
+    output logic                        from_right_o
+);
+
+  // OVERLAP TEST
+  logic [NumReads-1:0] overlap;
+  hit_addr_t [NumReads-1:0] addr;
+
+  always_comb begin
+    for (int read = 0; read < NumReads; read++) begin
+      logic [HitAddrW:0] wide_addr;
+      wide_addr = (HitAddrW + 1)'(quad_i.base) + (HitAddrW + 1)'(read);
+      addr[read] = hit_addr_t'(wide_addr);
+      overlap[read] = enable_i && quad_i.valid[read]
+                    && (wide_addr < (HitAddrW + 1)'(stop_i))
+                    && (edge_phi0(quad_i.hits[read].lead) <= window_i.hi) &&
+          (edge_phi0(quad_i.hits[read].trail) >= window_i.lo);
+    end
+  end
+
+  // FIRST TWO IN ADDRESS ORDER
+  road_hit_t [NumRoadHits-1:0] hit_d;
+  logic                        third_d;
+  logic                        from_left_d;
+  logic                        from_right_d;
+
+  always_comb begin
+    logic        [NumReads-1:0] left;
+    int unsigned                found;
+
+    hit_d        = '0;
+    found        = 0;
+    from_left_d  = 1'b0;
+    from_right_d = 1'b0;
+    left         = overlap;
+
+    for (int read = 0; read < NumReads; read++) begin
+      if (left[read]) begin
+        if (found < NumRoadHits) begin
+          hit_d[found].valid = 1'b1;
+          hit_d[found].addr  = addr[read];
+          hit_d[found].lead  = quad_i.hits[read].lead;
+          hit_d[found].trail = quad_i.hits[read].trail;
+          hit_d[found].z_lo  = quad_i.hits[read].z_lo;
+          hit_d[found].z_hi  = quad_i.hits[read].z_hi;
+          hit_d[found].src   = quad_i.hits[read].src;
+        end
+        found++;
+        from_left_d |= (quad_i.hits[read].src == SrcLeft);
+        from_right_d |= (quad_i.hits[read].src == SrcRight);
+      end
+    end
+
+    third_d = (found > NumRoadHits);
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o        <= '0;
+      third_o      <= 1'b0;
+      from_left_o  <= 1'b0;
+      from_right_o <= 1'b0;
+    end else begin
+      hit_o        <= hit_d;
+      third_o      <= third_d;
+      from_left_o  <= from_left_d;
+      from_right_o <= from_right_d;
+    end
+  end
+
+  // ASSERTIONS
+  `WAC_ASSERT_NEVER(SelectSecondWithoutFirst, hit_o[1].valid && !hit_o[0].valid)
+  `WAC_ASSERT_NEVER(SelectThirdWithoutTwo, third_o && !hit_o[1].valid)
+
+endmodule
