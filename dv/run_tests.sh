@@ -74,5 +74,8 @@ while read -r name seed rest; do
   fi
 done < "$selected"
 
-echo "$passed passed, $failed failed"
+# Known failures are listed in dv/tests/known_failures.txt with their reason.
+# They are reported above and counted here, but do not fail the run.
+echo "known failures: $((failed - unexpected))"
+echo "$passed passed, $unexpected failed"
 [ "$unexpected" -eq 0 ]

@@ -30,12 +30,24 @@ OPERATORS = [
     (r"\|\|", "&&"),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
-    (r"(?<![+])\+(?![+:])", "-"),
-    (r"(?<![-])-(?![-:>])", "+"),
+    (r"(?<![+])\+(?![+:=])(?!\s*\d+\s*:)", "-"),
+    (r"(?<![-])-(?![-:>=])(?!\s*\d+\s*:)", "+"),
     (r"!\s*(?=[A-Za-z_(])", ""),
 ]
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|enable|last|end|full|empty|ptr|count|busy|free|start)\w*")
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|else\s*$|\)|;)")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|"
+                  r"function|for \(genvar|end|begin|else\s*$|\)|;)"
+                  r"|^\s*\w+(\s*\[[^]]*\])*\s+\w+(\s*\[[^]]*\])*\s*;")
+
+
+def command_of(test):
+    """Shell command for a table test entry: unit:NAME or top:TEST+TEST."""
+    kind, _, name = test.partition(":")
+    if kind == "unit":
+        return f"bash dv/unit/{name}/run.sh build/mutant"
+    if kind == "top":
+        return f'ONLY="{name.replace("+", " ")}" JOBS=4 bash dv/run_tests.sh build/mutant'
+    sys.exit(f"mutants: unknown test entry {test!r}")
 
 
 def read_table(path):
@@ -76,13 +88,15 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL.search(text) else "data"
                 candidates.append(f"{unit}\t{rel}\t{number}\t{kind}")
-    source = subprocess.run(["yes", args.seed], capture_output=True, timeout=5, check=False).stdout
+    # shuf reads its randomness from a file made by repeating the named seed
+    source = (args.seed + "\n").encode() * ((1 << 20) // (len(args.seed) + 1) + 1)
     with tempfile.NamedTemporaryFile() as random_source:
         random_source.write(source[:1 << 20])
         random_source.flush()
         shuffled = subprocess.run(["shuf", f"--random-source={random_source.name}"],
                                   input="\n".join(candidates), capture_output=True,
                                   text=True, check=True).stdout.splitlines()
+    tests = dict(item.split("=", 1) for item in args.test)
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for entry in shuffled:
@@ -91,7 +105,7 @@ def draw(args):
             continue
         old = (ROOT / rel).read_text().splitlines()[int(number) - 1]
         rows.append({"id": next_id, "unit": unit, "file": rel, "line": number, "kind": kind,
-                     "old": old.strip(), "new": mutate(old).strip(), "test": args.test})
+                     "old": old.strip(), "new": mutate(old).strip(), "test": tests.get(unit, "")})
         next_id += 1
         want[kind] -= 1
     write_table(table, rows)
@@ -105,12 +119,16 @@ def run(args):
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     survivors = []
+    killed = 0
     for row in rows:
-        if row["test"] in ("", "waived"):
+        if row["test"] == "" or row["test"].startswith("waived"):
             print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run")
-            survivors.append(row["id"]) if row["test"] == "" else None
+            if row["test"] == "":
+                survivors.append(row["id"])
             continue
         copy = build / f"mutant_{row['id']}"
+        if args.only and row["id"] not in args.only.split(","):
+            continue
         shutil.rmtree(copy, ignore_errors=True)
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
         target = copy / row["file"]
@@ -121,25 +139,28 @@ def run(args):
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
-        command = ["bash", "-c", row["test"]]
+        command = ["bash", "-c", command_of(row["test"])]
         try:
             result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
                                     timeout=args.timeout, env={**__import__("os").environ,
                                                                "WAC_ROOT": str(copy)})
             output = result.stdout + result.stderr
-            if re.search(r"^FAIL ", output, re.M):
-                verdict = "killed"
-            elif "%Error" in output and "PASS" not in output:
+            setup_failure = re.search(r"^FAIL (build|tables|select)\b", output, re.M)
+            if setup_failure or ("%Error" in output and "PASS" not in output):
                 verdict = "no build"
+            elif re.search(r"^FAIL ", output, re.M):
+                verdict = "killed"
             else:
                 verdict = "survived"
         except subprocess.TimeoutExpired:
             verdict = "timed out"
         print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}")
-        if verdict != "killed":
+        if verdict == "killed":
+            killed += 1
+        else:
             survivors.append(row["id"])
         shutil.rmtree(copy, ignore_errors=True)
-    print(f"{len(rows) - len(survivors)} killed, {len(survivors)} not killed")
+    print(f"{killed} killed, {len(survivors)} not killed")
     sys.exit(1 if survivors else 0)
 
 
@@ -151,11 +172,13 @@ def main():
     drawing.add_argument("--units", required=True)
     drawing.add_argument("--count", type=int, required=True)
     drawing.add_argument("--seed", required=True)
-    drawing.add_argument("--test", default="")
+    drawing.add_argument("--test", action="append", default=[],
+                         help="UNIT=TEST, with TEST unit:NAME or top:TEST+TEST")
     running = sub.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--build", required=True)
     running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--only", default="", help="comma-separated row ids")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
