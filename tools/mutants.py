@@ -145,7 +145,7 @@ def run(args):
                                     timeout=args.timeout, env={**__import__("os").environ,
                                                                "WAC_ROOT": str(copy)})
             output = result.stdout + result.stderr
-            setup_failure = re.search(r"^FAIL (build|tables|select)\b", output, re.M)
+            setup_failure = re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M)
             if setup_failure or ("%Error" in output and "PASS" not in output):
                 verdict = "no build"
             elif re.search(r"^FAIL ", output, re.M):
