@@ -146,7 +146,7 @@ def run(args):
                                                                "WAC_ROOT": str(copy)})
             output = result.stdout + result.stderr
             setup_failure = re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M)
-            if setup_failure or ("%Error" in output and "PASS" not in output):
+            if setup_failure:
                 verdict = "no build"
             elif re.search(r"^FAIL ", output, re.M):
                 verdict = "killed"
