@@ -126,10 +126,12 @@ and says so where it does not exist yet.
      - A track near the boundary has a compatible layer-5 hit on each side,
        so both sectors' P0 seeds report it with the same inner hits.
      - high
-     - Open. The ownership rule covers P2 only. Extending it to every pair
-       needs a tie rule that both sectors evaluate alike from their own
-       overlap lists.
-     - Listed as a known issue.
+     - The ownership rule covers every pair. P0 and P1 read their layer-5
+       road too, and yield to the left neighbor when it can report the
+       track, so of two sectors that both see a fitting layer-5 hit the left
+       one keeps it.
+     - ``no_track_in_two_sectors`` and ``rphi_ownership`` (unit). No directed
+       test places the two layer-5 hits yet.
    * - R2-5
      - Enable comes while link 0 has already ended event N and link 1 has
        not. Link 0 is then ignored for event N + 1, which is released with a
