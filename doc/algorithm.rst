@@ -272,3 +272,13 @@ tracks of an event are its first 32 candidates in candidate order. Each
 track beat carries phi0 = (mx + mn) >>> 1 of the best lane (arithmetic shift
 of the 19-bit sum), the mask and the lane's grid point, and zeros in the
 fields not yet produced.
+
+Planned: z window at r-phi entry
+--------------------------------
+
+This rule is not built. A noise hit that fits a road in phi but not in z can
+win a layer by the hit count, and the r-z stage would then kill the whole
+candidate. The seed's cot(theta) points will therefore be picked before
+r-phi, from the inner and anchor z extents, and at r-phi entry every read hit
+whose z extent lies outside the layer's z window at those points will be
+discarded before hits A and B are chosen.
