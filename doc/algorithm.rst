@@ -243,7 +243,7 @@ layers, and they serve only this rule.
 Neighbor X can report the track when both of these hold:
 
 - X has a layer-5 hit that fits: X's layer-5 list in this event was cut, or
-  one of the overlapping layer-5 hits read for the seed (up to three) came
+  one of the overlapping layer-5 hits read for the seed (up to four) came
   from X;
 - X can have received the track's inner hits: the candidate's layer-0 hit or
   its layer-1 hit came from X, or is a home hit among the eight nearest X's

@@ -386,7 +386,7 @@ class wac_event_proc;
         overlaps++;
         if (overlaps == 1) road.hit_a[layer] = addr;
         if (overlaps == 2) road.hit_b[layer] = addr;
-        if (overlaps <= 3) road.overlap[layer].push_back(addr);
+        road.overlap[layer].push_back(addr);
       end
       if (overlaps > 2) begin
         road.third[layer] = 1'b1;
@@ -591,8 +591,7 @@ class wac_event_proc;
     return keep;
   endfunction
 
-  // The rule names "the overlapping layer-5 hits read for the seed (up to
-  // three)", so only the first three overlapping reads are checked.
+  // Every overlapping layer-5 hit read for the seed counts, up to four.
   function bit owned_against(wac_cand cand, src_e side);
     bit list_clear = !cut[5][side];
     bit inner_clear = !(cand.mask[0] && reached(cand, 0, side))
