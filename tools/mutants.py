@@ -17,6 +17,8 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+NOTE = ("# Deliberate test bugs: one-line RTL faults that tools/mutants.py applies to "
+        "copies of the repository, never to the product.\n")
 
 # fixed operator list, tried in this order
 OPERATORS = [
@@ -54,11 +56,13 @@ def read_table(path):
     if not path.exists():
         return []
     with path.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(path, rows):
     with path.open("w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
