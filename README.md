@@ -60,7 +60,8 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make synth` | synthesis of the full design and the area per unit and macro |
 | `make pnr` | place and route (outside CI) |
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab` and `make test`.
+CI runs `bash .ci/run`, which calls `make lint`, `make elab` and `make test`
+(about 9 minutes on 8 cores).
 
 ## Results
 
@@ -78,6 +79,7 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 | area | below 0.5 mm2 | not measured (see known issues) | `make synth` |
 | RTL against the reference model | bit-exact | 20 of 22 top-level tests pass, every beat compared | `make test` |
 | unit testbenches | | seed generator 11 of 11, r-phi 15 of 15 | `make test-units` |
+| mutants | every one of 30 killed, at most two waived | 21 of 30 killed, run once outside CI | `make mutants` |
 
 `make lint` (Verilator -Wall, slang, Verible) and `make elab` (Yosys, no
 latch, loop, undriven or multiply driven net) pass.
@@ -113,6 +115,9 @@ latch, loop, undriven or multiply driven net) pass.
   had used the machine's 23 GB during memory mapping, so area and timing are
   not measured. Timing figures in the unit designs are pre-placement
   estimates. `make pnr` has not been run.
+- Mutants 2, 4, 5, 7, 10, 15, 17, 24 and 27 of `dv/mutants.tsv` survive
+  their tests and need new tests or an equivalence proof. `make mutants` is
+  therefore not part of CI yet, and it takes about 40 minutes on 8 cores.
 - `make coverage`, `make formal` and `make model` are not built and fail.
 - The scoreboard does not compare the counters, and the reference model does
   not model an event lost for want of a result buffer.
