@@ -6,14 +6,14 @@ package rphi_ref_pkg;
   // ==========================================================================
   // CONFIGURATION AND STORE
   // ==========================================================================
-  params_t params [NumBanksCfg];
-  const_t  rphi   [NumBanksCfg][NumLayers][NumGrid];
-  hit_t    store  [NumBufs][NumLayers][RunMax];
-  run_t    run    [NumBufs][NumLayers];
+  params_t params[NumBanksCfg];
+  const_t rphi[NumBanksCfg][NumLayers][NumGrid];
+  hit_t store[NumBufs][NumLayers][RunMax];
+  run_t run[NumBufs][NumLayers];
 
-  localparam real RadiusM [NumLayers] = '{0.25, 0.37, 0.50, 0.65, 0.82, 1.00};
-  localparam int  HomeLo = 19900;
-  localparam int  HomeHi = 45636;
+  localparam real RadiusM[NumLayers] = '{0.25, 0.37, 0.50, 0.65, 0.82, 1.00};
+  localparam int HomeLo = 19900;
+  localparam int HomeHi = 45636;
 
   // hits of one layer before they are given addresses
   typedef struct {
@@ -24,9 +24,9 @@ package rphi_ref_pkg;
     src_e src;
   } raw_hit_t;
 
-  raw_hit_t pending [NumLayers][$];
-  logic     pending_cut_left  [NumLayers];
-  logic     pending_cut_right [NumLayers];
+  raw_hit_t pending[NumLayers][$];
+  logic pending_cut_left[NumLayers];
+  logic pending_cut_right[NumLayers];
 
   // ==========================================================================
   // RANDOM NUMBERS
@@ -135,7 +135,7 @@ package rphi_ref_pkg;
     for (int layer = 0; layer < NumLayers; layer++) begin
       raw_hit_t home [$];
       raw_hit_t left [$];
-      raw_hit_t right [$];
+      raw_hit_t right[$];
       int       addr;
 
       foreach (pending[layer][i]) begin
@@ -187,7 +187,9 @@ package rphi_ref_pkg;
 
   // Address of the hit of a layer with this lead, or -1.
   function automatic int find_hit(int buffer, int layer, int lead);
-    for (int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++) begin
+    for (
+        int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
+    ) begin
       if (int'(store[buffer][layer][addr].lead) == lead) return addr;
     end
     return -1;
@@ -218,21 +220,21 @@ package rphi_ref_pkg;
   // REFERENCE MODEL
   // ==========================================================================
   typedef struct {
-    bit    has_cand;   // a candidate reaches the cap
+    bit    has_cand;           // a candidate reaches the cap
     cand_t cand;
     bit    xsec_drop;
     bit    redundant;
-    int    third;      // layers with a third overlapping hit
-    bit    road [NumLayers];
-    int    lookup [NumLayers];
+    int    third;              // layers with a third overlapping hit
+    bit    road[NumLayers];
+    int    lookup[NumLayers];
   } outcome_t;
 
   typedef struct {
-    int mx [NumLanes];
-    int mn [NumLanes];
-    bit live [NumLanes];
-    bit mask [NumLayers];
-    int addr [NumLayers];
+    int mx[NumLanes];
+    int mn[NumLanes];
+    bit live[NumLanes];
+    bit mask[NumLayers];
+    int addr[NumLayers];
   } model_hyp_t;
 
   function automatic int lane_const(int bank, int layer, int grid);
@@ -242,7 +244,9 @@ package rphi_ref_pkg;
   function automatic int idx(int buffer, int layer, int bin);
     int count;
     count = 0;
-    for (int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++) begin
+    for (
+        int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
+    ) begin
       if ((int'(store[buffer][layer][addr].lead) >> BinShift) < bin) count++;
     end
     return int'(run[buffer][layer].start) + count;
@@ -293,22 +297,22 @@ package rphi_ref_pkg;
     int         buffer;
     int         inner;
     int         anchor;
-    int         hit_a [NumLayers];
-    int         hit_b [NumLayers];
-    int         win_lo [NumLayers];
-    int         win_hi [NumLayers];
+    int         hit_a      [NumLayers];
+    int         hit_b      [NumLayers];
+    int         win_lo     [NumLayers];
+    int         win_hi     [NumLayers];
     bit         from_left;
     bit         from_right;
     bit         any_live;
 
-    out       = '{default: 0};
-    bank      = int'(seed.bank);
-    buffer    = int'(seed.buffer);
-    p         = params[bank];
-    inner     = (seed.pair == PairP1) ? 1 : 0;
-    anchor    = (seed.pair == PairP2) ? 4 : 5;
-    any_live  = 0;
-    from_left = 0;
+    out        = '{default: 0};
+    bank       = int'(seed.bank);
+    buffer     = int'(seed.buffer);
+    p          = params[bank];
+    inner      = (seed.pair == PairP1) ? 1 : 0;
+    anchor     = (seed.pair == PairP2) ? 4 : 5;
+    any_live   = 0;
+    from_left  = 0;
     from_right = 0;
 
     // seed lanes
@@ -316,13 +320,13 @@ package rphi_ref_pkg;
       int grid;
       int si;
       int sa;
-      grid       = int'(seed.base) + k;
-      si         = lane_const(bank, inner, grid);
-      sa         = lane_const(bank, anchor, grid);
-      hyp.mx[k]  = max(int'(seed.inner.lead) - si, int'(seed.anchor.lead) - sa);
-      hyp.mn[k]  = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
+      grid        = int'(seed.base) + k;
+      si          = lane_const(bank, inner, grid);
+      sa          = lane_const(bank, anchor, grid);
+      hyp.mx[k]   = max(int'(seed.inner.lead) - si, int'(seed.anchor.lead) - sa);
+      hyp.mn[k]   = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
       hyp.live[k] = (hyp.mn[k] - hyp.mx[k]) >= 0;
-      any_live   |= hyp.live[k];
+      any_live |= hyp.live[k];
     end
     if (!any_live) return out;
 
@@ -341,15 +345,17 @@ package rphi_ref_pkg;
       win_hi[layer] = -(1 << 30);
       for (int k = 0; k < NumLanes; k++) begin
         if (!hyp.live[k]) continue;
-        win_lo[layer] = min(win_lo[layer], hyp.mx[k] + lane_const(bank, layer, int'(seed.base) + k));
-        win_hi[layer] = max(win_hi[layer], hyp.mn[k] + lane_const(bank, layer, int'(seed.base) + k));
+        win_lo[layer] =
+            min(win_lo[layer], hyp.mx[k] + lane_const(bank, layer, int'(seed.base) + k));
+        win_hi[layer] =
+            max(win_hi[layer], hyp.mn[k] + lane_const(bank, layer, int'(seed.base) + k));
       end
 
       lookup = clip16(win_lo[layer] - int'(p.max_width[layer]));
-      out.road[layer]   = 1;
+      out.road[layer] = 1;
       out.lookup[layer] = lookup;
-      first  = idx(buffer, layer, lookup >> BinShift);
-      found  = 0;
+      first = idx(buffer, layer, lookup >> BinShift);
+      found = 0;
       for (int addr = first; addr < first + 4; addr++) begin
         hit_t hit;
         if (addr >= int'(run[buffer][layer].stop)) continue;
@@ -374,7 +380,7 @@ package rphi_ref_pkg;
 
     for (int layer = 0; layer < NumLayers; layer++) begin
       model_hyp_t best;
-      int         taken [2];
+      int         taken[2];
 
       if (layer == inner || layer == anchor) continue;
       best     = hyp;
@@ -394,7 +400,7 @@ package rphi_ref_pkg;
           child.mx[k]   = max(hyp.mx[k], int'(hit.lead) - s);
           child.mn[k]   = min(hyp.mn[k], int'(hit.trail) - s);
           child.live[k] = hyp.live[k] && (child.mn[k] - child.mx[k] >= 0);
-          alive        |= child.live[k];
+          alive |= child.live[k];
         end
         if (!alive) continue;
         child.mask[layer] = 1;
@@ -416,7 +422,7 @@ package rphi_ref_pkg;
       for (int k = 0; k < NumLanes; k++) begin
         int grid;
         int threshold;
-        grid      = int'(seed.base) + k;
+        grid = int'(seed.base) + k;
         threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
         if (!hyp.live[k] || nhits < threshold) continue;
         if (best_k < 0 || (hyp.mn[k] - hyp.mx[k]) > (hyp.mn[best_k] - hyp.mx[best_k])) best_k = k;
@@ -432,11 +438,11 @@ package rphi_ref_pkg;
         if (!hyp.mask[layer]) continue;
         hit = (layer == inner) ? seed.inner
             : (layer == anchor) ? seed.anchor : store[buffer][layer][hyp.addr[layer]];
-        out.cand.mask[layer]         = 1'b1;
-        out.cand.addr[layer]         = hit_addr_t'(hyp.addr[layer]);
+        out.cand.mask[layer] = 1'b1;
+        out.cand.addr[layer] = hit_addr_t'(hyp.addr[layer]);
         out.cand.point[layer].centre = phi_t'((int'(hit.lead) + int'(hit.trail)) >> 1);
-        out.cand.point[layer].z_lo   = hit.z_lo;
-        out.cand.point[layer].z_hi   = hit.z_hi;
+        out.cand.point[layer].z_lo = hit.z_lo;
+        out.cand.point[layer].z_hi = hit.z_hi;
       end
       out.cand.lane     = grid_t'(int'(seed.base) + best_k);
       out.cand.phi0_max = phi0_t'(hyp.mx[best_k]);
@@ -460,8 +466,8 @@ package rphi_ref_pkg;
 
     // ownership: P2 yields to either neighbor, P0 and P1 to the left one
     begin
-      bit   reach [2];
-      bit   cut [2];
+      bit   reach[2];
+      bit   cut  [2];
       bit   seen [2];
       src_e side [2];
       side[0]  = SrcLeft;
@@ -480,8 +486,9 @@ package rphi_ref_pkg;
           hit_t hit;
           if (!hyp.mask[layer]) continue;
           hit = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
-          inner_reach |= hit_reaches(hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end),
-                                     side[s]);
+          inner_reach |= hit_reaches(
+              hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end), side[s]
+          );
         end
         if (!((!cut[s] && !seen[s]) || !inner_reach)) begin
           out.xsec_drop = 1;
@@ -503,7 +510,8 @@ package rphi_ref_pkg;
   endfunction
 
   // Seed lanes only, for tests that place hits against them.
-  function automatic void seed_bounds(seed_t seed, output int mx [NumLanes], output int mn [NumLanes]);
+  function automatic void seed_bounds(seed_t seed, output int mx[NumLanes],
+                                      output int mn[NumLanes]);
     int bank;
     int inner;
     int anchor;
@@ -512,11 +520,21 @@ package rphi_ref_pkg;
     anchor = (seed.pair == PairP2) ? 4 : 5;
     for (int k = 0; k < NumLanes; k++) begin
       int grid;
-      grid  = int'(seed.base) + k;
-      mx[k] = max(int'(seed.inner.lead) - lane_const(bank, inner, grid),
-                  int'(seed.anchor.lead) - lane_const(bank, anchor, grid));
-      mn[k] = min(int'(seed.inner.trail) - lane_const(bank, inner, grid),
-                  int'(seed.anchor.trail) - lane_const(bank, anchor, grid));
+      grid = int'(seed.base) + k;
+      mx[k] = max(
+          int'(seed.inner.lead) - lane_const(
+              bank, inner, grid
+          ),
+          int'(seed.anchor.lead) - lane_const(
+              bank, anchor, grid)
+      );
+      mn[k] = min(
+          int'(seed.inner.trail) - lane_const(
+              bank, inner, grid
+          ),
+          int'(seed.anchor.trail) - lane_const(
+              bank, anchor, grid)
+      );
     end
   endfunction
 

@@ -13,34 +13,34 @@ module tb_rphi;
 
   always #0.9375 clk = ~clk;
 
-  logic [1:0]                                           seed_valid;
-  seed_t [1:0]                                          seed;
-  params_t [NumBanksCfg-1:0]                            params_port;
-  const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_port;
-  run_t [NumBufs-1:0][NumLayers-1:0]                    run_port;
-  road_req_t [1:0][NumLayers-1:0]                       road_req;
-  quad_t [1:0][NumLayers-1:0]                           road_rsp;
-  logic                                                 cand_valid;
-  cand_t                                                cand;
-  logic                                                 cand_ready;
-  flag_report_t                                         flag;
-  cnt_inc_t                                             cnt_inc;
+  logic         [            1:0]                             seed_valid;
+  seed_t        [            1:0]                             seed;
+  params_t      [NumBanksCfg-1:0]                             params_port;
+  const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_port;
+  run_t         [    NumBufs-1:0][NumLayers-1:0]              run_port;
+  road_req_t    [            1:0][NumLayers-1:0]              road_req;
+  quad_t        [            1:0][NumLayers-1:0]              road_rsp;
+  logic                                                       cand_valid;
+  cand_t                                                      cand;
+  logic                                                       cand_ready;
+  flag_report_t                                               flag;
+  cnt_inc_t                                                   cnt_inc;
 
   wac_rphi dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .seed_valid_i(seed_valid),
-    .seed_i      (seed),
-    .params_i    (params_port),
-    .rphi_i      (rphi_port),
-    .run_i       (run_port),
-    .road_req_o  (road_req),
-    .road_rsp_i  (road_rsp),
-    .cand_valid_o(cand_valid),
-    .cand_o      (cand),
-    .cand_ready_i(cand_ready),
-    .flag_o      (flag),
-    .cnt_inc_o   (cnt_inc)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .seed_valid_i(seed_valid),
+      .seed_i      (seed),
+      .params_i    (params_port),
+      .rphi_i      (rphi_port),
+      .run_i       (run_port),
+      .road_req_o  (road_req),
+      .road_rsp_i  (road_rsp),
+      .cand_valid_o(cand_valid),
+      .cand_o      (cand),
+      .cand_ready_i(cand_ready),
+      .flag_o      (flag),
+      .cnt_inc_o   (cnt_inc)
   );
 
   // Copies the model's tables and runs onto the DUT ports.
@@ -65,25 +65,25 @@ module tb_rphi;
   // ==========================================================================
   typedef struct {
     logic [1:0] valid;
-    seed_t      seed [2];
+    seed_t      seed[2];
   } step_t;
 
-  step_t      steps [$];
-  outcome_t   roads_expected [2][$];
-  cand_t      expected [$];
-  cand_t      received [$];
-  evt_flags_t flags_expected [int];
-  evt_flags_t flags_received [int];
-  int         cap_count [int];
-  longint     count_expected [NumCounters];
-  longint     count_received [NumCounters];
+  step_t      steps         [          $];
+  outcome_t   roads_expected[          2] [$];
+  cand_t      expected      [          $];
+  cand_t      received      [          $];
+  evt_flags_t flags_expected[int];
+  evt_flags_t flags_received[int];
+  int         cap_count     [int];
+  longint     count_expected[NumCounters];
+  longint     count_received[NumCounters];
   int         ready_percent;
   int         failures;
   int         test_failures;
   int         tests_run;
   int         fifo_peak;
   int         next_seq;
-  quad_t      road_pipe [RoadLatency][2][NumLayers];
+  quad_t      road_pipe     [RoadLatency] [2] [NumLayers];
 
   function automatic quad_t road_lookup(road_req_t req, int layer);
     quad_t quad;
@@ -119,9 +119,15 @@ module tb_rphi;
     for (int layer = 0; layer < NumLayers; layer++) begin
       if (road_req[slot][layer].valid != want.road[layer]
           || (want.road[layer] && int'(road_req[slot][layer].phi) != want.lookup[layer])) begin
-        check(0, $sformatf("slot %0d layer %0d road request %0d at %0d, expected %0d at %0d", slot,
-                           layer, road_req[slot][layer].valid, road_req[slot][layer].phi,
-                           want.road[layer], want.lookup[layer]));
+        check(0, $sformatf(
+              "slot %0d layer %0d road request %0d at %0d, expected %0d at %0d",
+              slot,
+              layer,
+              road_req[slot][layer].valid,
+              road_req[slot][layer].phi,
+              want.road[layer],
+              want.lookup[layer]
+              ));
       end
     end
   endfunction
@@ -154,7 +160,8 @@ module tb_rphi;
         check_roads(slot);
         for (int layer = 0; layer < NumLayers; layer++) begin
           road_rsp[slot][layer] = road_pipe[RoadLatency-1][slot][layer];
-          for (int d = RoadLatency - 1; d > 0; d--) road_pipe[d][slot][layer] = road_pipe[d-1][slot][layer];
+          for (int d = RoadLatency - 1; d > 0; d--)
+          road_pipe[d][slot][layer] = road_pipe[d-1][slot][layer];
           road_pipe[0][slot][layer] = road_lookup(road_req[slot][layer], layer);
         end
       end
@@ -186,8 +193,8 @@ module tb_rphi;
     evt_flags_t flags;
     int         seq;
 
-    out   = model_seed(s);
-    seq   = int'(s.seq);
+    out = model_seed(s);
+    seq = int'(s.seq);
     foreach (out.road[layer]) begin
       if (out.road[layer]) begin
         roads_expected[slot].push_back(out);
@@ -285,9 +292,18 @@ module tb_rphi;
   endfunction
 
   function automatic string cand_text(cand_t c);
-    return $sformatf("seq %0d pair %0d mask %b addr %p lane %0d max %0d min %0d base %0d live %b",
-                     c.seq, c.pair, c.mask, c.addr, c.lane, c.phi0_max, c.phi0_min, c.base,
-                     c.live);
+    return $sformatf(
+        "seq %0d pair %0d mask %b addr %p lane %0d max %0d min %0d base %0d live %b",
+        c.seq,
+        c.pair,
+        c.mask,
+        c.addr,
+        c.lane,
+        int'(c.phi0_max),
+        int'(c.phi0_min),
+        c.base,
+        c.live
+    );
   endfunction
 
   // Waits for the pipeline to drain and compares every output.
@@ -308,8 +324,8 @@ module tb_rphi;
     end
     for (int i = 0; i < received.size() && i < expected.size(); i++) begin
       if (received[i] != expected[i]) begin
-        $display("  candidate %0d differs\n    got      %s\n    expected %s", i,
-                 cand_text(received[i]), cand_text(expected[i]));
+        $display("  candidate %0d differs\n    got      %s\n    expected %s", i, cand_text(
+                 received[i]), cand_text(expected[i]));
         test_failures++;
         break;
       end
@@ -317,8 +333,8 @@ module tb_rphi;
 
     foreach (flags_expected[seq]) begin
       if (!flags_received.exists(seq) || flags_received[seq] != flags_expected[seq]) begin
-        $display("  flags of seq %0d: got %b, expected %b", seq,
-                 flags_received.exists(seq) ? flags_received[seq] : '0, flags_expected[seq]);
+        $display("  flags of seq %0d: got %b, expected %b", seq, flags_received.exists(seq
+                 ) ? flags_received[seq] : '0, flags_expected[seq]);
         test_failures++;
       end
     end
@@ -340,8 +356,7 @@ module tb_rphi;
     tests_run++;
     if (test_failures == 0) begin
       $display("PASS rphi_%s (%0d candidates, %0d third hits, %0d cut, %0d xsec, FIFO peak %0d)",
-               name, received.size(),
-               count_received[CntThirdHit], count_received[CntCandDrop],
+               name, received.size(), count_received[CntThirdHit], count_received[CntCandDrop],
                count_received[CntXsecDrop], fifo_peak);
     end else begin
       $display("FAIL rphi_%s", name);
