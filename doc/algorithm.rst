@@ -50,13 +50,15 @@ close), the pending cluster is emitted. Emitted hits keep the order in which the
 Tolerance and neighbor offset
 -----------------------------
 
-Every emitted hit of layer L is widened by the layer's edge tolerance and
+Every emitted hit of layer L is widened by the layer's edge tolerances and
 moved into this sector's frame:
 
 .. code-block:: text
 
    lead  = lead  - tol[L] + offset
    trail = trail + tol[L] + offset
+   z_lo  = z_lo  - ztol[L]          (12-bit signed, wrapping)
+   z_hi  = z_hi  + ztol[L]
 
 with offset 0 on home links, minus the sector width on the left neighbor and
 plus the sector width on the right neighbor.
@@ -198,13 +200,16 @@ Children are ranked by this total order, best first:
 #. the narrower best-lane interval, where the best lane is the live lane
    with the largest mn - mx (the lowest k on a tie) and its width is
    mn - mx;
-#. the lower address of the hit taken at this layer (a skip child never
-   ties with a hit child, because it has one hit fewer).
+#. the lower address of the hit taken at this layer, compared only between
+   two children that took a hit here;
+#. the child of the better-ranked parent. A skip child can tie with the
+   other parent's hit child when its own parent has one hit more, and this
+   rule then puts the skip child first.
 
-The stage keeps the best NumHyp children and drops the rest. A live child
-dropped beyond NumHyp sets ``hyp_drop`` and counts. The design target is
-NumHyp = 2. The RTL built so far has NumHyp = 1, and with one hypothesis the
-dropped children are not counted.
+A stage keeps the best two children and drops the rest. Every live child
+that is not kept sets ``hyp_drop`` and counts once, so a stage can count up
+to four per seed. The parents of a stage are its two kept hypotheses in rank
+order, and the entry stage has the single seed hypothesis.
 
 Acceptance
 ----------
@@ -264,14 +269,168 @@ Candidate cap
 The first 64 candidates of an event, in candidate order, go on. Later ones
 are dropped, set ``cand_cut`` and count.
 
-Tracks before the fitter
-------------------------
+r-z minmax
+----------
 
-Until r-z, duplicate removal, the fitter and the selector are built, the
-tracks of an event are its first 32 candidates in candidate order. Each
-track beat carries phi0 = (mx + mn) >>> 1 of the best lane (arithmetic shift
-of the 19-bit sum), the mask and the lane's grid point, and zeros in the
-fields not yet produced.
+Candidates go on to r-z in candidate order, one per cycle. The r-z view is
+the same minmax in z0 = z - r cot(theta), at 32 cot(theta) grid points t,
+with R[L][t] the r-z lane constant of layer L (signed mm, table 4). Values
+inside r-z are 17-bit signed mm. For a candidate of pair p with inner layer
+i and anchor layer a, and with z_lo[L], z_hi[L] the z extent it carries for
+layer L, the lanes are picked from the two seed hits and the luminous window
+of the event's bank:
+
+.. code-block:: text
+
+   lo[t] = max(z0_min, z_lo[i] - R[i][t], z_lo[a] - R[a][t])
+   hi[t] = min(z0_max, z_hi[i] - R[i][t], z_hi[a] - R[a][t])
+   compatible[t] = hi[t] - lo[t] >= 0
+
+Let t_lo and t_hi be the lowest and highest compatible points and
+n = t_hi - t_lo + 1. As for a seed's curvature lanes, base = min(t_lo, 24)
+when n <= 8 and base = t_lo + ((n - 8) >> 1) otherwise, but a wide pick sets
+no flag and counts nowhere. Lane k is point t_k = base + k and starts with
+mx[k] = lo[t_k], mn[k] = hi[t_k] and live[k] = compatible[t_k]. A candidate
+with no live lane at this point (no compatible point at all, or, with a table
+whose compatible points are not contiguous, none among the eight) is dropped,
+sets ``rz_drop`` and counts in counter 14.
+
+The other layers of the mask are then applied one at a time, in order 0 to
+5:
+
+.. code-block:: text
+
+   mx'[k]   = max(mx[k], z_lo[L] - R[L][t_k])
+   mn'[k]   = min(mn[k], z_hi[L] - R[L][t_k])
+   live'[k] = live[k] and (mn'[k] - mx'[k] >= 0)
+
+If no lane would stay live, the hit of layer L is dropped instead. It leaves
+the mask, the lanes keep their values, ``rz_drop`` is set and counter 19
+counts, also when the candidate is dropped later. An edge exactly on
+mn = mx leaves the lane live, as in r-phi. No comparison in r-z wraps.
+
+After layer 5 the candidate needs as many hits as the class of its r-phi
+lane c demands (the high-pT threshold when 16 - H <= c <= 15 + H, the low-pT
+one otherwise). With fewer it is dropped, sets ``rz_drop`` and counts in
+counter 14. The best r-z lane is the live lane with the largest mn - mx, the
+lowest k on a tie. The candidate leaves with its final mask, cot_lane =
+t_k, and its z0 interval z0_max = mx[k] and z0_min = mn[k] of that lane
+(not to be confused with the window parameters of the bank). The r-phi interval is
+not recomputed when a hit is dropped. It stays a valid bound, because fewer
+hits can only widen it.
+
+Duplicate removal
+-----------------
+
+The kept list of an event holds up to 32 tracks in slots 0 to 31. It starts
+empty with every event. For a candidate C and a kept track E, shared(C, E)
+is the number of layers that are in both masks with the same hit address.
+C and E are duplicates when N_SHARED is not zero and shared(C, E) >= N_SHARED,
+so N_SHARED = 7 never matches. N_SHARED is read from the candidate's bank.
+Two tracks are ranked by:
+
+#. more layers in the mask;
+#. the narrower r-phi interval, phi0_min - phi0_max, compared exactly;
+#. the earlier one, which is always the kept track.
+
+Each candidate, in order:
+
+- If some kept duplicate ranks above C, C is dropped and counter 20 counts
+  one.
+- Otherwise every kept duplicate is removed and counted in counter 20, and
+  C takes the lowest slot among them.
+- A candidate with no kept duplicate takes the lowest free slot. With all 32
+  slots in use it is dropped, sets ``kept_cut`` and counts in counter 15.
+
+The fit order of an event is its slot order at S_FIT. The kept list has
+three buffers, by the event's hit-store buffer number. The fitter takes an
+event's list at S_FIT and frees its buffer at once, since the budget ends
+duplicate removal before S_FIT and the event three later reaches it after
+the fitter's reads.
+
+Fit
+---
+
+The fitter fits one track every two cycles from S_FIT, in fit order. Both
+views are linearised about the minmax estimate and fitted separately. The
+estimate is the r-phi lane c with phi0_est = floor((phi0_max + phi0_min) / 2),
+and the r-z lane t = cot_lane with the z0 centre (z0_max + z0_min) / 2. Here
+phi0_max and phi0_min are the candidate's best r-phi lane values mx and mn
+(see Acceptance), and z0_max and z0_min its r-z interval. Bit L of a mask is
+layer L. The
+fit-constant entry of a track is e = 22 region + rank(mask), where region =
+t >> 3 and rank(mask) is the position of the mask among the 22 masks with
+at least four layers in increasing numeric order (0x0F is 0, 0x3F is 21).
+Table 6 (auxiliary) gives, for the event's bank, the grid values rho_grid[c]
+and cot_grid[t], the lever arms, the weights and four shifts.
+
+Residuals, for every layer L of the mask (zero for the others), with S and R
+the r-phi and r-z lane constants and zsum[L] = z_lo[L] + z_hi[L]:
+
+.. code-block:: text
+
+   u[L] = sat16s(centre[L] - S[L][c] - phi0_est)          phi units
+   v[L] = sat16s(zsum[L] - 2 R[L][t] - (z0_max + z0_min))  0.5 mm
+
+Here sat16s clamps to -32768..32767, sat18s to -131072..131071, and
+round(x, s) = (x + 2^(s-1)) >>> s for s > 0 and x for s = 0. With a[L], b[L], c[L], d[L] the signed 16-bit
+coefficients of entry e:
+
+.. code-block:: text
+
+   dphi0 = round(sum a[L] u[L], shift_phi0)
+   drho  = round(sum b[L] u[L], shift_rho)
+   dz0   = round(sum c[L] v[L], shift_z0)
+   dcot  = round(sum d[L] v[L], shift_cot)
+
+   rho  = sat18s(rho_grid[c] + drho)            2^-20 per m
+   phi0 = sat18s(phi0_est + dphi0)              2^-16 rad
+   cot  = sat18s(cot_grid[t] + dcot)            2^-16
+   z0   = sat18s(32 (z0_max + z0_min) + dz0)    2^-6 mm
+
+Every product is 16 x 16 bits and every sum is exact. The chi-square uses
+the fitted residuals, weighted by the region's weights (signed 16-bit, the
+table generator loads round(2^14 / sigma)):
+
+.. code-block:: text
+
+   e[L]  = sat16s(u[L] - sat16s(dphi0) - round(lever_rphi[L] sat16s(drho), 16))
+   f[L]  = sat16s(round(e[L] weight_rphi[region][L], 10))
+   e'[L] = sat16s(v[L] - round(dz0, 5) - round(lever_rz[L] sat16s(dcot), 16))
+   f'[L] = sat16s(round(e'[L] weight_rz[region][L], 10))
+   chi2  = min(65535, (sum over L in mask of f[L]^2 + f'[L]^2) >> 4)
+
+A track with fewer than four layers has no fit-constant entry, and no table
+5 word is read for it. It keeps its minmax estimate (rho_grid[c], phi0_est,
+cot_grid[t] and sat18s(32 (z0_max + z0_min))), and its chi2 is 65535. Every fitted track leaves with its mask,
+class 0, rphi_lane = c and rz_lane = t. The fitter marks the end of an
+event on its last track, or, for an event with no track, with a separate
+end mark at S_FIT.
+
+The table generator computes the coefficients as the weighted least-squares
+solution of the linear model u[L] = dphi0 + (r_L / 16) drho (r_L in metres)
+and v[L] = dz0 / 32 + 2 r_L 2^-16 dcot (r_L in mm), with the weights
+1 / sigma^2 of the chi-square, scaled by 2^shift and rounded. Each shift is
+the largest one that keeps every coefficient of that parameter in 16 bits.
+
+Selection
+---------
+
+A fitted track's charge side is 0 when rho < 0 (positive charge) and 1
+otherwise, and |rho| is taken in 18 bits. Its level j is the largest of 0 to
+3 with |rho| <= pt_limit[side][j], so a track exactly on a threshold belongs
+to the higher level. A track with no such level is below the lowest
+threshold. It is not reported and counts in counter 21. Every other track
+is in class 4 side + j and counts in that class's ``class_count``.
+
+Within a class the tracks are ranked by increasing |rho| (decreasing pT),
+the earlier fit order first on a tie. The first eight of each class are
+reported. Later ones are dropped and count in counter 16, and the event gets
+``sel_cut``.
+
+An event's tracks go out by level from 3 down to 0, at each level class
+4 x 0 + j before class 4 x 1 + j, and in rank order within a class. So the
+highest thresholds of both charges come first.
 
 Planned: z window at r-phi entry
 --------------------------------

@@ -20,12 +20,10 @@ Dataflow
    2 neighbor  ───┴── ingest ── edge formers ── hit store ┤
                      (event timer)              (3 buffers)├── seed generator ── r-phi minmax
                                                           │      (2 seeds/cycle, 6 layer stages)
-                                                          │   ── candidate FIFO ── output scheduler
-                                                          └──                    (128-bit AXI4-Stream)
-
-The r-z stage, duplicate removal, the fitter and the selector will sit
-between the candidate FIFO and the output scheduler. Until they are built,
-the first 32 candidates of an event go out as its tracks.
+                                                          │   ── candidate FIFO ── r-z minmax
+                                                          │   ── duplicate removal ── fitter
+                                                          └── selector ── output scheduler
+                                                                          (128-bit AXI4-Stream)
 
 .. list-table::
    :header-rows: 1
@@ -48,6 +46,18 @@ the first 32 candidates of an event go out as its tracks.
    * - ``wac_rphi``
      - lane intervals, road reads, six layer stages, acceptance, ownership
      - two seeds per cycle, never stalled
+   * - ``wac_rz``
+     - cot(theta) lane pick, six r-z steps, luminous window, hit drops
+     - one candidate per cycle
+   * - ``wac_dedupe``
+     - kept list of 32 per event, shared-hit compare, three payload buffers
+     - one candidate per cycle
+   * - ``wac_fit``
+     - linearised fit of both views, chi-square, 18-bit fixed point
+     - one track every two cycles
+   * - ``wac_select``
+     - eight classes, top eight per class, output order, class counts
+     - one track per cycle
    * - ``wac_out_sched``
      - result buffers, release at t0 + 384, lost events
      - one beat per cycle
@@ -66,8 +76,8 @@ at t0 + 384, so the output keeps the input's spacing.
 
 The ingest unit holds a descriptor for every event in flight and drives
 strobes from a free-running counter: bin index at s + 88, seeding at
-S_SEED = s + 96, the fitter at S_FIT = s + 252 (not used yet) and the release
-two cycles before t0 + 384. Between these points the data flows as fast as
+S_SEED = s + 96, the fitter at S_FIT = s + 252 and the release two cycles
+before t0 + 384. Between these points the data flows as fast as
 the units allow.
 
 .. list-table:: Budget
@@ -84,11 +94,24 @@ the units allow.
    * - next write to this hit-store buffer (three events later)
      - t0 + 184 at the earliest
    * - last candidate leaves r-phi
-     - about s + 210
+     - s + 168 + r-phi latency
+   * - last candidate in the kept list (64 candidates drained at one per
+       cycle from s + 168, then 11 cycles of r-z and 2 of duplicate removal)
+     - s + 245
    * - S_FIT
      - s + 252
+   * - last fitted track (first 18 cycles after S_FIT, then one every two)
+     - s + 332
+   * - selector done (at most 35 cycles after the last fitted track)
+     - s + 367
+   * - release strobe (t0 + 382, with s at most t0 + 8)
+     - s + 374 at the earliest
    * - release
      - t0 + 384
+
+The drain row is the worst case, in which the first 32 seed steps give no
+candidate and the last 32 give 64. The top-level test ``back_to_back_caps``
+measures the margin at S_FIT and at the release for its own events.
 
 Stores
 ------
@@ -126,11 +149,25 @@ Memories
      - 6 layers x 4 banks x 2 copies, plus 5 seed copies x 4 banks, 3 x 20 x 64 bits each
      - 68 fakeregfile_64x64
    * - candidate FIFO
-     - 2 banks by write parity, 40 entries of one candidate each
+     - 2 banks by write parity, 64 entries of one candidate each
      - fakeregfile_64x64, six per bank
+   * - kept-list payload
+     - 3 buffers x 32 tracks of 226 bits, written once per kept track, read
+       by the fitter
+     - fakeregfile_128x64, four
+   * - fit constants (table 5)
+     - 2 banks x 176 words of 192 bits, one single-port RAM per bank
+     - fakeram7_256x32, six per bank
+   * - selector payload
+     - 2 events x 32 tracks of 104 bits
+     - fakeregfile_64x64, two
    * - result buffers
      - 8 events x 32 track beats of 128 bits
      - fakeregfile_128x64, four
 
-Tables, parameters and the bin index are flops. ``make synth`` reports the
+The other tables, the parameters and the bin index are flops. Tables 0 to 4
+and 6 are read by many units in the same cycle, and the bin index serves up
+to 15 lookups per cycle, so a macro with one or two ports would not serve
+them. The kept list's compare fields are flops too, because every candidate
+is compared with all 32 kept tracks in one pass. ``make synth`` reports the
 area of every unit and the macro count.

@@ -94,7 +94,7 @@ layer's count are zero.
 
 Here m is the module, (x_b, y_b) the beam-spot centre and phi_c = k w - w/2 +
 (m + 1/2) w/n the module centre in global phi. ``--sector k`` writes the
-geometry table of sector k for the neighbor sectors' models. The other four
+geometry table of sector k for the neighbor sectors' models. The other
 tables do not depend on the sector.
 
 A converted edge differs from the physical strip edge, corrected at the
@@ -104,6 +104,75 @@ its own entry of the same module number, so a neighbor hit keeps the
 beam-spot correction of a home module. In sector 0 this puts a neighbor hit
 off by up to 23 units at layer 0 and 6 units at layer 5. The tolerance
 absorbs both errors, as the turn-on below shows.
+
+The selector limit of a threshold pT is round(2^20 0.3 B / (2 pT)), the
+|rho| to which a track exactly at the threshold rounds, so such a track stays
+in the class.
+
+The fit auxiliary table holds rho_grid[c] = round(2^20 rho_c), cot_grid[t] =
+round(2^16 cot_t), lever_rphi[L] = round(4096 r_L) with r_L in metres, and
+lever_rz[L] = 2 r_L with r_L in mm. The weights are round(2^14 / sigma), with
+sigma in residual units:
+
+- r-phi: a two-strip cluster, uniform over its width, so sigma = 2 p / sqrt(12)
+  with p the loaded pitch in phi units. It is the same in every region.
+- r-z: one z segment, uniform over its length, widened for multiple
+  scattering by sqrt(1 + cot^2) at the region centre (t = 8 region + 3.5), so
+  sigma = 2 (32 / sqrt(12)) sqrt(1 + cot^2) in units of 0.5 mm. It is the same
+  on every layer.
+
+The fit constants of a mask and region are the weighted least-squares
+solution of the model of ``algorithm.rst`` (section Fit), with weight
+1 / sigma^2 on the layers of the mask and zero elsewhere. Each parameter's
+rows are scaled by 2^shift and rounded, and the shift is the largest that
+keeps every coefficient of that parameter, over all 88 entries, in signed 16
+bits. ``fit_model`` in ``tools/wac_geometry.py`` returns the model matrices
+and weights of one entry unquantised.
+
+.. list-table:: Fit auxiliary values
+   :header-rows: 1
+
+   * - Layer
+     - lever_rphi
+     - lever_rz
+     - r-phi sigma
+     - weight_rphi
+   * - 0
+     - 1024
+     - 500
+     - 7.26
+     - 2258
+   * - 1
+     - 1516
+     - 740
+     - 4.84
+     - 3387
+   * - 2
+     - 2048
+     - 1000
+     - 3.63
+     - 4518
+   * - 3
+     - 2662
+     - 1300
+     - 2.90
+     - 5645
+   * - 4
+     - 3359
+     - 1640
+     - 2.42
+     - 6777
+   * - 5
+     - 4096
+     - 2000
+     - 1.81
+     - 9036
+
+In regions 0 and 3 (|cot| = 0.929 at the centre) the r-z sigma is 25.2 units
+and weight_rz is 650. In regions 1 and 2 (|cot| = 0.310) they are 19.3 and
+847. Since the r-z weights are equal on every layer of a region, the r-z
+constants do not depend on the region. The shifts come out as 14 for phi0, 9
+for rho, 9 for z0 and 8 for cot(theta).
 
 Grid spacing and edge tolerance
 -------------------------------
@@ -131,6 +200,19 @@ the lowest threshold, plus its tolerance.
 A sector sends its left neighbor the clusters whose leading edge, converted
 with its own table, is below home_lo + margin[L], and its right neighbor
 those at or above home_hi - margin[L].
+
+The r-z view has the same problem with its cot(theta) points. Their spacing
+is 2.4 / 31, and at r_L a track's z0 moves by r_L times half the spacing, which
+is more than a 32 mm segment can absorb between layers 0 and 5. We widen the
+z extent of layer L by
+
+.. code-block:: text
+
+   ztol[L] = ceil(|r_L - r_ref| * 1.2 / 31) + 2 mm,   r_ref = 625 mm
+
+which gives 17, 12, 7, 3, 10 and 17 mm for layers 0 to 5. Without it a
+noise-free track between two points can lose two hits in r-z and fall below
+its hit threshold.
 
 .. list-table:: Per-layer values, phi units
    :header-rows: 1
@@ -204,9 +286,11 @@ values below.
    * - 9 to 11
      - sector width 25736, home_lo 19900, home_hi 45636
    * - 12 to 23
-     - tol and maxw of the per-layer table
-   * - 24 to 31
-     - zero
+     - tol and maxw of the per-layer table, and ztol in bits 23:16 of words 12 to 17
+   * - 24 to 27
+     - pt_limit of positive tracks, 104858, 62915, 39322, 26214 (3, 5, 8 and 12 GeV)
+   * - 28 to 31
+     - the same limits for negative tracks
 
 The seed window of pair p is the largest |D[p][c]| over the grid. A
 compatible inner hit has A.lead - D <= I.trail and I.lead <= A.trail - D for

@@ -271,11 +271,11 @@ Every beat is 128 bits. Bits 127:124 give its kind.
    * - 93:46
      - ``class_count``
      - eight 6-bit counts of tracks per class before the top-eight cut,
-       class 0 in bits 51:46. Zero until the selector is built
-   * - 45:28
+       class 0 in bits 51:46
+   * - 45:25
      - ``flags``
      - event flags, table below
-   * - 27:0
+   * - 24:0
      - reserved
      - zero
 
@@ -324,6 +324,15 @@ Every beat is 128 bits. Bits 127:124 give its kind.
    * - 28
      - ``xsec_drop``
      - a candidate was dropped by the ownership rule
+   * - 27
+     - ``rz_drop``
+     - a candidate or a hit was dropped in r-z
+   * - 26
+     - ``kept_cut``
+     - a distinct track found the kept list full
+   * - 25
+     - ``sel_cut``
+     - a track was beyond the eighth of its class
 
 .. list-table:: Track beat (kind 2)
    :header-rows: 1
@@ -336,32 +345,32 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - 2
    * - 123:106
      - ``rho``
-     - signed curvature, 2^-20 per metre. Zero until the fitter is built
+     - signed curvature, 2^-20 per metre. A positive track has rho < 0
    * - 105:88
      - ``phi0``
-     - signed sector-local phi0, 2^-16 rad. Until the fitter is built, the
-       centre of the best lane's interval, floor((max + min) / 2)
+     - signed sector-local phi0, 2^-16 rad
    * - 87:70
      - ``cot``
-     - signed cot(theta), 2^-16. Zero until built
+     - signed cot(theta), 2^-16
    * - 69:52
      - ``z0``
-     - signed z0, 2^-6 mm. Zero until built
+     - signed z0, 2^-6 mm
    * - 51:36
      - ``chi2``
-     - chi-square, 2^-4, saturating. Zero until built
+     - chi-square, 2^-4, saturating. 65535 for a track of fewer than four
+       layers, which is not fitted
    * - 35:30
      - ``mask``
-     - layers with a hit
+     - layers with a hit, after the r-z stage
    * - 29:27
      - ``cls``
-     - selector class. Zero until built
+     - selector class
    * - 26:22
      - ``rphi_lane``
      - grid point of the best r-phi lane
    * - 21:17
      - ``rz_lane``
-     - grid point of the best r-z lane. Zero until built
+     - grid point of the best r-z lane
    * - 16:0
      - reserved
      - zero
@@ -378,8 +387,7 @@ An event appears on the output as one of:
 - nothing, when the event was lost because the output was still busy with an
   earlier event at its slot, or had no result buffer.
 
-Until the selector is built, the tracks of an event are its first 32 r-phi
-candidates in candidate order.
+The tracks of an event come in the selector's order (see ``algorithm.rst``).
 
 Release timing
 --------------
@@ -397,7 +405,9 @@ nothing of it appears. Every lost event counts and is reported in the
 waiting, and a beat does not change while it waits.
 
 Results are kept in eight result buffers taken from a free list when an
-event writes its first track or flag. A buffer is freed when its event's
+event writes its first track, flag or class counts. Every event writes its
+class counts once its tracks are selected, so every accepted event takes a
+buffer. A buffer is freed when its event's
 last beat is taken or when its event is lost without being presented. An
 event that finds no free buffer is lost at its slot.
 
@@ -435,7 +445,7 @@ PSLVERR, and writes to them are ignored with PSLVERR.
    * - 0x010
      - ``TBL_ADDR``
      - RW
-     - bits 9:0 word address inside the table
+     - bits 10:0 word address inside the table
    * - 0x014
      - ``TBL_DATA``
      - RW
@@ -451,7 +461,10 @@ nothing. An access to ``TBL_DATA`` with a table number that is not in the table 
 or with ``TBL_ADDR`` at or past the table's size, responds with PSLVERR,
 writes nothing and still advances ``TBL_ADDR``. A write to the active bank
 while ``CTRL.enable`` is set, or to a bank that an event in flight was framed
-under, responds with PSLVERR and writes nothing. A read of any bank is always allowed.
+under, responds with PSLVERR and writes nothing. A read of any bank is
+allowed, except of table 5, whose read follows the bank rule of a write (not
+the ``pstrb_i`` rule) and otherwise reads zero with PSLVERR. Table 5 sits in one single-port RAM per
+bank that the fitter reads in every cycle of a busy event.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -487,7 +500,8 @@ under, responds with PSLVERR and writes nothing. A read of any bank is always al
    * - 13
      - candidates dropped by the ownership rule
    * - 14
-     - candidates with no live r-z lane
+     - candidates dropped in r-z (no compatible cot(theta) point, or too few
+       hits left)
    * - 15
      - distinct tracks over the kept-list size
    * - 16
@@ -496,8 +510,12 @@ under, responds with PSLVERR and writes nothing. A read of any bank is always al
      - lost events
    * - 18
      - accepted events
-
-Counters 11 and 14 to 16 stay zero until their units are built.
+   * - 19
+     - hits dropped in r-z
+   * - 20
+     - duplicates removed, kept tracks replaced and candidates dropped
+   * - 21
+     - tracks below the lowest selector threshold
 
 Bank switch
 -----------
@@ -543,16 +561,16 @@ written for the fields listed, zero elsewhere.
      - word 32 pair + grid point, bits 15:0 signed
    * - r-z lane constants
      - 4
-     - not built
-     - word 32 layer + grid point, bits 15:0 signed, mm (192 words)
+     - 192
+     - word 32 layer + grid point, bits 15:0 signed, mm
    * - fit constants
      - 5
-     - not built
-     -
-   * - chi-square weights
+     - 1056
+     - entry e (see Fit in ``algorithm.rst``), words 12e to 12e + 11, below
+   * - fit auxiliary
      - 6
-     - not built
-     -
+     - 96
+     - below
 
 .. list-table:: Geometry entry
    :header-rows: 1
@@ -616,13 +634,73 @@ written for the fields listed, zero elsewhere.
      - home_lo and home_hi, the home sector edges in local phi
    * - 12 to 17
      - 11:0
-     - edge tolerance of layers 0 to 5, phi units
+     - edge tolerance tol of layers 0 to 5, phi units
+   * - 12 to 17
+     - 23:16
+     - z tolerance ztol of layers 0 to 5, mm
    * - 18 to 23
      - 11:0
      - largest hit width of layers 0 to 5, phi units
    * - 24 to 31
      - 17:0
-     - selector thresholds, not built
+     - selector limit pt_limit[side][j] in word 24 + 4 side + j, unsigned
+       |rho| in 2^-20 per metre
+
+.. list-table:: Fit-constant entry (table 5)
+   :header-rows: 1
+
+   * - Word
+     - Bits 15:0
+     - Bits 31:16
+   * - 12e + j, j = 0 to 2
+     - a[2j], phi0 coefficient of layer 2j
+     - a[2j + 1]
+   * - 12e + 3 + j
+     - b[2j], rho coefficient
+     - b[2j + 1]
+   * - 12e + 6 + j
+     - c[2j], z0 coefficient
+     - c[2j + 1]
+   * - 12e + 9 + j
+     - d[2j], cot(theta) coefficient
+     - d[2j + 1]
+
+Every coefficient is signed. Table 5 is kept in RAM as two words per entry,
+words 0 to 5 and words 6 to 11 of the entry, and a RAM word is written when
+its sixth table word (j = 5 or j = 11) is written. The five before it are
+held in the table port until then, so the words of one half must be written
+in order and a half written in part is never stored. The staged words are
+kept by their position in the half (``TBL_ADDR`` mod 6) and belong to no
+entry or bank, so the RAM word written at position 5 takes whatever was
+staged last at positions 0 to 4. Software must write each half in order and
+to one bank. A refused write is not staged, and the staged words are not
+reset. A table 5 read takes its data from the RAM, which is read in the APB
+setup phase of the access, so the read needs no wait state.
+
+.. list-table:: Fit auxiliary table (table 6)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0 to 31
+     - 17:0
+     - rho_grid[c], signed, 2^-20 per metre
+   * - 32 to 63
+     - 17:0
+     - cot_grid[t], signed, 2^-16
+   * - 64 + L
+     - 15:0, 31:16
+     - lever_rphi[L] and lever_rz[L], signed
+   * - 70 + 6 region + L
+     - 15:0, 31:16
+     - weight_rphi[region][L] and weight_rz[region][L], signed
+   * - 94
+     - 4:0, 12:8, 20:16, 28:24
+     - shift_rho, shift_phi0, shift_cot, shift_z0
+   * - 95
+     - 
+     - unused, reads zero
 
 Reset
 -----
@@ -655,8 +733,8 @@ Where requests meet
        before the bin index is built
    * - a table write and a switch request in one cycle
      - cannot happen (one APB access at a time)
-   * - a write to a bank in use
-     - PSLVERR, nothing written
+   * - a write to a bank in use, or a read of its table 5
+     - PSLVERR, nothing written, a read gives zero
    * - a switch request and a new t0 in one cycle
      - the new event keeps the old bank
    * - a counter write and an increment in one cycle
