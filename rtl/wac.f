@@ -2,6 +2,8 @@
 ${WAC_ROOT}/rtl/wac_pkg.sv
 ${WAC_ROOT}/rtl/wac_rst_sync.sv
 ${WAC_ROOT}/rtl/wac_ram_1r1w.sv
+${WAC_ROOT}/rtl/wac_ram_1rw.sv
+${WAC_ROOT}/rtl/wac_config_tables.sv
 ${WAC_ROOT}/rtl/wac_config.sv
 ${WAC_ROOT}/rtl/wac_event_timer.sv
 ${WAC_ROOT}/rtl/wac_ingest_framer.sv
@@ -24,5 +26,13 @@ ${WAC_ROOT}/rtl/wac_rphi_stage.sv
 ${WAC_ROOT}/rtl/wac_rphi_accept.sv
 ${WAC_ROOT}/rtl/wac_cand_fifo.sv
 ${WAC_ROOT}/rtl/wac_rphi.sv
+${WAC_ROOT}/rtl/wac_rz_step.sv
+${WAC_ROOT}/rtl/wac_rz.sv
+${WAC_ROOT}/rtl/wac_dedupe.sv
+${WAC_ROOT}/rtl/wac_fit_pkg.sv
+${WAC_ROOT}/rtl/wac_fit_mac.sv
+${WAC_ROOT}/rtl/wac_fit_chi2.sv
+${WAC_ROOT}/rtl/wac_fit.sv
+${WAC_ROOT}/rtl/wac_select.sv
 ${WAC_ROOT}/rtl/wac_out_sched.sv
 ${WAC_ROOT}/rtl/wac_top.sv

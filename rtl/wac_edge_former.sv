@@ -50,6 +50,7 @@ module wac_edge_former
     geom_t             geom;
     phi_t              lead_shift;   // offset - tol
     phi_t              trail_shift;  // offset + tol
+    logic [ZTolW-1:0]  ztol;
   } lookup_t;
 
   typedef struct packed {
@@ -67,8 +68,8 @@ module wac_edge_former
     phi_t                  origin;
     phi_t                  lead_shift;
     phi_t                  trail_shift;
-    z_t                    z_origin;
-    logic [7:0]            seg_len;
+    z_t                    z_origin;         // less the z tolerance
+    z_t                    z_span;           // segment length and twice the z tolerance
   } product_t;
 
   typedef struct packed {
@@ -85,7 +86,7 @@ module wac_edge_former
     phi_t             origin_lead_out;
     phi_t             origin_trail_out;
     z_t               z_lo;
-    logic [7:0]       seg_len;
+    z_t               z_span;
   } sum_t;
 
   typedef struct packed {
@@ -152,6 +153,7 @@ module wac_edge_former
     lookup_q.geom           <= geom_i[word_bank_i][word_i.layer][word_i.module_id[2:0]];
     lookup_q.lead_shift     <= offset - tol;
     lookup_q.trail_shift    <= offset + tol;
+    lookup_q.ztol           <= params_i[word_bank_i].ztol[word_i.layer];
     lookup_end_q.after_word <= end_after_word;
     lookup_end_q.seq        <= word_end_seq_i;
     lookup_end_q.buffer     <= word_end_buf_i;
@@ -195,8 +197,8 @@ module wac_edge_former
                                + (lookup_q.row ? phi_t'(lookup_q.geom.row_offset) : '0);
     product_q.lead_shift <= lookup_q.lead_shift;
     product_q.trail_shift <= lookup_q.trail_shift;
-    product_q.z_origin <= lookup_q.geom.z_origin;
-    product_q.seg_len <= lookup_q.geom.seg_len;
+    product_q.z_origin <= lookup_q.geom.z_origin - z_t'(lookup_q.ztol);
+    product_q.z_span <= z_t'(lookup_q.geom.seg_len) + z_t'({lookup_q.ztol, 1'b0});
     product_end_q <= lookup_end_q;
   end
 
@@ -238,7 +240,7 @@ module wac_edge_former
     sum_q.origin_lead_out  <= product_q.origin + product_q.lead_shift;
     sum_q.origin_trail_out <= product_q.origin + width_phi + product_q.trail_shift;
     sum_q.z_lo             <= product_q.z_origin + z_t'(product_q.zseg_prod);
-    sum_q.seg_len          <= product_q.seg_len;
+    sum_q.z_span           <= product_q.z_span;
     sum_end_q              <= product_end_q;
   end
 
@@ -273,7 +275,7 @@ module wac_edge_former
     edge_q.data.hit.lead  <= sum_q.origin_lead_out + sum_q.strip_phi;
     edge_q.data.hit.trail <= sum_q.origin_trail_out + sum_q.strip_phi;
     edge_q.data.hit.z_lo  <= sum_q.z_lo;
-    edge_q.data.hit.z_hi  <= sum_q.z_lo + z_t'(sum_q.seg_len);
+    edge_q.data.hit.z_hi  <= sum_q.z_lo + sum_q.z_span;
     edge_q.data.hit.src   <= Source;
     edge_q.data.hit.spare <= '0;
     edge_end_q            <= sum_end_q;

@@ -43,6 +43,7 @@ module wac_event_timer
     // strobes
     output buf_strobe_t index_o,
     output evt_strobe_t seed_start_o,
+    output evt_strobe_t fit_start_o,
     output evt_strobe_t release_o
 );
 
@@ -54,6 +55,7 @@ module wac_event_timer
 
   localparam time_t IndexDelay = time_t'(IndexOffset - StrobeLead);
   localparam time_t SeedDelay = time_t'(SeedOffset - StrobeLead);
+  localparam time_t FitDelay = time_t'(FitOffset - StrobeLead);
   localparam time_t ReleaseDelay = time_t'(Latency - ReleaseLead - StrobeLead);
   localparam time_t BufferHold = time_t'(SeedOffset + SeedReadSpan);
   localparam int unsigned ReleasedHold = ReleaseLead + StrobeLead - 1;
@@ -63,6 +65,7 @@ module wac_event_timer
     evt_desc_t desc;
     time_t     index_at;
     time_t     seed_at;
+    time_t     fit_at;
     time_t     release_at;
   } entry_t;
 
@@ -99,6 +102,7 @@ module wac_event_timer
   tag_t                                      released_tag_d;
   buf_strobe_t                               index_q;
   evt_strobe_t                               seed_q;
+  evt_strobe_t                               fit_q;
   evt_strobe_t                               release_q;
 
   // Flag updates are applied one cycle late, to keep the framing decision off
@@ -157,10 +161,12 @@ module wac_event_timer
   evt_flags_t  [MaxInFlight-1:0] flags_next;
   logic        [MaxInFlight-1:0] index_hit;
   logic        [MaxInFlight-1:0] seed_hit;
+  logic        [MaxInFlight-1:0] fit_hit;
   logic        [MaxInFlight-1:0] release_hit;
   evt_flags_t                    late_flag;
   buf_strobe_t                   index_next;
   evt_strobe_t                   seed_next;
+  evt_strobe_t                   fit_next;
   evt_strobe_t                   release_next;
 
   always_comb begin
@@ -181,6 +187,7 @@ module wac_event_timer
       end
       index_hit[e]   = entry_q[e].valid && entry_q[e].index_at == time_i;
       seed_hit[e]    = entry_q[e].valid && entry_q[e].seed_at == time_i;
+      fit_hit[e]     = entry_q[e].valid && entry_q[e].fit_at == time_i;
       release_hit[e] = entry_q[e].valid && entry_q[e].release_at == time_i;
     end
   end
@@ -202,6 +209,7 @@ module wac_event_timer
     released_tag_d  = released_tag_q;
     index_next      = '0;
     seed_next       = '0;
+    fit_next        = '0;
     release_next    = '0;
 
     for (int e = MaxInFlight - 1; e >= 0; e--) begin
@@ -214,6 +222,11 @@ module wac_event_timer
         seed_next.valid      = 1'b1;
         seed_next.desc       = entry_q[e].desc;
         seed_next.desc.flags = flags_next[e];
+      end
+      if (fit_hit[e]) begin
+        fit_next.valid      = 1'b1;
+        fit_next.desc       = entry_q[e].desc;
+        fit_next.desc.flags = flags_next[e];
       end
       if (release_hit[e]) begin
         release_next.valid      = 1'b1;
@@ -258,6 +271,7 @@ module wac_event_timer
       entry_d[free_entry].desc.flags  = alloc_flags_i;
       entry_d[free_entry].index_at    = start + IndexDelay;
       entry_d[free_entry].seed_at     = start + SeedDelay;
+      entry_d[free_entry].fit_at      = start + FitDelay;
       entry_d[free_entry].release_at  = time_i + ReleaseDelay;
     end
 
@@ -291,6 +305,7 @@ module wac_event_timer
       newest_q        <= '0;
       index_q         <= '0;
       seed_q          <= '0;
+      fit_q           <= '0;
       release_q       <= '0;
       flag_valid_q    <= '0;
       flag_entry_q    <= '0;
@@ -313,6 +328,7 @@ module wac_event_timer
       newest_q        <= newest_d;
       index_q         <= index_next;
       seed_q          <= seed_next;
+      fit_q           <= fit_next;
       release_q       <= release_next;
       flag_valid_q    <= flag_valid_i;
       flag_entry_q    <= flag_entry_i;
@@ -347,6 +363,7 @@ module wac_event_timer
 
   assign index_o          = index_q;
   assign seed_start_o     = seed_q;
+  assign fit_start_o      = fit_q;
   assign release_o        = release_q;
 
   // ==========================================================================
@@ -359,6 +376,8 @@ module wac_event_timer
   `WAC_ASSERT(InFlightBound, in_flight_o <= 4'(MaxInFlight))
   `WAC_ASSERT(OneIndexMatch, $onehot0(index_hit))
   `WAC_ASSERT(OneSeedMatch, $onehot0(seed_hit))
+  `WAC_ASSERT(OneFitMatch, $onehot0(fit_hit))
+  `WAC_ASSERT(FitStrobeOneCycle, fit_start_o.valid |=> !fit_start_o.valid)
   `WAC_ASSERT(OneReleaseMatch, $onehot0(release_hit))
   `WAC_ASSERT(IndexStrobeOneCycle, index_o.valid |=> !index_o.valid)
   `WAC_ASSERT(SeedStrobeOneCycle, seed_start_o.valid |=> !seed_start_o.valid)

@@ -36,6 +36,7 @@ module wac_ingest
     output buf_strobe_t evt_open_o,
     output buf_strobe_t index_o,
     output evt_strobe_t seed_start_o,
+    output evt_strobe_t fit_start_o,
     output evt_strobe_t release_o,
     output cnt_inc_t    cnt_inc_o
 );
@@ -192,6 +193,7 @@ module wac_ingest
       .in_flight_o     (in_flight_o),
       .index_o         (index_o),
       .seed_start_o    (seed_start_o),
+      .fit_start_o     (fit_start_o),
       .release_o       (release_o)
   );
 

@@ -64,6 +64,7 @@ package wac_pkg;
   localparam int unsigned Phi0W = 18;  // signed phi0 values inside minmax
   localparam int unsigned ZW = 12;  // signed z, 1 mm
   localparam int unsigned TolW = 12;
+  localparam int unsigned ZTolW = 8;  // z tolerance, mm
   localparam int unsigned ConstW = 16;  // signed table constants
 
   typedef logic [PhiW-1:0] phi_t;
@@ -155,6 +156,14 @@ package wac_pkg;
   localparam int unsigned RphiWords = NumLayers * NumGrid;  // 192
   localparam int unsigned SeedWords = NumPairs * NumGrid;  // 96
   localparam int unsigned RzWords = NumLayers * NumGrid;  // 192
+  localparam int unsigned NumRegions = 4;  // fit z regions, by r-z lane
+  localparam int unsigned NumFitMasks = 22;  // layer masks with at least four layers
+  localparam int unsigned FitEntryWords = 12;
+  localparam int unsigned FitWords = NumRegions * NumFitMasks * FitEntryWords;  // 1056
+  localparam int unsigned FitRamWords = 2 * NumRegions * NumFitMasks;  // 176
+  localparam int unsigned FitRamW = 6 * 32;
+  localparam int unsigned AuxWords = 96;
+  localparam int unsigned TblAddrW = 11;
 
   // parameter table word addresses
   localparam int unsigned ParPairEnable = 0;  // [2:0]
@@ -167,9 +176,16 @@ package wac_pkg;
   localparam int unsigned ParSector = 9;  // [15:0] sector width in phi units
   localparam int unsigned ParHomeLo = 10;  // [15:0]
   localparam int unsigned ParHomeHi = 11;  // [15:0]
-  localparam int unsigned ParTol0 = 12;  // 12..17, [11:0] edge tolerance per layer
+  localparam int unsigned ParTol0 = 12;  // 12..17, [11:0] phi and [23:16] z tolerance per layer
   localparam int unsigned ParMaxW0 = 18;  // 18..23, [11:0] largest hit width per layer
-  localparam int unsigned ParPtThresh0 = 24;  // 24..31, selector thresholds
+  localparam int unsigned ParPtThresh0 = 24;  // 24..31, selector |rho| limits
+
+  // fit auxiliary table word addresses
+  localparam int unsigned AuxRho0 = 0;  // 0..31, [17:0] rho of grid point c
+  localparam int unsigned AuxCot0 = 32;  // 32..63, [17:0] cot(theta) of grid point t
+  localparam int unsigned AuxLever0 = 64;  // 64..69, [15:0] r-phi, [31:16] r-z lever arm
+  localparam int unsigned AuxWeight0 = 70;  // 70..93, [15:0] r-phi, [31:16] r-z weight
+  localparam int unsigned AuxShift = 94;  // [4:0] rho, [12:8] phi0, [20:16] cot, [28:24] z0
 
   // geometry entry, two words
   typedef struct packed {
@@ -182,21 +198,55 @@ package wac_pkg;
 
   // event-processing parameters of one bank
   typedef struct packed {
-    logic [NumPairs-1:0]            pair_enable;
-    logic [NumPairs-1:0][15:0]      seed_win;
-    logic [6:0]                     win_in;
-    logic [2:0]                     nhit_high;
-    logic [2:0]                     nhit_low;
-    logic [4:0]                     pt_half_width;
-    logic [2:0]                     n_shared;
-    z_t                             z0_min;
-    z_t                             z0_max;
-    phi_t                           sector_width;
-    phi_t                           home_lo;
-    phi_t                           home_hi;
-    logic [NumLayers-1:0][TolW-1:0] tol;
-    logic [NumLayers-1:0][TolW-1:0] max_width;
+    logic [NumPairs-1:0]             pair_enable;
+    logic [NumPairs-1:0][15:0]       seed_win;
+    logic [6:0]                      win_in;
+    logic [2:0]                      nhit_high;
+    logic [2:0]                      nhit_low;
+    logic [4:0]                      pt_half_width;
+    logic [2:0]                      n_shared;
+    z_t                              z0_min;
+    z_t                              z0_max;
+    phi_t                            sector_width;
+    phi_t                            home_lo;
+    phi_t                            home_hi;
+    logic [NumLayers-1:0][TolW-1:0]  tol;
+    logic [NumLayers-1:0][ZTolW-1:0] ztol;
+    logic [NumLayers-1:0][TolW-1:0]  max_width;
+    logic [1:0][3:0][17:0]           pt_limit;       // [charge][level], |rho| limits
   } params_t;
+
+  // ==========================================================================
+  // FIT TABLES
+  // ==========================================================================
+  localparam int unsigned FitW = 18;
+  localparam int unsigned ShiftW = 5;
+
+  typedef logic signed [FitW-1:0] fit_t;
+  typedef logic [$clog2(FitRamWords)-1:0] fitc_addr_t;
+
+  // fit auxiliary table of one bank
+  typedef struct packed {
+    fit_t [NumGrid-1:0]                         rho;          // 2^-20 per m
+    fit_t [NumGrid-1:0]                         cot;          // 2^-16
+    logic [NumLayers-1:0][15:0]                 lever_rphi;
+    logic [NumLayers-1:0][15:0]                 lever_rz;
+    logic [NumRegions-1:0][NumLayers-1:0][15:0] weight_rphi;
+    logic [NumRegions-1:0][NumLayers-1:0][15:0] weight_rz;
+    logic [ShiftW-1:0]                          shift_rho;
+    logic [ShiftW-1:0]                          shift_phi0;
+    logic [ShiftW-1:0]                          shift_cot;
+    logic [ShiftW-1:0]                          shift_z0;
+  } fit_aux_t;
+
+  // fit-constant RAM read, data FitcLatency cycles later
+  typedef struct packed {
+    logic       valid;
+    logic       bank;
+    fitc_addr_t addr;
+  } fitc_req_t;
+
+  localparam int unsigned FitcLatency = 1;
 
   // ==========================================================================
   // EVENT DESCRIPTOR AND FLAGS
@@ -215,6 +265,9 @@ package wac_pkg;
     logic                 cand_cut;      // candidates over the cap of 64
     logic                 hyp_drop;      // live hypotheses dropped
     logic                 xsec_drop;     // candidates dropped by the ownership rule
+    logic                 rz_drop;       // a candidate or a hit dropped in r-z
+    logic                 kept_cut;      // a distinct track over the kept-list size
+    logic                 sel_cut;       // a track beyond eight in its class
   } evt_flags_t;
 
   localparam int unsigned FlagsW = $bits(evt_flags_t);
@@ -273,6 +326,7 @@ package wac_pkg;
 
   typedef struct packed {
     seq_t                        seq;
+    buf_t                        buffer;
     logic                        bank;
     pair_e                       pair;
     logic [NumLayers-1:0]        mask;
@@ -286,6 +340,51 @@ package wac_pkg;
   } cand_t;
 
   // ==========================================================================
+  // R-Z, KEPT LIST AND FIT
+  // ==========================================================================
+  localparam int unsigned Z0W = 17;  // signed z0 values inside r-z, mm
+  localparam int unsigned SlotW = $clog2(MaxTracks);
+
+  typedef logic signed [Z0W-1:0] z0_t;
+  typedef logic [SlotW-1:0] slot_t;
+
+  // candidate after r-z, mask without the hits dropped there
+  typedef struct packed {
+    seq_t                        seq;
+    buf_t                        buffer;
+    logic                        bank;
+    pair_e                       pair;
+    logic [NumLayers-1:0]        mask;
+    hit_addr_t [NumLayers-1:0]   addr;
+    cand_point_t [NumLayers-1:0] point;
+    grid_t                       lane;
+    phi0_t                       phi0_max;
+    phi0_t                       phi0_min;
+    grid_t                       cot_lane;  // best r-z grid point
+    z0_t                         z0_max;    // best r-z lane interval
+    z0_t                         z0_min;
+  } rz_cand_t;
+
+  // kept-list payload, what the fitter reads of a track
+  typedef struct packed {
+    logic [NumLayers-1:0]              mask;
+    phi_t [NumLayers-1:0]              centre;
+    logic signed [NumLayers-1:0][12:0] z_sum;     // z_lo + z_hi
+    grid_t                             lane;
+    phi0_t                             phi0_est;  // floor((max + min) / 2)
+    grid_t                             cot_lane;
+    logic signed [Z0W:0]               z0_sum;    // z0_max + z0_min
+  } kept_t;
+
+  typedef struct packed {
+    logic  valid;
+    buf_t  buffer;
+    slot_t slot;
+  } kept_req_t;
+
+  localparam int unsigned KeptLatency = 1;  // payload read request to data
+
+  // ==========================================================================
   // OUTPUT BEATS
   // ==========================================================================
   typedef enum logic [3:0] {
@@ -296,7 +395,6 @@ package wac_pkg;
   } beat_e;
 
   localparam int unsigned NumClasses = 8;
-  localparam int unsigned FitW = 18;
 
   typedef struct packed {
     beat_e                      kind;         // [127:124]
@@ -305,8 +403,8 @@ package wac_pkg;
     logic [7:0]                 lost;         // [107:100] events lost since last header
     logic [5:0]                 ntracks;      // [99:94]
     logic [NumClasses-1:0][5:0] class_count;  // [93:46]
-    evt_flags_t                 flags;        // [45:28]
-    logic [27:0]                reserved;
+    evt_flags_t                 flags;        // [45:25]
+    logic [24:0]                reserved;
   } header_beat_t;
 
   typedef struct packed {
@@ -363,10 +461,13 @@ package wac_pkg;
     CntKeptDrop     = 5'd15,
     CntSelDrop      = 5'd16,
     CntLost         = 5'd17,
-    CntEvents       = 5'd18
+    CntEvents       = 5'd18,
+    CntRzHitDrop    = 5'd19,
+    CntDupDrop      = 5'd20,
+    CntSelBelow     = 5'd21
   } counter_e;
 
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 22;
   localparam int unsigned CntIncW = 5;
 
   typedef logic [NumCounters-1:0][CntIncW-1:0] cnt_inc_t;
@@ -433,16 +534,21 @@ package wac_pkg;
     track_beat_t beat;
   } track_t;
 
-  function automatic track_beat_t cand_to_track(cand_t cand);
-    track_beat_t beat;
-    phi0_t       centre;
-    centre         = phi0_t'((20'(signed'(cand.phi0_max)) + 20'(signed'(cand.phi0_min))) >>> 1);
-    beat           = '0;
-    beat.kind      = BeatTrack;
-    beat.phi0      = centre;
-    beat.mask      = cand.mask;
-    beat.rphi_lane = cand.lane;
-    return beat;
-  endfunction
+  // fitter to selector, one track or one end-of-event marker per beat
+  typedef struct packed {
+    seq_t        seq;
+    logic        bank;
+    logic        last;   // last beat of the event
+    logic        empty;  // end marker without a track
+    slot_t       order;  // fit order within the event
+    track_beat_t beat;   // cls zero
+  } fit_out_t;
+
+  // class counts of an event, after its last track
+  typedef struct packed {
+    logic                       valid;
+    seq_t                       seq;
+    logic [NumClasses-1:0][5:0] class_count;
+  } sel_summary_t;
 
 endpackage

@@ -44,26 +44,35 @@ module wac_top
   // ==========================================================================
   // CONFIGURATION
   // ==========================================================================
-  logic                                                      enable;
-  logic                                                      active_bank;
-  logic                                                      armed;
-  logic     [NumBanksCfg-1:0]                                bank_busy;
-  logic     [            3:0]                                in_flight;
-  params_t  [NumBanksCfg-1:0]                                params;
-  geom_t    [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom;
-  const_t   [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_const;
-  const_t   [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seed_const;
-  cnt_inc_t                                                  cnt_inc;
-  cnt_inc_t                                                  ingest_cnt;
-  cnt_inc_t                                                  store_cnt;
-  cnt_inc_t                                                  seed_cnt;
-  cnt_inc_t                                                  rphi_cnt;
-  cnt_inc_t                                                  out_cnt;
+  logic                                                       enable;
+  logic                                                       active_bank;
+  logic                                                       armed;
+  logic      [NumBanksCfg-1:0]                                bank_busy;
+  logic      [            3:0]                                in_flight;
+  params_t   [NumBanksCfg-1:0]                                params;
+  geom_t     [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom;
+  const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_const;
+  const_t    [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seed_const;
+  const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rz_const;
+  fit_aux_t  [NumBanksCfg-1:0]                                fit_aux;
+  fitc_req_t                                                  fitc_req;
+  logic      [    FitRamW-1:0]                                fitc_data;
+  cnt_inc_t                                                   cnt_inc;
+  cnt_inc_t                                                   ingest_cnt;
+  cnt_inc_t                                                   store_cnt;
+  cnt_inc_t                                                   seed_cnt;
+  cnt_inc_t                                                   rphi_cnt;
+  cnt_inc_t                                                   rz_cnt;
+  cnt_inc_t                                                   dedupe_cnt;
+  cnt_inc_t                                                   fit_cnt;
+  cnt_inc_t                                                   select_cnt;
+  cnt_inc_t                                                   out_cnt;
 
   always_comb begin
     for (int unsigned counter = 0; counter < NumCounters; counter++) begin
       cnt_inc[counter] = ingest_cnt[counter] + store_cnt[counter] + seed_cnt[counter]
-                       + rphi_cnt[counter] + out_cnt[counter];
+                       + rphi_cnt[counter] + rz_cnt[counter] + dedupe_cnt[counter]
+                       + fit_cnt[counter] + select_cnt[counter] + out_cnt[counter];
     end
   end
 
@@ -89,6 +98,10 @@ module wac_top
       .geom_o       (geom),
       .rphi_o       (rphi_const),
       .seedc_o      (seed_const),
+      .rz_o         (rz_const),
+      .aux_o        (fit_aux),
+      .fitc_req_i   (fitc_req),
+      .fitc_data_o  (fitc_data),
       .cnt_inc_i    (cnt_inc)
   );
 
@@ -106,6 +119,7 @@ module wac_top
   buf_strobe_t                evt_open;
   buf_strobe_t                index_strobe;
   evt_strobe_t                seed_start;
+  evt_strobe_t                fit_start;
   evt_strobe_t                release_strobe;
 
   wac_ingest u_ingest (
@@ -132,6 +146,7 @@ module wac_top
       .evt_open_o    (evt_open),
       .index_o       (index_strobe),
       .seed_start_o  (seed_start),
+      .fit_start_o   (fit_start),
       .release_o     (release_strobe),
       .cnt_inc_o     (ingest_cnt)
   );
@@ -243,23 +258,110 @@ module wac_top
   );
 
   // ==========================================================================
+  // R-Z MINMAX
+  // ==========================================================================
+  logic         rz_valid;
+  rz_cand_t     rz_cand;
+  flag_report_t rz_flag;
+
+  wac_rz u_rz (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cand_valid_i(cand_valid),
+      .cand_i      (cand),
+      .cand_ready_o(cand_ready),
+      .params_i    (params),
+      .rz_i        (rz_const),
+      .out_valid_o (rz_valid),
+      .out_o       (rz_cand),
+      .flag_o      (rz_flag),
+      .cnt_inc_o   (rz_cnt)
+  );
+
+  // ==========================================================================
+  // DUPLICATE REMOVAL
+  // ==========================================================================
+  logic         [NumBufs-1:0][MaxTracks-1:0] kept_valid;
+  buf_strobe_t                               kept_clear;
+  kept_req_t                                 kept_req;
+  kept_t                                     kept_payload;
+  flag_report_t                              dedupe_flag;
+
+  wac_dedupe u_dedupe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .in_valid_i(rz_valid),
+      .in_i      (rz_cand),
+      .params_i  (params),
+      .kept_o    (kept_valid),
+      .clear_i   (kept_clear),
+      .req_i     (kept_req),
+      .payload_o (kept_payload),
+      .flag_o    (dedupe_flag),
+      .cnt_inc_o (dedupe_cnt)
+  );
+
+  // ==========================================================================
+  // FITTER
+  // ==========================================================================
+  logic     fit_valid;
+  fit_out_t fit_out;
+
+  wac_fit u_fit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .fit_start_i(fit_start),
+      .kept_i     (kept_valid),
+      .clear_o    (kept_clear),
+      .req_o      (kept_req),
+      .payload_i  (kept_payload),
+      .fitc_req_o (fitc_req),
+      .fitc_data_i(fitc_data),
+      .rphi_i     (rphi_const),
+      .rz_i       (rz_const),
+      .aux_i      (fit_aux),
+      .out_valid_o(fit_valid),
+      .out_o      (fit_out),
+      .cnt_inc_o  (fit_cnt)
+  );
+
+  // ==========================================================================
+  // SELECTOR
+  // ==========================================================================
+  logic         track_valid;
+  logic         track_ready;
+  track_t       track;
+  sel_summary_t summary;
+  flag_report_t select_flag;
+
+  wac_select u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .in_valid_i   (fit_valid),
+      .in_i         (fit_out),
+      .params_i     (params),
+      .track_valid_o(track_valid),
+      .track_o      (track),
+      .track_ready_i(track_ready),
+      .summary_o    (summary),
+      .flag_o       (select_flag),
+      .cnt_inc_o    (select_cnt)
+  );
+
+  // ==========================================================================
   // OUTPUT
   // ==========================================================================
-  // Until the fitter and selector exist, candidates go straight to the output
-  // as tracks that carry their minmax estimates.
-  track_t             track;
-  flag_report_t [2:0] flag_reports;
+  flag_report_t [5:0] flag_reports;
 
-  assign track.seq    = cand.seq;
-  assign track.beat   = cand_to_track(cand);
-  assign flag_reports = {rphi_flag, seed_flag, store_flag};
+  assign flag_reports = {select_flag, dedupe_flag, rz_flag, rphi_flag, seed_flag, store_flag};
 
   wac_out_sched u_out_sched (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .track_valid_i(cand_valid),
+      .track_valid_i(track_valid),
       .track_i      (track),
-      .track_ready_o(cand_ready),
+      .track_ready_o(track_ready),
+      .summary_i    (summary),
       .flag_i       (flag_reports),
       .release_i    (release_strobe),
       .out_tvalid_o (out_tvalid_o),
