@@ -1,0 +1,202 @@
+// One layer step of the r-z minmax over the eight cot(theta) lanes of a candidate.
+`include "wac_assert.svh"
+
+module wac_rz_step
+  import wac_pkg::*;
+#(
+    parameter int unsigned Step = 0  // 0 inner, 1 anchor, 2 to 5 the other layers in order
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+
+    // candidate two cycles ahead of the lanes, for the row select
+    input logic  bank_i,
+    input pair_e pair_i,
+
+    // candidate one cycle ahead of the lanes
+    input grid_t base_i,
+    // Only the z extents of the candidate are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input cand_point_t [NumLayers-1:0] point_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Lane bounds are kept in ZW bits. A live lane lies inside the luminous
+    // window, and the bounds of a dead lane are never used.
+    input z_t   [ NumLanes-1:0] mx_i,
+    input z_t   [ NumLanes-1:0] mn_i,
+    input logic [ NumLanes-1:0] live_i,
+    input logic [NumLayers-1:0] mask_i,
+    input logic [  CntIncW-1:0] drops_i,
+
+    output z_t   [ NumLanes-1:0] mx_o,
+    output z_t   [ NumLanes-1:0] mn_o,
+    output logic [ NumLanes-1:0] live_o,
+    output logic [NumLayers-1:0] mask_o,
+    output logic [  CntIncW-1:0] drops_o
+);
+
+  // ==========================================================================
+  // STEP LAYER
+  // ==========================================================================
+  // Each step has one layer, or a second one for one pair: P0 (0, 5) takes
+  // 0 5 1 2 3 4, P1 (1, 5) takes 1 5 0 2 3 4 and P2 (0, 4) takes 0 4 1 2 3 5.
+  localparam logic [NumLayers-1:0][2:0] MainLayers = {3'd4, 3'd3, 3'd2, 3'd1, 3'd5, 3'd0};
+  localparam logic [NumLayers-1:0][2:0] AltLayers = {3'd5, 3'd3, 3'd2, 3'd0, 3'd4, 3'd1};
+  localparam logic [NumLayers-1:0][1:0] AltPairs = {PairP2, PairP1, PairP1, PairP1, PairP2, PairP1};
+
+  localparam layer_t MainLayer = layer_t'(MainLayers[Step]);
+  localparam layer_t AltLayer = layer_t'(AltLayers[Step]);
+  localparam pair_e AltPair = pair_e'(AltPairs[Step]);
+  localparam bit HasAlt = MainLayer != AltLayer;
+  localparam bit SeedStep = Step < 2;
+
+  localparam int unsigned NumRows = 2 * NumBanksCfg;  // main and other layer per bank
+
+  // ==========================================================================
+  // ROW SELECT
+  // ==========================================================================
+  // The select is registered one-hot, one flop per row, because each select
+  // fans out to a whole table row.
+  logic               alt_sel;
+  logic [NumRows-1:0] row_sel_d;
+  logic [NumRows-1:0] row_sel_q;
+  logic               alt_q1;
+
+  assign alt_sel = HasAlt && (pair_i == AltPair);
+
+  always_comb begin
+    row_sel_d = '0;
+    row_sel_d[2*bank_i+alt_sel] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_sel_q <= row_sel_d;
+    alt_q1    <= alt_sel;
+  end
+
+  // ==========================================================================
+  // CYCLE 0: HIT EXTENT PER LANE
+  // ==========================================================================
+  const_t [ NumGrid-1:0] row;
+  // verilator lint_off UNUSEDSIGNAL
+  const_t [ NumGrid-1:0] shifted;
+  // verilator lint_on UNUSEDSIGNAL
+  const_t [NumLanes-1:0] consts;
+  z_t                    z_lo;
+  z_t                    z_hi;
+  z0_t    [NumLanes-1:0] lo_d;
+  z0_t    [NumLanes-1:0] hi_d;
+  logic                  ordered_d;
+
+  always_comb begin
+    row = '0;
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      row |= rz_i[bank][MainLayer] & {(NumGrid * ConstW) {row_sel_q[2*bank]}};
+      row |= rz_i[bank][AltLayer] & {(NumGrid * ConstW) {row_sel_q[2*bank+1]}};
+    end
+  end
+
+  assign z_lo = alt_q1 ? point_i[AltLayer].z_lo : point_i[MainLayer].z_lo;
+  assign z_hi = alt_q1 ? point_i[AltLayer].z_hi : point_i[MainLayer].z_hi;
+
+  // Lanes base to base + 7 come from one shift of the row, shared by all
+  // eight lanes. The largest shift comes first, so that each later level
+  // needs fewer lanes.
+  always_comb begin
+    shifted = row;
+    for (int level = GridW - 1; level >= 0; level--) begin
+      if (base_i[level]) begin
+        shifted = shifted >> (ConstW << level);
+      end
+    end
+  end
+
+  assign consts = shifted[NumLanes-1:0];
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      lo_d[k] = z0_t'(z_lo) - z0_t'(consts[k]);
+      hi_d[k] = z0_t'(z_hi) - z0_t'(consts[k]);
+    end
+  end
+
+  assign ordered_d = z_lo <= z_hi;
+
+  z0_t  [NumLanes-1:0] lo_q;
+  z0_t  [NumLanes-1:0] hi_q;
+  logic                ordered_q;
+  logic                alt_q2;
+
+  always_ff @(posedge clk_i) begin
+    lo_q      <= lo_d;
+    hi_q      <= hi_d;
+    ordered_q <= ordered_d;
+    alt_q2    <= alt_q1;
+  end
+
+  // ==========================================================================
+  // CYCLE 1: LANE UPDATE
+  // ==========================================================================
+  // A live lane stays live when the hit extent is ordered and overlaps the
+  // lane interval, so this test runs beside the max and min, not behind them.
+  logic   [NumLanes-1:0] raise;
+  logic   [NumLanes-1:0] lower;
+  logic   [NumLanes-1:0] fits;
+  logic                  take;
+  logic                  drop;
+  layer_t                layer;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      raise[k] = lo_q[k] > z0_t'(mx_i[k]);
+      lower[k] = hi_q[k] < z0_t'(mn_i[k]);
+      fits[k]  = live_i[k] && ordered_q && (lo_q[k] <= z0_t'(mn_i[k])) && (hi_q[k] >= z0_t'(mx_i[k]));
+    end
+  end
+
+  assign layer = alt_q2 ? AltLayer : MainLayer;
+
+  // The seed layers always apply, and their lanes keep the liveness of the
+  // lane pick.
+  if (SeedStep) begin : gen_seed
+    assign take = 1'b1;
+    assign drop = 1'b0;
+  end else begin : gen_other
+    logic present;
+    assign present = mask_i[layer];
+    assign take    = present && (|fits);
+    assign drop    = present && !(|fits);
+  end
+
+  z_t   [ NumLanes-1:0] mx_d;
+  z_t   [ NumLanes-1:0] mn_d;
+  logic [ NumLanes-1:0] live_d;
+  logic [NumLayers-1:0] mask_d;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      mx_d[k] = (take && raise[k]) ? z_t'(lo_q[k]) : mx_i[k];
+      mn_d[k] = (take && lower[k]) ? z_t'(hi_q[k]) : mn_i[k];
+    end
+    live_d = (take && !SeedStep) ? fits : live_i;
+    mask_d = mask_i;
+    if (drop) begin
+      mask_d[layer] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mx_o    <= mx_d;
+    mn_o    <= mn_d;
+    live_o  <= live_d;
+    mask_o  <= mask_d;
+    drops_o <= drops_i + CntIncW'(drop);
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  `WAC_ASSERT(RzStepKeepsLive, (live_i != '0) |-> (live_d != '0))
+
+endmodule
