@@ -12,8 +12,11 @@ module wac_out_sched
     input  track_t track_i,
     output logic   track_ready_o,
 
-    // flag reports of the processing units
-    input flag_report_t [2:0] flag_i,
+    // class counts of an event, after its tracks
+    input sel_summary_t summary_i,
+
+    // flag reports of select, dedupe, rz, rphi, seed and store, high to low
+    input flag_report_t [5:0] flag_i,
 
     // release strobe, ReleaseLead cycles before the slot
     input evt_strobe_t release_i,
@@ -27,8 +30,11 @@ module wac_out_sched
     output cnt_inc_t cnt_inc_o
 );
 
-  localparam int unsigned NumFlagSrc = 3;
-  localparam int unsigned NumReq = 1 + NumFlagSrc;  // track first, then flag reports
+  localparam int unsigned NumFlagSrc = 6;
+  localparam int unsigned ReqTrack = 0;
+  localparam int unsigned ReqSummary = 1;
+  localparam int unsigned ReqFlag0 = 2;
+  localparam int unsigned NumReq = ReqFlag0 + NumFlagSrc;
   localparam int unsigned BufW = $clog2(NumResultBufs);
   localparam int unsigned TrackIdxW = $clog2(MaxTracks);
   localparam int unsigned CountW = TrackIdxW + 1;
@@ -44,6 +50,7 @@ module wac_out_sched
   typedef logic [BufW-1:0] buf_idx_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [PayloadW-1:0] payload_t;
+  typedef logic [NumClasses-1:0][5:0] class_count_t;
 
   function automatic buf_idx_t encode(buf_mask_t onehot);
     buf_idx_t index;
@@ -61,42 +68,46 @@ module wac_out_sched
   // ==========================================================================
   // At most seven events are in flight, so seq mod 16 is enough to name an
   // event in the record of events that were refused a buffer.
-  buf_mask_t                      free_q;
-  buf_mask_t                      entry_valid_q;
-  seq_t       [NumResultBufs-1:0] entry_seq_q;
-  count_t     [NumResultBufs-1:0] entry_count_q;
-  evt_flags_t [NumResultBufs-1:0] entry_flags_q;
-  logic       [  DeniedDepth-1:0] denied_q;  // events refused a buffer, by seq mod 16
-  logic                           released_q;  // a release was seen since reset
-  seq_t                           last_seq_q;  // seq of the latest release strobe
+  buf_mask_t                        free_q;
+  buf_mask_t                        entry_valid_q;
+  seq_t         [NumResultBufs-1:0] entry_seq_q;
+  count_t       [NumResultBufs-1:0] entry_count_q;
+  evt_flags_t   [NumResultBufs-1:0] entry_flags_q;
+  class_count_t [NumResultBufs-1:0] entry_class_q;
+  logic         [  DeniedDepth-1:0] denied_q;  // events refused a buffer, by seq mod 16
+  logic                             released_q;  // a release was seen since reset
+  seq_t                             last_seq_q;  // seq of the latest release strobe
 
   // ==========================================================================
   // REQUESTS
   // ==========================================================================
-  // Tracks and flag reports of an event are taken up to and including the
-  // cycle of its release strobe. Later ones would allocate a buffer that no
+  // Tracks, class counts and flag reports of an event are taken up to and
+  // including the cycle of its release strobe. Later ones would allocate a buffer that no
   // release ever frees, so any seq at or behind the latest release is dropped.
-  logic       [       NumReq-1:0] req_valid;
-  seq_t       [       NumReq-1:0] req_seq;
-  evt_flags_t [       NumReq-1:0] req_flags;
-  logic       [       NumReq-1:0] req_live;
-  logic       [       NumReq-1:0] req_active;
-  buf_mask_t  [       NumReq-1:0] req_hit;
-  logic       [       NumReq-1:0] req_new;
-  logic       [       NumReq-1:0] req_leader;
-  buf_mask_t  [       NumReq-1:0] req_alloc;
-  buf_mask_t  [       NumReq-1:0] req_target;
-  logic       [       NumReq-1:0] req_denied;
+  logic         [       NumReq-1:0] req_valid;
+  seq_t         [       NumReq-1:0] req_seq;
+  evt_flags_t   [       NumReq-1:0] req_flags;
+  logic         [       NumReq-1:0] req_live;
+  logic         [       NumReq-1:0] req_active;
+  buf_mask_t    [       NumReq-1:0] req_hit;
+  logic         [       NumReq-1:0] req_new;
+  logic         [       NumReq-1:0] req_leader;
+  buf_mask_t    [       NumReq-1:0] req_alloc;
+  buf_mask_t    [       NumReq-1:0] req_target;
+  logic         [       NumReq-1:0] req_denied;
 
-  assign req_valid[0] = track_valid_i && track_ready_o;
-  assign req_seq[0]   = track_i.seq;
-  assign req_flags[0] = '0;
+  assign req_valid[ReqTrack]   = track_valid_i && track_ready_o;
+  assign req_seq[ReqTrack]     = track_i.seq;
+  assign req_flags[ReqTrack]   = '0;
+  assign req_valid[ReqSummary] = summary_i.valid;
+  assign req_seq[ReqSummary]   = summary_i.seq;
+  assign req_flags[ReqSummary] = '0;
 
   for (genvar src = 0; src < NumFlagSrc; src++) begin : gen_flag_req
     // a report without any flag set needs no buffer
-    assign req_valid[src+1] = flag_i[src].valid && |flag_i[src].flags;
-    assign req_seq[src+1]   = flag_i[src].seq;
-    assign req_flags[src+1] = flag_i[src].flags;
+    assign req_valid[ReqFlag0+src] = flag_i[src].valid && |flag_i[src].flags;
+    assign req_seq[ReqFlag0+src]   = flag_i[src].seq;
+    assign req_flags[ReqFlag0+src] = flag_i[src].flags;
   end
 
   for (genvar req = 0; req < NumReq; req++) begin : gen_req
@@ -119,12 +130,26 @@ module wac_out_sched
   // ==========================================================================
   // Every new seq of this cycle has one leader, its lowest request. Leaders
   // take the lowest free buffers in request order, and the other requests of
-  // the same seq follow their leader.
-  buf_mask_t remaining;
-  buf_mask_t alloc_any;
+  // the same seq follow their leader. The n-th leader takes the n-th free
+  // buffer, which is found from the free list alone, so the request decode
+  // does not pass through a chain of eight picks.
+  buf_mask_t [NumResultBufs-1:0] free_nth;
+  buf_idx_t                      leaders_before;
+  buf_mask_t                     alloc_any;
 
   always_comb begin
-    remaining = free_q;
+    for (int unsigned b = 0; b < NumResultBufs; b++) begin
+      logic [BufW:0] free_below;
+      free_below = '0;
+      for (int unsigned lower = 0; lower < b; lower++) begin
+        free_below += (BufW + 1)'(free_q[lower]);
+      end
+      for (int unsigned nth = 0; nth < NumResultBufs; nth++) begin
+        free_nth[nth][b] = free_q[b] && free_below == (BufW + 1)'(nth);
+      end
+    end
+
+    leaders_before = '0;
     for (int unsigned req = 0; req < NumReq; req++) begin
       req_leader[req] = req_new[req];
       for (int unsigned prior = 0; prior < req; prior++) begin
@@ -135,10 +160,10 @@ module wac_out_sched
 
       req_alloc[req] = '0;
       if (req_leader[req]) begin
-        req_alloc[req] = remaining & (~remaining + 1'b1);
-        remaining      = remaining & ~req_alloc[req];
+        req_alloc[req] = free_nth[leaders_before];
       end
       req_denied[req] = req_leader[req] && req_alloc[req] == '0;
+      leaders_before += buf_idx_t'(req_leader[req]);
     end
 
     alloc_any = '0;
@@ -159,8 +184,13 @@ module wac_out_sched
   // ==========================================================================
   // TRACK WRITE
   // ==========================================================================
-  count_t   [   NumResultBufs-1:0] base_count;
+  // The track is the first request, so when its seq has no buffer it leads
+  // and takes the lowest free one with index 0. The RAM address is built from
+  // the hit and the free list alone, which keeps the other requests off this
+  // path.
+  logic                            track_hit;
   count_t                          track_index;
+  buf_idx_t                        track_buf;
   logic                            track_write;
   logic     [$clog2(RamDepth)-1:0] ram_waddr;
   payload_t                        track_payload;
@@ -168,40 +198,45 @@ module wac_out_sched
   always_comb begin
     track_index = '0;
     for (int unsigned b = 0; b < NumResultBufs; b++) begin
-      base_count[b] = alloc_any[b] ? '0 : entry_count_q[b];
-      if (req_target[0][b]) begin
-        track_index |= base_count[b];
+      if (req_hit[ReqTrack][b]) begin
+        track_index |= entry_count_q[b];
       end
     end
   end
 
   // tracks past MaxTracks are dropped without a flag
-  assign track_write   = |req_target[0] && track_index < count_t'(MaxTracks);
-  assign ram_waddr     = {encode(req_target[0]), track_index[TrackIdxW-1:0]};
+  assign track_hit = |req_hit[ReqTrack];
+  assign track_buf = track_hit ? encode(req_hit[ReqTrack]) : encode(free_nth[0]);
+  assign track_write   = req_active[ReqTrack] && (track_hit || |free_q)
+                      && track_index < count_t'(MaxTracks);
+  assign ram_waddr = {track_buf, track_index[TrackIdxW-1:0]};
   assign track_payload = track_i.beat[OutW-KindW-1:TrackRsvdW];
 
   // ==========================================================================
   // RELEASE LOOKUP
   // ==========================================================================
-  evt_strobe_t release_q;
-  buf_mask_t   rel_hit;
-  logic        rel_denied;
-  count_t      rel_count;
-  evt_flags_t  rel_flags;
-  logic        out_valid_q;
-  logic        out_last_q;
-  logic        out_free;
-  logic        header_load;
-  logic        release_lost;
+  evt_strobe_t  release_q;
+  buf_mask_t    rel_hit;
+  logic         rel_denied;
+  count_t       rel_count;
+  evt_flags_t   rel_flags;
+  class_count_t rel_class;
+  logic         out_valid_q;
+  logic         out_last_q;
+  logic         out_free;
+  logic         header_load;
+  logic         release_lost;
 
   always_comb begin
     rel_count = '0;
     rel_flags = '0;
+    rel_class = '0;
     for (int unsigned b = 0; b < NumResultBufs; b++) begin
       rel_hit[b] = entry_valid_q[b] && entry_seq_q[b] == release_q.desc.seq;
       if (rel_hit[b]) begin
         rel_count |= entry_count_q[b];
         rel_flags |= entry_flags_q[b];
+        rel_class |= entry_class_q[b];
       end
     end
   end
@@ -263,8 +298,8 @@ module wac_out_sched
           entry_valid_q[b] <= 1'b0;
         end
 
-        if (req_target[0][b] && track_write) begin
-          entry_count_q[b] <= base_count[b] + 1'b1;
+        if (req_target[ReqTrack][b] && track_write) begin
+          entry_count_q[b] <= track_index + 1'b1;
         end else if (alloc_any[b]) begin
           entry_count_q[b] <= '0;
         end
@@ -288,6 +323,17 @@ module wac_out_sched
         last_seq_q <= release_i.desc.seq;
       end
       release_q <= release_i;
+    end
+  end
+
+  // class counts are cleared when their buffer is taken, so they need no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NumResultBufs; b++) begin
+      if (req_target[ReqSummary][b]) begin
+        entry_class_q[b] <= summary_i.class_count;
+      end else if (alloc_any[b]) begin
+        entry_class_q[b] <= '0;
+      end
     end
   end
 
@@ -347,20 +393,21 @@ module wac_out_sched
   assign track_last   = next_index == out_ntracks_q;
 
   always_comb begin
-    header          = '0;
-    header.kind     = BeatHeader;
-    header.tag      = release_q.desc.tag;
-    header.seq      = release_q.desc.seq;
-    header.lost     = lost_count_q;
-    header.ntracks  = rel_count;
-    header.flags    = release_q.desc.flags | rel_flags;
+    header             = '0;
+    header.kind        = BeatHeader;
+    header.tag         = release_q.desc.tag;
+    header.seq         = release_q.desc.seq;
+    header.lost        = lost_count_q;
+    header.ntracks     = rel_count;
+    header.class_count = rel_class;
+    header.flags       = release_q.desc.flags | rel_flags;
 
-    track_beat      = track_beat_t'({BeatTrack, ram_rdata, TrackRsvdW'(0)});
+    track_beat         = track_beat_t'({BeatTrack, ram_rdata, TrackRsvdW'(0)});
 
-    close_beat      = '0;
-    close_beat.kind = out_lost_q ? BeatLost : BeatTrailer;
-    close_beat.tag  = out_tag_q;
-    close_beat.seq  = out_seq_q;
+    close_beat         = '0;
+    close_beat.kind    = out_lost_q ? BeatLost : BeatTrailer;
+    close_beat.tag     = out_tag_q;
+    close_beat.seq     = out_seq_q;
   end
 
   // read the first track with the header, then each next one as a track leaves
@@ -514,6 +561,13 @@ module wac_out_sched
               $countones(free_q) + $countones(entry_valid_q) + 32'(out_has_buf_q) == NumResultBufs)
   `WAC_ASSERT_NEVER(SeqInTwoBufs, |entry_seq_clash)
   `WAC_ASSERT(TrackReady, track_ready_o)
+  `WAC_ASSERT_KNOWN(SummaryValidKnown, summary_i.valid)
+  `WAC_ASSERT(TrackWriteTarget,
+              track_write |-> req_target[ReqTrack] == NumResultBufs'(1) << track_buf)
+
+  // the budget ends an event's tracks and class counts before its release
+  `WAC_ASSERT(TrackBeforeRelease, req_valid[ReqTrack] |-> req_live[ReqTrack])
+  `WAC_ASSERT(SummaryBeforeRelease, req_valid[ReqSummary] |-> req_live[ReqSummary])
 
   // fixed latency
   `WAC_ASSERT(HeaderAtSlot,
@@ -526,6 +580,8 @@ module wac_out_sched
   `WAC_COVER(LostNoBuffer, release_lost && rel_denied)
   `WAC_COVER(FullEvent, header_load && rel_count == count_t'(MaxTracks))
   `WAC_COVER(HeaderAfterLast, header_load && out_done)
+  `WAC_COVER(ThreeNewSeqs, $countones(req_leader) >= 3)
+  `WAC_COVER(SummaryTakesBuffer, req_leader[ReqSummary] && !req_denied[ReqSummary])
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 
