@@ -27,43 +27,38 @@ module wac_config
     input  logic [            3:0] in_flight_i,
 
     // tables
-    output params_t [NumBanksCfg-1:0]                                params_o,
-    output geom_t   [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom_o,
-    output const_t  [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_o,
-    output const_t  [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_o,
+    output params_t   [NumBanksCfg-1:0]                                params_o,
+    output geom_t     [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom_o,
+    output const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_o,
+    output const_t    [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_o,
+    output const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rz_o,
+    output fit_aux_t  [NumBanksCfg-1:0]                                aux_o,
+    input  fitc_req_t                                                  fitc_req_i,
+    output logic      [    FitRamW-1:0]                                fitc_data_o,
 
     // counters
     input cnt_inc_t cnt_inc_i
 );
 
   localparam int unsigned WordAddrW = ApbAddrW - 2;
-  localparam int unsigned TblAddrW = 10;
   localparam int unsigned CountW = 32;
   localparam int unsigned CountIdxW = $clog2(NumCounters);
-  localparam int unsigned GeomHalfW = $bits(geom_t) - 32;  // bits kept of the odd geometry word
   localparam int unsigned InFlightW = 3;  // STATUS[10:8]
+  localparam int unsigned FitSlots = FitRamW / 32;  // table words per RAM word
+  localparam int unsigned FitSlotW = $clog2(FitSlots);
+  localparam int unsigned FitRowW = TblAddrW - FitSlotW + 1;  // RAM word of any TBL_ADDR
+  localparam int unsigned FitcAddrW = $bits(fitc_addr_t);
 
   localparam logic [WordAddrW-1:0] CountBase = RegCount0[ApbAddrW-1:2];
 
   typedef logic [TblAddrW-1:0] tbl_addr_t;
-
-  // Field bits of each parameter word. Other bits are never stored, so they
-  // read back as zero.
-  function automatic logic [31:0] param_mask(int unsigned word);
-    if (word == ParPairEnable) return 32'h0000_0007;
-    if (word >= ParSeedWin0 && word < ParSeedWin0 + NumPairs) return 32'h0000_ffff;
-    if (word == ParWin) return 32'h0000_007f;
-    if (word == ParHitThresh) return 32'h0000_1f77;
-    if (word == ParShared) return 32'h0000_0007;
-    if (word == ParZ0Min || word == ParZ0Max) return 32'h0000_0fff;
-    if (word >= ParSector && word <= ParHomeHi) return 32'h0000_ffff;
-    if (word >= ParTol0 && word < ParPtThresh0) return 32'h0000_0fff;
-    return 32'h0003_ffff;
-  endfunction
+  typedef logic [FitSlotW-1:0] fit_slot_t;
+  typedef logic [FitRowW-1:0] fit_row_t;
 
   // ==========================================================================
   // APB DECODE
   // ==========================================================================
+  logic                 setup;
   logic                 access;
   logic                 write_access;
   logic                 strobe_ok;
@@ -85,6 +80,7 @@ module wac_config
   // one cycle late for an access in the first cycle out of reset.
   assign pready_o = rst_ni;
 
+  assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i && pready_o;
   assign write_access = access && pwrite_i;
   assign strobe_ok = pstrb_i == 4'hf;
@@ -114,6 +110,15 @@ module wac_config
   table_e    tbl_table_q;
   logic      tbl_bank_q;
   tbl_addr_t tbl_addr_q;
+  fit_row_t  fit_row_q;  // TBL_ADDR / 6
+  fit_slot_t fit_slot_q;  // TBL_ADDR mod 6
+  fit_row_t  addr_row;
+  fit_slot_t addr_slot;
+
+  // TBL_ADDR split into RAM word and slot, by a multiply that is exact for
+  // every 11-bit address, so that the RAM address of a table 5 access is a flop.
+  assign addr_row  = FitRowW'((22'(pwdata_i[TblAddrW-1:0]) * 22'd683) >> 12);
+  assign addr_slot = FitSlotW'(pwdata_i[TblAddrW-1:0] - TblAddrW'(addr_row * FitSlots));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,6 +127,8 @@ module wac_config
       tbl_table_q   <= TblParam;
       tbl_bank_q    <= 1'b0;
       tbl_addr_q    <= '0;
+      fit_row_q     <= '0;
+      fit_slot_q    <= '0;
     end else begin
       if (reg_write && sel_ctrl) begin
         enable_q <= pwdata_i[0];
@@ -138,8 +145,19 @@ module wac_config
       // Every TBL_DATA access moves on, refused ones included.
       if (access && sel_tbl_data) begin
         tbl_addr_q <= tbl_addr_q + 1'b1;
+        if (tbl_addr_q == '1) begin
+          fit_row_q  <= '0;
+          fit_slot_q <= '0;
+        end else if (fit_slot_q == FitSlotW'(FitSlots - 1)) begin
+          fit_row_q  <= fit_row_q + 1'b1;
+          fit_slot_q <= '0;
+        end else begin
+          fit_slot_q <= fit_slot_q + 1'b1;
+        end
       end else if (reg_write && sel_tbl_addr) begin
         tbl_addr_q <= pwdata_i[TblAddrW-1:0];
+        fit_row_q  <= addr_row;
+        fit_slot_q <= addr_slot;
       end
     end
   end
@@ -152,6 +170,7 @@ module wac_config
   // ==========================================================================
   tbl_addr_t tbl_size;
   logic      tbl_in_range;
+  logic      tbl_fit;
   logic      bank_locked;
   logic      tbl_write;
 
@@ -161,162 +180,106 @@ module wac_config
       TblGeom:  tbl_size = tbl_addr_t'(GeomWords);
       TblRphi:  tbl_size = tbl_addr_t'(RphiWords);
       TblSeed:  tbl_size = tbl_addr_t'(SeedWords);
+      TblRz:    tbl_size = tbl_addr_t'(RzWords);
+      TblFit:   tbl_size = tbl_addr_t'(FitWords);
+      TblChi2:  tbl_size = tbl_addr_t'(AuxWords);
       default:  tbl_size = '0;
     endcase
   end
 
   assign tbl_in_range = tbl_addr_q < tbl_size;
+  assign tbl_fit      = tbl_table_q == TblFit;
   assign bank_locked  = (enable_q && tbl_bank_q == active_bank_q) || bank_busy_i[tbl_bank_q];
   assign tbl_write    = reg_write && sel_tbl_data && tbl_in_range && !bank_locked;
 
   // ==========================================================================
-  // TABLE STORAGE
+  // FLOP TABLES
   // ==========================================================================
-  // All tables are flops because every unit reads them in parallel. Word
-  // enables come from a shift decoder so that no memory is inferred.
-  logic [NumBanksCfg-1:0][ParamWords-1:0][31:0] param_q;
-  geom_t [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom_q;
-  const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0]   rphi_q;
-  const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0]    seedc_q;
+  logic [31:0] tbl_word;
 
-  logic [NumBanksCfg-1:0] bank_we;
-  logic [ParamWords-1:0]  param_we;
-  logic [GeomWords-1:0]   geom_we;
-  logic [RphiWords-1:0]   rphi_we;
-  logic [SeedWords-1:0]   seedc_we;
-
-  assign bank_we  = tbl_write ? NumBanksCfg'(1) << tbl_bank_q : '0;
-  assign param_we = (tbl_table_q == TblParam) ? ParamWords'(1) << tbl_addr_q : '0;
-  assign geom_we  = (tbl_table_q == TblGeom) ? GeomWords'(1) << tbl_addr_q : '0;
-  assign rphi_we  = (tbl_table_q == TblRphi) ? RphiWords'(1) << tbl_addr_q : '0;
-  assign seedc_we = (tbl_table_q == TblSeed) ? SeedWords'(1) << tbl_addr_q : '0;
-
-  for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
-    for (genvar word = 0; word < ParamWords; word++) begin : gen_param
-      always_ff @(posedge clk_i) begin
-        if (bank_we[bank] && param_we[word]) begin
-          param_q[bank][word] <= pwdata_i & param_mask(word);
-        end
-      end
-    end
-
-    for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_layer
-      for (genvar module_id = 0; module_id < NumModules; module_id++) begin : gen_geom
-        localparam int unsigned Entry = layer * NumModules + module_id;
-
-        always_ff @(posedge clk_i) begin
-          if (bank_we[bank] && geom_we[2*Entry]) begin
-            geom_q[bank][layer][module_id][31:0] <= pwdata_i;
-          end
-          if (bank_we[bank] && geom_we[2*Entry+1]) begin
-            geom_q[bank][layer][module_id][$bits(geom_t)-1:32] <= pwdata_i[GeomHalfW-1:0];
-          end
-        end
-      end
-
-      for (genvar grid = 0; grid < NumGrid; grid++) begin : gen_rphi
-        always_ff @(posedge clk_i) begin
-          if (bank_we[bank] && rphi_we[layer*NumGrid+grid]) begin
-            rphi_q[bank][layer][grid] <= pwdata_i[ConstW-1:0];
-          end
-        end
-      end
-    end
-
-    for (genvar pair = 0; pair < NumPairs; pair++) begin : gen_pair
-      for (genvar grid = 0; grid < NumGrid; grid++) begin : gen_seedc
-        always_ff @(posedge clk_i) begin
-          if (bank_we[bank] && seedc_we[pair*NumGrid+grid]) begin
-            seedc_q[bank][pair][grid] <= pwdata_i[ConstW-1:0];
-          end
-        end
-      end
-    end
-  end
+  wac_config_tables u_tables (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (tbl_write && !tbl_fit),
+      .table_i (tbl_table_q),
+      .bank_i  (tbl_bank_q),
+      .addr_i  (tbl_addr_q),
+      .wdata_i (pwdata_i),
+      .rdata_o (tbl_word),
+      .params_o(params_o),
+      .geom_o  (geom_o),
+      .rphi_o  (rphi_o),
+      .seedc_o (seedc_o),
+      .rz_o    (rz_o),
+      .aux_o   (aux_o)
+  );
 
   // ==========================================================================
-  // TABLE READ
+  // FIT-CONSTANT RAMS
   // ==========================================================================
-  // The table word is read into a flop in every cycle. TBL_ADDR and TBL_SEL
-  // settle at least one cycle before the next access phase, so the flop
-  // always holds the addressed word when TBL_DATA is read.
-  logic  [     31:0] tbl_word;
-  logic  [     31:0] tbl_word_q;
-  logic  [      2:0] geom_layer;
-  logic  [      2:0] geom_module;
-  geom_t             geom_entry;
-  logic  [      2:0] rphi_layer;
-  logic  [      1:0] seedc_pair;
-  logic  [GridW-1:0] grid;
+  // A table 5 read starts in the setup phase, so that the RAM word is there
+  // in the access phase without a wait state. The bank is checked in the
+  // access phase, because it can become free in between. The fitter's read
+  // wins the port, and it only reads a bank that stays locked for both phases.
+  logic                                      fit_read;
+  logic                                      fit_read_q;
+  logic                                      fit_store;
+  logic       [   FitSlots-2:0][       31:0] stage_q;
+  logic       [    FitRamW-1:0]              store_data;
+  logic                                      fitc_bank_q;
+  logic       [NumBanksCfg-1:0][FitRamW-1:0] ram_rdata;
+  logic       [NumBanksCfg-1:0]              fitc_read;
+  logic       [NumBanksCfg-1:0]              ram_req;
+  logic       [NumBanksCfg-1:0]              ram_we;
+  fitc_addr_t [NumBanksCfg-1:0]              ram_addr;
 
-  assign geom_layer  = tbl_addr_q[6:4];
-  assign geom_module = tbl_addr_q[3:1];
-  assign geom_entry  = geom_q[tbl_bank_q][geom_layer][geom_module];
-  assign rphi_layer  = tbl_addr_q[7:5];
-  assign seedc_pair  = tbl_addr_q[6:5];
-  assign grid        = tbl_addr_q[GridW-1:0];
-
-  always_comb begin
-    tbl_word = '0;
-    if (tbl_in_range) begin
-      unique case (tbl_table_q)
-        TblParam: tbl_word = param_q[tbl_bank_q][tbl_addr_q[4:0]];
-        TblGeom: begin
-          if (tbl_addr_q[0]) begin
-            tbl_word = 32'(geom_entry[$bits(geom_t)-1:32]);
-          end else begin
-            tbl_word = geom_entry[31:0];
-          end
-        end
-        TblRphi:  tbl_word = 32'(unsigned'(rphi_q[tbl_bank_q][rphi_layer][grid]));
-        TblSeed:  tbl_word = 32'(unsigned'(seedc_q[tbl_bank_q][seedc_pair][grid]));
-        default:  tbl_word = '0;
-      endcase
-    end
-  end
+  assign fit_read   = setup && !pwrite_i && sel_tbl_data && tbl_fit && tbl_in_range;
+  assign fit_store  = tbl_write && tbl_fit && fit_slot_q == FitSlotW'(FitSlots - 1);
+  assign store_data = {pwdata_i, stage_q};
 
   always_ff @(posedge clk_i) begin
-    tbl_word_q <= tbl_word;
-  end
-
-  // ==========================================================================
-  // PARAMETER DECODE
-  // ==========================================================================
-  for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_params
-    logic [ParamWords-1:0][31:0] word;
-    logic [           6:0]       win_raw;
-
-    assign word    = param_q[bank];
-    assign win_raw = word[ParWin][6:0];
-
-    always_comb begin
-      params_o[bank].pair_enable = word[ParPairEnable][NumPairs-1:0];
-      for (int unsigned pair = 0; pair < NumPairs; pair++) begin
-        params_o[bank].seed_win[pair] = word[ParSeedWin0+pair][15:0];
-      end
-
-      // W_IN above the specified maximum acts as the maximum
-      params_o[bank].win_in        = (win_raw > 7'(WinMax)) ? 7'(WinMax) : win_raw;
-
-      params_o[bank].nhit_high     = word[ParHitThresh][2:0];
-      params_o[bank].nhit_low      = word[ParHitThresh][6:4];
-      params_o[bank].pt_half_width = word[ParHitThresh][12:8];
-      params_o[bank].n_shared      = word[ParShared][2:0];
-      params_o[bank].z0_min        = word[ParZ0Min][ZW-1:0];
-      params_o[bank].z0_max        = word[ParZ0Max][ZW-1:0];
-      params_o[bank].sector_width  = word[ParSector][PhiW-1:0];
-      params_o[bank].home_lo       = word[ParHomeLo][PhiW-1:0];
-      params_o[bank].home_hi       = word[ParHomeHi][PhiW-1:0];
-      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-        params_o[bank].tol[layer]       = word[ParTol0+layer][TolW-1:0];
-        params_o[bank].max_width[layer] = word[ParMaxW0+layer][TolW-1:0];
+    for (int unsigned slot = 0; slot < FitSlots - 1; slot++) begin
+      if (tbl_write && tbl_fit && fit_slot_q == FitSlotW'(slot)) begin
+        stage_q[slot] <= pwdata_i;
       end
     end
   end
 
-  assign geom_o  = geom_q;
-  assign rphi_o  = rphi_q;
-  assign seedc_o = seedc_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_read_q  <= 1'b0;
+      fitc_bank_q <= 1'b0;
+    end else begin
+      fit_read_q <= fit_read && !fitc_read[tbl_bank_q];
+      if (fitc_req_i.valid) begin
+        fitc_bank_q <= fitc_req_i.bank;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_fit_ram
+    logic apb_bank;
+
+    assign apb_bank = tbl_bank_q == 1'(bank);
+    assign fitc_read[bank] = fitc_req_i.valid && fitc_req_i.bank == 1'(bank);
+    assign ram_req[bank] = fitc_read[bank] || (apb_bank && (fit_read || fit_store));
+    assign ram_we[bank] = apb_bank && fit_store && !fitc_read[bank];
+    assign ram_addr[bank] = fitc_read[bank] ? fitc_req_i.addr : FitcAddrW'(fit_row_q);
+
+    wac_ram_1rw #(
+        .Depth(FitRamWords),
+        .Width(FitRamW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[bank]),
+        .we_i   (ram_we[bank]),
+        .addr_i (ram_addr[bank]),
+        .wdata_i(store_data),
+        .rdata_o(ram_rdata[bank])
+    );
+  end
+
+  assign fitc_data_o = ram_rdata[fitc_bank_q];
 
   // ==========================================================================
   // COUNTERS
@@ -349,12 +312,16 @@ module wac_config
   // ==========================================================================
   logic [InFlightW-1:0] in_flight;
   logic                 switch_pending;
+  logic [         31:0] fit_word;
   logic [         31:0] rdata;
   logic                 error;
 
   assign in_flight      = (in_flight_i > 4'(MaxInFlight)) ? InFlightW'(MaxInFlight)
                                                           : in_flight_i[InFlightW-1:0];
   assign switch_pending = bank_busy_i[!active_bank_q];
+
+  // A bank that turned busy between the phases reads zero, like any refused read.
+  assign fit_word = (fit_read_q && !bank_locked) ? ram_rdata[tbl_bank_q][32*fit_slot_q+:32] : '0;
 
   always_comb begin
     rdata = '0;
@@ -378,7 +345,11 @@ module wac_config
       rdata[TblAddrW-1:0] = tbl_addr_q;
     end
     if (sel_tbl_data) begin
-      rdata = tbl_word_q;
+      if (tbl_fit) begin
+        rdata = fit_word;
+      end else if (tbl_in_range) begin
+        rdata = tbl_word;
+      end
     end
     if (sel_count) begin
       rdata = count_q[count_idx];
@@ -388,7 +359,7 @@ module wac_config
   assign error = !mapped
               || (pwrite_i && !strobe_ok)
               || (sel_tbl_data && !tbl_in_range)
-              || (sel_tbl_data && pwrite_i && bank_locked);
+              || (sel_tbl_data && (pwrite_i || tbl_fit) && bank_locked);
 
   assign prdata_o = rdata;
   assign pslverr_o = access && error;
@@ -407,14 +378,26 @@ module wac_config
   `WAC_ASSERT_KNOWN(PreadyKnown, pready_o)
   `WAC_ASSERT_KNOWN(PslverrKnown, pslverr_o)
   `WAC_ASSERT_KNOWN(ControlKnown, {enable_o, active_bank_o})
+  `WAC_ASSERT_KNOWN(FitcValidKnown, fitc_req_i.valid)
   `WAC_ASSERT(PenableNeedsPsel, penable_i |-> psel_i)
+  `WAC_ASSERT(AccessAfterSetup, access |-> $past(setup || (psel_i && penable_i && !pready_o)))
   `WAC_ASSERT(InFlightRange, in_flight_i <= 4'(MaxInFlight))
   `WAC_ASSERT_NEVER(ActiveBankWrite, tbl_write && enable_q && tbl_bank_q == active_bank_q)
   `WAC_ASSERT_NEVER(BusyBankWrite, tbl_write && bank_busy_i[tbl_bank_q])
   `WAC_ASSERT_NEVER(ErrorWrites, tbl_write && pslverr_o)
   `WAC_ASSERT(TblAddrAdvance, access && sel_tbl_data |=> tbl_addr_q == $past(tbl_addr_q) + 1'b1)
+  `WAC_ASSERT(FitSplit, TblAddrW'(fit_row_q * FitSlots) + TblAddrW'(fit_slot_q) == tbl_addr_q
+                        && fit_slot_q < FitSlotW'(FitSlots))
   `WAC_ASSERT(BankSwitch, switch_write |=> active_bank_q != $past(active_bank_q))
+  `WAC_ASSERT(FitcBankBusy, fitc_req_i.valid |-> bank_busy_i[fitc_req_i.bank])
+  `WAC_ASSERT(FitcAddrRange, fitc_req_i.valid |-> fitc_req_i.addr < FitcAddrW'(FitRamWords))
+  `WAC_ASSERT_NEVER(FitcMeetsStore, fit_store && fitc_read[tbl_bank_q])
+  `WAC_ASSERT(FitcReadLocked, fit_read && fitc_read[tbl_bank_q] |=> bank_locked)
+  `WAC_ASSERT(FitReadStarted, access && !pwrite_i && sel_tbl_data && tbl_fit && tbl_in_range
+                              && !bank_locked |-> fit_read_q)
   `WAC_COVER(TableWrite, tbl_write)
+  `WAC_COVER(FitStore, fit_store)
+  `WAC_COVER(FitRead, access && fit_read_q && !pslverr_o)
   `WAC_COVER(RefusedBusyWrite, write_access && sel_tbl_data && bank_busy_i[tbl_bank_q])
   `WAC_COVER(CounterSaturates, count_q[CntLost] == '1)
   // verilog_format: on

@@ -30,27 +30,32 @@
 #define WAC_TBL_SEL_BANK           0x00000100u
 #define WAC_TBL_SEL(table, bank)   (((unsigned)(table) & WAC_TBL_SEL_TABLE_MASK) | \
                                     ((bank) ? WAC_TBL_SEL_BANK : 0u))
-#define WAC_TBL_ADDR_MASK          0x000003FFu
+#define WAC_TBL_ADDR_MASK          0x000007FFu
 
 /* TABLE NUMBERS AND SIZES */
 #define WAC_TBL_PARAM   0u
 #define WAC_TBL_GEOM    1u
 #define WAC_TBL_RPHI    2u
 #define WAC_TBL_SEED    3u
-#define WAC_TBL_RZ      4u  /* not built, access gives PSLVERR */
-#define WAC_TBL_FIT     5u  /* not built, access gives PSLVERR */
-#define WAC_TBL_CHI2    6u  /* not built, access gives PSLVERR */
+#define WAC_TBL_RZ      4u
+#define WAC_TBL_FIT     5u  /* RAM, no access to a bank in use */
+#define WAC_TBL_AUX     6u
 
 #define WAC_PARAM_WORDS 32u
 #define WAC_GEOM_WORDS  96u
 #define WAC_RPHI_WORDS  192u
 #define WAC_SEED_WORDS  96u
+#define WAC_RZ_WORDS    192u
+#define WAC_FIT_WORDS   1056u
+#define WAC_AUX_WORDS   96u
 
 #define WAC_NUM_BANKS   2u
 #define WAC_NUM_LAYERS  6u
 #define WAC_NUM_MODULES 8u
 #define WAC_NUM_GRID    32u
 #define WAC_NUM_PAIRS   3u
+#define WAC_NUM_REGIONS 4u
+#define WAC_NUM_FIT_MASKS 22u
 
 /* PARAMETER WORDS */
 #define WAC_PAR_PAIR_ENABLE       0u
@@ -65,7 +70,7 @@
 #define WAC_PAR_HOME_HI           11u
 #define WAC_PAR_TOL(layer)        (12u + (unsigned)(layer))
 #define WAC_PAR_MAX_WIDTH(layer)  (18u + (unsigned)(layer))
-#define WAC_PAR_PT_THRESH(k)      (24u + (unsigned)(k))  /* selector, not built */
+#define WAC_PAR_PT_LIMIT(side, level) (24u + 4u * (unsigned)(side) + (unsigned)(level))
 
 /* PARAMETER FIELDS */
 #define WAC_PAR_PAIR_P0              0x00000001u
@@ -85,7 +90,7 @@
 #define WAC_PAR_PHI_MASK             0x0000FFFFu  /* sector width, home_lo, home_hi */
 #define WAC_PAR_TOL_MASK             0x00000FFFu
 #define WAC_PAR_MAX_WIDTH_MASK       0x00000FFFu
-#define WAC_PAR_PT_THRESH_MASK       0x0003FFFFu
+#define WAC_PAR_PT_LIMIT_MASK        0x0003FFFFu  /* |rho|, 2^-20 per metre */
 
 /* GEOMETRY ENTRIES */
 #define WAC_GEOM_ENTRY(layer, module) (WAC_NUM_MODULES * (unsigned)(layer) + (unsigned)(module))
@@ -106,7 +111,43 @@
 /* LANE CONSTANTS */
 #define WAC_RPHI_WORD(layer, grid) (WAC_NUM_GRID * (unsigned)(layer) + (unsigned)(grid))
 #define WAC_SEED_WORD(pair, grid)  (WAC_NUM_GRID * (unsigned)(pair) + (unsigned)(grid))
-#define WAC_CONST_MASK             0x0000FFFFu  /* signed 16 bits */
+#define WAC_RZ_WORD(layer, grid)   (WAC_NUM_GRID * (unsigned)(layer) + (unsigned)(grid))
+#define WAC_CONST_MASK             0x0000FFFFu  /* signed 16 bits, phi units or mm */
+
+/* FIT CONSTANTS, TABLE 5 */
+/* Entry 22 region + rank of the mask among the masks with at least four
+   layers. A RAM word is stored when the sixth word of its half (j = 5 or
+   11) is written, so each half must be written in order. */
+#define WAC_FIT_ENTRY_WORDS        12u
+#define WAC_FIT_ENTRY(region, rank) (WAC_NUM_FIT_MASKS * (unsigned)(region) + (unsigned)(rank))
+#define WAC_FIT_WORD(entry, j)     (WAC_FIT_ENTRY_WORDS * (unsigned)(entry) + (unsigned)(j))
+#define WAC_FIT_A(layer)           ((unsigned)(layer) / 2u)       /* phi0 */
+#define WAC_FIT_B(layer)           (3u + (unsigned)(layer) / 2u)  /* rho */
+#define WAC_FIT_C(layer)           (6u + (unsigned)(layer) / 2u)  /* z0 */
+#define WAC_FIT_D(layer)           (9u + (unsigned)(layer) / 2u)  /* cot(theta) */
+#define WAC_FIT_SHIFT(layer)       (16u * ((unsigned)(layer) & 1u))
+#define WAC_FIT_COEF_MASK          0x0000FFFFu  /* signed 16 bits */
+
+/* FIT AUXILIARY, TABLE 6 */
+#define WAC_AUX_RHO(grid)              (0u + (unsigned)(grid))
+#define WAC_AUX_COT(grid)              (32u + (unsigned)(grid))
+#define WAC_AUX_LEVER(layer)           (64u + (unsigned)(layer))
+#define WAC_AUX_WEIGHT(region, layer)  (70u + 6u * (unsigned)(region) + (unsigned)(layer))
+#define WAC_AUX_SHIFT                  94u
+
+#define WAC_AUX_GRID_MASK          0x0003FFFFu  /* signed, rho 2^-20 per m, cot 2^-16 */
+#define WAC_AUX_RPHI_MASK          0x0000FFFFu  /* lever and weight words */
+#define WAC_AUX_RPHI_SHIFT         0u
+#define WAC_AUX_RZ_MASK            0xFFFF0000u
+#define WAC_AUX_RZ_SHIFT           16u
+#define WAC_AUX_SHIFT_RHO_MASK     0x0000001Fu
+#define WAC_AUX_SHIFT_RHO_SHIFT    0u
+#define WAC_AUX_SHIFT_PHI0_MASK    0x00001F00u
+#define WAC_AUX_SHIFT_PHI0_SHIFT   8u
+#define WAC_AUX_SHIFT_COT_MASK     0x001F0000u
+#define WAC_AUX_SHIFT_COT_SHIFT    16u
+#define WAC_AUX_SHIFT_Z0_MASK      0x1F000000u
+#define WAC_AUX_SHIFT_Z0_SHIFT     24u
 
 /* COUNTERS */
 #define WAC_CNT_CLUSTER_TRUNC  0u
@@ -128,6 +169,9 @@
 #define WAC_CNT_SEL_DROP       16u
 #define WAC_CNT_LOST           17u
 #define WAC_CNT_EVENTS         18u
-#define WAC_NUM_COUNTERS       19u
+#define WAC_CNT_RZ_HIT_DROP    19u
+#define WAC_CNT_DUP_DROP       20u
+#define WAC_CNT_SEL_BELOW      21u
+#define WAC_NUM_COUNTERS       22u
 
 #endif

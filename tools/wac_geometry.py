@@ -31,6 +31,7 @@ PT_THRESHOLD_GEV = 3.0
 RHO_MAX = 0.3 * FIELD_T / (2.0 * PT_THRESHOLD_GEV)
 NUM_GRID = 32
 COT_MAX = 1.2
+Z_TOL_EXTRA_MM = 2
 SPACING = 2.0 * RHO_MAX / 31.0
 R_REF_MM = 625.0
 TOL_EXTRA = 8
@@ -83,6 +84,13 @@ def phi_origin(sector, layer, module):
 def tolerance(layer):
     need = abs(RADII_MM[layer] - R_REF_MM) / 1000.0 * SPACING / 2.0 * PHI_SCALE
     return math.ceil(need) + TOL_EXTRA
+
+
+def z_tolerance(layer):
+    """z widening in mm that covers half the cot(theta) grid spacing between a
+    layer and the reference radius, plus 2 mm for rounding."""
+    need = abs(RADII_MM[layer] - R_REF_MM) * COT_MAX / (NUM_GRID - 1)
+    return math.ceil(need) + Z_TOL_EXTRA_MM
 
 
 def max_width(layer):
@@ -167,3 +175,62 @@ def split_strip(layer, global_strip):
     sector = np.floor_divide(global_strip, per_sector)
     within = global_strip - sector * per_sector
     return sector, within // STRIPS, within % STRIPS
+
+
+# SELECTOR LIMITS
+PT_LIMITS_GEV = (3.0, 5.0, 8.0, 12.0)  # levels 0 to 3, both charges
+RHO_SCALE = 2.0 ** 20
+
+
+def pt_limit(pt_gev):
+    return rnd(0.3 * FIELD_T / (2.0 * pt_gev) * RHO_SCALE)
+
+
+# FIT MODEL
+NUM_REGIONS = 4
+REGION_POINTS = NUM_GRID // NUM_REGIONS
+COEF_BITS = 16
+RZ_UNIT_MM = 0.5  # r-z residuals are z_lo + z_hi, so 0.5 mm per unit
+FIT_MASKS = tuple(mask for mask in range(1 << NUM_LAYERS) if bin(mask).count("1") >= 4)
+
+
+def fit_entry(mask, region):
+    return len(FIT_MASKS) * region + FIT_MASKS.index(mask)
+
+
+def region_cot(region):
+    return cot_grid(region * REGION_POINTS + (REGION_POINTS - 1) / 2.0)
+
+
+# A two-strip cluster, uniform over its width
+def sigma_rphi(layer):
+    return 2.0 * pitch_fixed(layer) / 256.0 / math.sqrt(12.0)
+
+
+# One z segment, uniform over its length, widened for multiple scattering at
+# the region centre
+def sigma_rz(layer, region):
+    del layer
+    sigma_mm = SEG_LEN_MM / math.sqrt(12.0) * math.sqrt(1.0 + region_cot(region) ** 2)
+    return sigma_mm / RZ_UNIT_MM
+
+
+# Model matrices and weights of the linearised fit of one mask and region.
+# Columns are (dphi0, drho) in r-phi and (dz0, dcot) in r-z, in the units of
+# the track beat, and layers outside the mask have weight zero.
+def fit_model(mask, region):
+    r_m = np.array(RADII_MM) / 1000.0
+    r_mm = np.array(RADII_MM)
+    in_mask = np.array([(mask >> layer) & 1 for layer in range(NUM_LAYERS)], dtype=float)
+    model_rphi = np.column_stack((np.ones(NUM_LAYERS), r_m / 16.0))
+    model_rz = np.column_stack((np.full(NUM_LAYERS, 1.0 / 32.0), 2.0 * r_mm / 65536.0))
+    weight_rphi = in_mask / np.array([sigma_rphi(layer) for layer in range(NUM_LAYERS)]) ** 2
+    weight_rz = in_mask / np.array([sigma_rz(layer, region)
+                                    for layer in range(NUM_LAYERS)]) ** 2
+    return model_rphi, weight_rphi, model_rz, weight_rz
+
+
+# Weighted least-squares solution matrix, rows per parameter, columns per layer
+def fit_solution(model, weight):
+    normal = model.T @ (weight[:, None] * model)
+    return np.linalg.solve(normal, model.T * weight)

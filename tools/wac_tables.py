@@ -23,8 +23,11 @@ def param_words():
     words[10] = geo.HOME_LO
     words[11] = geo.HOME_HI
     for layer in range(geo.NUM_LAYERS):
-        words[12 + layer] = geo.tolerance(layer)
+        words[12 + layer] = geo.tolerance(layer) | (geo.z_tolerance(layer) << 16)
         words[18 + layer] = geo.max_width(layer)
+    for side in range(2):
+        for level, pt_gev in enumerate(geo.PT_LIMITS_GEV):
+            words[24 + 4 * side + level] = geo.pt_limit(pt_gev)
     return words
 
 
@@ -54,6 +57,66 @@ def rz_words():
             for layer in range(geo.NUM_LAYERS) for t in range(geo.NUM_GRID)]
 
 
+# FIT TABLES
+# Solution rows of every entry, in the order phi0, rho, z0, cot
+def fit_solutions():
+    rows = np.zeros((4, geo.NUM_REGIONS * len(geo.FIT_MASKS), geo.NUM_LAYERS))
+    for region in range(geo.NUM_REGIONS):
+        for mask in geo.FIT_MASKS:
+            entry = geo.fit_entry(mask, region)
+            model_rphi, weight_rphi, model_rz, weight_rz = geo.fit_model(mask, region)
+            rows[0:2, entry] = geo.fit_solution(model_rphi, weight_rphi)
+            rows[2:4, entry] = geo.fit_solution(model_rz, weight_rz)
+    return rows
+
+
+# Largest shift that keeps every coefficient of a parameter in 16 signed bits
+def coef_shift(rows):
+    limit = 1 << (geo.COEF_BITS - 1)
+    shift = 0
+    while shift < 31:
+        scaled = np.floor(rows * 2.0 ** (shift + 1) + 0.5)
+        if scaled.min() < -limit or scaled.max() > limit - 1:
+            break
+        shift += 1
+    return shift
+
+
+def fit_shifts():
+    return [coef_shift(rows) for rows in fit_solutions()]
+
+
+def fit_words():
+    rows = fit_solutions()
+    coef = np.stack([np.floor(rows[k] * 2.0 ** shift + 0.5).astype(np.int64)
+                     for k, shift in enumerate(fit_shifts())])
+    words = []
+    for entry in range(coef.shape[1]):
+        for param in (0, 1, 2, 3):
+            for j in range(geo.NUM_LAYERS // 2):
+                low, high = coef[param, entry, 2 * j] & 0xFFFF, coef[param, entry, 2 * j + 1] & 0xFFFF
+                words.append(int(high) << 16 | int(low))
+    return words
+
+
+def aux_words():
+    words = [0] * 96
+    for point in range(geo.NUM_GRID):
+        words[point] = geo.rnd(geo.rho_grid(point) * geo.RHO_SCALE) & 0x3FFFF
+        words[32 + point] = geo.rnd(geo.cot_grid(point) * 65536.0) & 0x3FFFF
+    for layer in range(geo.NUM_LAYERS):
+        lever_rphi = geo.rnd(geo.RADII_MM[layer] / 1000.0 * 4096.0)
+        lever_rz = geo.rnd(2.0 * geo.RADII_MM[layer])
+        words[64 + layer] = (lever_rz & 0xFFFF) << 16 | (lever_rphi & 0xFFFF)
+        for region in range(geo.NUM_REGIONS):
+            weight_rphi = geo.rnd(2.0 ** 14 / geo.sigma_rphi(layer))
+            weight_rz = geo.rnd(2.0 ** 14 / geo.sigma_rz(layer, region))
+            words[70 + 6 * region + layer] = (weight_rz & 0xFFFF) << 16 | (weight_rphi & 0xFFFF)
+    shift_phi0, shift_rho, shift_z0, shift_cot = fit_shifts()
+    words[94] = shift_rho | shift_phi0 << 8 | shift_cot << 16 | shift_z0 << 24
+    return words
+
+
 def write_tables(out_dir, sector):
     os.makedirs(out_dir, exist_ok=True)
     images = {
@@ -62,6 +125,8 @@ def write_tables(out_dir, sector):
         "rphi": rphi_words(),
         "seed": seed_words(),
         "rz": rz_words(),
+        "fit": fit_words(),
+        "aux": aux_words(),
     }
     for name, words in images.items():
         with open(os.path.join(out_dir, name + ".hex"), "w") as handle:
