@@ -5,7 +5,7 @@ module wac_rphi
   import wac_pkg::*;
   import wac_rphi_pkg::*;
 #(
-    parameter int unsigned NumHyp    = 1,
+    parameter int unsigned NumHyp    = 2,
     parameter int unsigned FifoDepth = 128
 ) (
     input logic clk_i,
@@ -256,6 +256,7 @@ module wac_rphi
   // ==========================================================================
   flag_report_t flag_d;
   cnt_inc_t     cnt_inc_d;
+  int unsigned  drop_total;
 
   always_comb begin
     int unsigned third_count;
@@ -291,7 +292,8 @@ module wac_rphi
     cnt_inc_d[CntThirdHit] = CntIncW'(third_count);
     cnt_inc_d[CntCandDrop] = CntIncW'(cut_count);
     cnt_inc_d[CntXsecDrop] = CntIncW'(xsec_count);
-    cnt_inc_d[CntHypDrop]  = (drop_count > 2 ** CntIncW - 1) ? '1 : CntIncW'(drop_count);
+    cnt_inc_d[CntHypDrop]  = CntIncW'(drop_count);
+    drop_total             = drop_count;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,5 +335,8 @@ module wac_rphi
               (NumLanes)-1:0]] && (cand_o.phi0_min >= cand_o.phi0_max))
   `WAC_ASSERT_KNOWN(RphiCandValidKnown, cand_valid_o)
   `WAC_ASSERT_KNOWN(RphiFlagValidKnown, flag_o.valid)
+  // The first layer stage of a seed has one parent and drops at most one
+  // child, so a seed drops at most 13 and two seeds fit one increment.
+  `WAC_ASSERT(RphiDropCountFits, drop_total < 2 ** CntIncW)
 
 endmodule

@@ -5,7 +5,7 @@ module wac_rphi_accept
   import wac_pkg::*;
   import wac_rphi_pkg::*;
 #(
-    parameter int unsigned NumHyp = 1
+    parameter int unsigned NumHyp = 2
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -144,6 +144,7 @@ module wac_rphi_accept
     cand_d = '0;
     cand_d.seq = info_q2.seq;
     cand_d.bank = info_q2.bank;
+    cand_d.buffer = info_q2.buffer;
     cand_d.pair = info_q2.pair;
     cand_d.mask = hyp_q2.mask;
     cand_d.addr = hyp_q2.addr;

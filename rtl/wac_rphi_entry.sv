@@ -377,6 +377,7 @@ module wac_rphi_entry
     info_d                     = '0;
     info_d.seq                 = ctx8.seq;
     info_d.bank                = ctx8.bank;
+    info_d.buffer              = ctx8.buffer;
     info_d.pair                = ctx8.pair;
     info_d.base                = ctx8.base;
     info_d.high_pt             = high_pt_q[CtxDepth];

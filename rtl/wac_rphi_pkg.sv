@@ -61,6 +61,7 @@ package wac_rphi_pkg;
   // facts of one seed that travel beside its hypotheses
   typedef struct packed {
     seq_t                 seq;
+    buf_t                 buffer;
     logic                 bank;
     pair_e                pair;
     grid_t                base;
@@ -120,10 +121,10 @@ package wac_rphi_pkg;
   // whole table row so that the eight lanes share one shifter.
   // verilator lint_off UNUSEDSIGNAL
   function automatic const_t [NumLanes-1:0] lane_consts(const_t [NumGrid-1:0] row, grid_t base);
-    localparam int unsigned ShiftW = GridW + $clog2(ConstW);
-    logic [        ShiftW-1:0] amount;
+    localparam int unsigned AmountW = GridW + $clog2(ConstW);
+    logic [       AmountW-1:0] amount;
     logic [NumGrid*ConstW-1:0] shifted;
-    amount  = ShiftW'(base) << $clog2(ConstW);
+    amount  = AmountW'(base) << $clog2(ConstW);
     shifted = row >> amount;
     return shifted[NumLanes*ConstW-1:0];
   endfunction

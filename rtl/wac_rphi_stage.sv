@@ -6,7 +6,7 @@ module wac_rphi_stage
   import wac_rphi_pkg::*;
 #(
     parameter int unsigned Layer  = 0,
-    parameter int unsigned NumHyp = 1
+    parameter int unsigned NumHyp = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,8 +27,10 @@ module wac_rphi_stage
   localparam int unsigned NumKinds = 1 + NumRoadHits;  // skip, hit A, hit B
   localparam int unsigned NumChildren = NumHyp * NumKinds;
   localparam int unsigned RankW = $clog2(NumChildren);
+  localparam int unsigned ChildCountW = $clog2(NumChildren + 1);
 
   typedef logic [RankW-1:0] rank_t;
+  typedef logic [ChildCountW-1:0] child_count_t;
 
   // hit of this layer against the lane constants
   typedef struct packed {
@@ -41,22 +43,25 @@ module wac_rphi_stage
     phi0_t       width;   // trail - lead
   } lane_hit_t;
 
+  // lanes of a hit child whose bounds come from the hit
   typedef struct packed {
-    lanes_t mx;
-    lanes_t mn;
-  } bounds_t;
+    logic [NumLanes-1:0] raise;  // mx from the hit lead
+    logic [NumLanes-1:0] lower;  // mn from the hit trail
+  } take_t;
 
   typedef struct packed {
     hit_count_t        hits;
     lane_count_t       lives;
     phi0_t [1:0]       widest;  // widest interval of lanes 0 to 3 and 4 to 7
-    logic [HitAddrW:0] order;   // address of the hit taken, skip children last
+    logic [HitAddrW:0] order;   // address of the hit taken, skip children first
   } child_key_t;
 
   function automatic logic wider(phi0_t [1:0] a, phi0_t [1:0] b);
     return ((a[0] > b[0]) && (a[0] > b[1])) || ((a[1] > b[0]) && (a[1] > b[1]));
   endfunction
 
+  // Children are numbered parent by parent in rank order, so a full tie goes
+  // to the lower number.
   function automatic logic better(child_key_t a, logic a_alive, child_key_t b, logic b_alive,
                                   logic a_first);
     if (a_alive != b_alive) return a_alive;
@@ -106,73 +111,71 @@ module wac_rphi_stage
   // ==========================================================================
   // CYCLE 1: CHILD BOUNDS
   // ==========================================================================
-  // The new width is picked from four differences formed beside the
-  // max and min compares, so that one compare level fits the cycle.
-  bounds_t [NumChildren-1:0] child_d;
-  lanes_t [NumChildren-1:0]  child_width_d;
-  logic [NumChildren-1:0]    child_valid_d;
+  // A child's bounds are kept as a per-lane choice between its parent and the
+  // hit, which takes fewer flops than the bounds themselves. The new width is
+  // picked from four differences formed beside the compares, so that one
+  // compare level fits the cycle.
+  take_t  [     NumHyp-1:0][NumRoadHits-1:0] take_d;
+  lanes_t [NumChildren-1:0]                  width_d;
+  logic   [NumChildren-1:0]                  child_valid_d;
 
   always_comb begin
     for (int parent = 0; parent < NumHyp; parent++) begin
-      for (int kind = 0; kind < NumKinds; kind++) begin
-        int unsigned child;
-        child = parent * NumKinds + kind;
+      int unsigned skip;
+      skip                = parent * NumKinds;
+      child_valid_d[skip] = hyp_valid_i[parent];
+      for (int k = 0; k < NumLanes; k++) begin
+        width_d[skip][k] = hyp_i[parent].mn[k] - hyp_i[parent].mx[k];
+      end
 
-        if (kind == 0) begin
-          child_d[child].mx    = hyp_i[parent].mx;
-          child_d[child].mn    = hyp_i[parent].mn;
-          child_valid_d[child] = hyp_valid_i[parent];
-          for (int k = 0; k < NumLanes; k++) begin
-            child_width_d[child][k] = hyp_i[parent].mn[k] - hyp_i[parent].mx[k];
-          end
-        end else begin
-          int unsigned h;
-          h                    = kind - 1;
-          child_valid_d[child] = hyp_valid_i[parent] && hit_q1[h].usable;
-          for (int k = 0; k < NumLanes; k++) begin
-            logic raise;
-            logic lower;
-            raise = hit_q1[h].lead[k] > hyp_i[parent].mx[k];
-            lower = hit_q1[h].trail[k] < hyp_i[parent].mn[k];
-            child_d[child].mx[k] = raise ? hit_q1[h].lead[k] : hyp_i[parent].mx[k];
-            child_d[child].mn[k] = lower ? hit_q1[h].trail[k] : hyp_i[parent].mn[k];
-            case ({
-              lower, raise
-            })
-              2'b00:   child_width_d[child][k] = hyp_i[parent].mn[k] - hyp_i[parent].mx[k];
-              2'b01:   child_width_d[child][k] = hyp_i[parent].mn[k] - hit_q1[h].lead[k];
-              2'b10:   child_width_d[child][k] = hit_q1[h].trail[k] - hyp_i[parent].mx[k];
-              default: child_width_d[child][k] = hit_q1[h].width;
-            endcase
-          end
+      for (int h = 0; h < NumRoadHits; h++) begin
+        int unsigned child;
+        child                = skip + 1 + h;
+        child_valid_d[child] = hyp_valid_i[parent] && hit_q1[h].usable;
+        for (int k = 0; k < NumLanes; k++) begin
+          logic raise;
+          logic lower;
+          raise                      = hit_q1[h].lead[k] > hyp_i[parent].mx[k];
+          lower                      = hit_q1[h].trail[k] < hyp_i[parent].mn[k];
+          take_d[parent][h].raise[k] = raise;
+          take_d[parent][h].lower[k] = lower;
+          case ({
+            lower, raise
+          })
+            2'b00:   width_d[child][k] = hyp_i[parent].mn[k] - hyp_i[parent].mx[k];
+            2'b01:   width_d[child][k] = hyp_i[parent].mn[k] - hit_q1[h].lead[k];
+            2'b10:   width_d[child][k] = hit_q1[h].trail[k] - hyp_i[parent].mx[k];
+            default: width_d[child][k] = hit_q1[h].width;
+          endcase
         end
       end
     end
   end
 
-  bounds_t     [NumChildren-1:0] child_q2;
-  lanes_t      [NumChildren-1:0] child_width_q2;
-  logic        [NumChildren-1:0] child_valid_q2;
-  hyp_t        [     NumHyp-1:0] parent_q2;
-  lane_hit_t   [NumRoadHits-1:0] hit_q2;
-  drop_count_t                   drops_q2;
+  take_t       [     NumHyp-1:0][NumRoadHits-1:0] take_q2;
+  lanes_t      [NumChildren-1:0]                  width_q2;
+  logic        [NumChildren-1:0]                  child_valid_q2;
+  hyp_t        [     NumHyp-1:0]                  parent_q2;
+  lane_hit_t   [NumRoadHits-1:0]                  hit_q2;
+  drop_count_t                                    drops_q2;
 
   always_ff @(posedge clk_i) begin
-    child_q2       <= child_d;
-    child_width_q2 <= child_width_d;
-    parent_q2      <= hyp_i;
-    hit_q2         <= hit_q1;
-    drops_q2       <= drops_i;
+    take_q2   <= take_d;
+    width_q2  <= width_d;
+    parent_q2 <= hyp_i;
+    hit_q2    <= hit_q1;
+    drops_q2  <= drops_i;
   end
 
   // ==========================================================================
-  // CYCLE 2: CHILD KEYS
+  // CYCLE 2: CHILD KEYS AND DROPS
   // ==========================================================================
-  child_key_t [NumChildren-1:0]      key_d;
-  logic       [NumChildren-1:0]      alive_d;
+  child_key_t  [NumChildren-1:0]      key_d;
+  logic        [NumChildren-1:0]      alive_d;
+  drop_count_t                        drops_d;
   // Only the value of the widest lane is needed for the ranking.
   // verilator lint_off UNUSEDSIGNAL
-  pick_t      [NumChildren-1:0][1:0] widest;
+  pick_t       [NumChildren-1:0][1:0] widest;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -183,42 +186,56 @@ module wac_rphi_stage
         child = parent * NumKinds + kind;
 
         for (int k = 0; k < NumLanes; k++) begin
-          live[k] = !child_width_q2[child][k][Phi0W-1];
+          live[k] = !width_q2[child][k][Phi0W-1];
         end
         alive_d[child]     = child_valid_q2[child] && (|live);
         key_d[child].lives = count_lanes(live);
         key_d[child].hits  = count_hits(parent_q2[parent].mask) + hit_count_t'(kind != 0);
-        key_d[child].order = (kind == 0) ? {1'b1, hit_addr_t'(0)} : {1'b0, hit_q2[kind-1].addr};
+        // A skip child ties with a hit child only when its parent has one hit
+        // more and so ranks higher, which puts the skip child first.
+        key_d[child].order = (kind == 0) ? '0 : {1'b1, hit_q2[kind-1].addr};
         for (int group = 0; group < 2; group++) begin
-          widest[child][group]       = pick4(child_width_q2[child][group*4+:4], '1, 1'b1);
+          widest[child][group]       = pick4(width_q2[child][group*4+:4], '1, 1'b1);
           key_d[child].widest[group] = widest[child][group].value;
         end
       end
     end
   end
 
-  bounds_t     [NumChildren-1:0] child_q3;
-  child_key_t  [NumChildren-1:0] key_q3;
-  logic        [NumChildren-1:0] alive_q3;
-  hyp_t        [     NumHyp-1:0] parent_q3;
-  lane_hit_t   [NumRoadHits-1:0] hit_q3;
-  drop_count_t                   drops_q3;
+  // Every live child beyond the kept ones is dropped, whatever its rank.
+  always_comb begin
+    child_count_t alive_count;
+    child_count_t dropped;
+
+    alive_count = '0;
+    for (int child = 0; child < NumChildren; child++) begin
+      alive_count += child_count_t'(alive_d[child]);
+    end
+    dropped = (alive_count > child_count_t'(NumHyp)) ? alive_count - child_count_t'(NumHyp) : '0;
+    drops_d = drops_q2 + drop_count_t'(dropped);
+  end
+
+  take_t       [     NumHyp-1:0][NumRoadHits-1:0] take_q3;
+  child_key_t  [NumChildren-1:0]                  key_q3;
+  logic        [NumChildren-1:0]                  alive_q3;
+  hyp_t        [     NumHyp-1:0]                  parent_q3;
+  lane_hit_t   [NumRoadHits-1:0]                  hit_q3;
+  drop_count_t                                    drops_q3;
 
   always_ff @(posedge clk_i) begin
-    child_q3  <= child_q2;
+    take_q3   <= take_q2;
     key_q3    <= key_d;
     parent_q3 <= parent_q2;
     hit_q3    <= hit_q2;
-    drops_q3  <= drops_q2;
+    drops_q3  <= drops_d;
   end
 
   // ==========================================================================
   // CYCLE 3: RANKING AND SELECTION
   // ==========================================================================
-  rank_t       [NumChildren-1:0] rank;
-  logic        [     NumHyp-1:0] hyp_valid_d;
-  hyp_t        [     NumHyp-1:0] hyp_d;
-  drop_count_t                   drops_d;
+  rank_t [NumChildren-1:0] rank;
+  logic  [     NumHyp-1:0] hyp_valid_d;
+  hyp_t  [     NumHyp-1:0] hyp_d;
 
   always_comb begin
     logic [NumChildren-1:0][NumChildren-1:0] beats;
@@ -252,9 +269,15 @@ module wac_rphi_stage
         if (rank[child] == rank_t'(slot)) begin
           hyp_valid_d[slot] = alive_q3[child];
           hyp_d[slot]       = parent_q3[parent];
-          hyp_d[slot].mx    = child_q3[child].mx;
-          hyp_d[slot].mn    = child_q3[child].mn;
           if (kind != 0) begin
+            for (int k = 0; k < NumLanes; k++) begin
+              if (take_q3[parent][kind-1].raise[k]) begin
+                hyp_d[slot].mx[k] = hit_q3[kind-1].lead[k];
+              end
+              if (take_q3[parent][kind-1].lower[k]) begin
+                hyp_d[slot].mn[k] = hit_q3[kind-1].trail[k];
+              end
+            end
             hyp_d[slot].mask[Layer]  = 1'b1;
             hyp_d[slot].addr[Layer]  = hit_q3[kind-1].addr;
             hyp_d[slot].point[Layer] = hit_q3[kind-1].point;
@@ -265,21 +288,9 @@ module wac_rphi_stage
     end
   end
 
-  // With one hypothesis the dropped children are not counted.
-  always_comb begin
-    int unsigned dropped;
-    dropped = 0;
-    for (int child = 0; child < NumChildren; child++) begin
-      if ((NumHyp > 1) && alive_q3[child] && (rank[child] >= rank_t'(NumHyp))) begin
-        dropped++;
-      end
-    end
-    drops_d = (32'(drops_q3) + dropped > 2 ** DropW - 1) ? '1 : drops_q3 + drop_count_t'(dropped);
-  end
-
   always_ff @(posedge clk_i) begin
     hyp_o   <= hyp_d;
-    drops_o <= drops_d;
+    drops_o <= drops_q3;
   end
 
   // ==========================================================================
@@ -314,5 +325,13 @@ module wac_rphi_stage
 
   `WAC_ASSERT_NEVER(StageDeadHypothesis, |(hyp_valid_o & ~hyp_live))
   `WAC_ASSERT(StageHypOrder, hyp_valid_o[0] || !(|hyp_valid_o))
+  `WAC_ASSERT(StageDropsNoWrap, drops_d >= drops_q2)
+
+  // Two kept hypotheses are different paths through the layers.
+  for (genvar slot = 1; slot < NumHyp; slot++) begin : gen_distinct
+    `WAC_ASSERT(StageHypDistinct,
+                hyp_valid_o[slot] |-> (hyp_o[slot].mask != hyp_o[0].mask)
+                || (hyp_o[slot].addr != hyp_o[0].addr))
+  end
 
 endmodule

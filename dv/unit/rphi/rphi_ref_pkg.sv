@@ -219,12 +219,16 @@ package rphi_ref_pkg;
   // ==========================================================================
   // REFERENCE MODEL
   // ==========================================================================
+  int num_hyp = 2;  // hypotheses kept per stage
+
   typedef struct {
-    bit    has_cand;           // a candidate reaches the cap
+    bit    has_cand;             // a candidate reaches the cap
     cand_t cand;
     bit    xsec_drop;
     bit    redundant;
-    int    third;              // layers with a third overlapping hit
+    int    third;                // layers with a third overlapping hit
+    int    drops;                // live children not kept, over all stages
+    int    drops_at[NumLayers];
     bit    road[NumLayers];
     int    lookup[NumLayers];
   } outcome_t;
@@ -235,6 +239,8 @@ package rphi_ref_pkg;
     bit live[NumLanes];
     bit mask[NumLayers];
     int addr[NumLayers];
+    int taken;            // address taken at this layer, -1 for a skip
+    int parent;           // rank of the parent
   } model_hyp_t;
 
   function automatic int lane_const(int bank, int layer, int grid);
@@ -275,12 +281,14 @@ package rphi_ref_pkg;
     return best;
   endfunction
 
-  // Child ranking: more hits, more live lanes, narrower best lane, lower address.
-  function automatic bit ranks_before(model_hyp_t a, model_hyp_t b, int layer);
+  // Child ranking: more hits, more live lanes, narrower best lane, lower
+  // address of the hit taken when both took one, better-ranked parent.
+  function automatic bit ranks_before(model_hyp_t a, model_hyp_t b);
     if (hit_count(a) != hit_count(b)) return hit_count(a) > hit_count(b);
     if (live_count(a) != live_count(b)) return live_count(a) > live_count(b);
     if (best_width(a) != best_width(b)) return best_width(a) < best_width(b);
-    return a.addr[layer] < b.addr[layer];
+    if (a.taken >= 0 && b.taken >= 0 && a.taken != b.taken) return a.taken < b.taken;
+    return a.parent < b.parent;
   endfunction
 
   function automatic bit hit_reaches(int addr, src_e src, int home_end, src_e side);
@@ -292,6 +300,7 @@ package rphi_ref_pkg;
   function automatic outcome_t model_seed(seed_t seed);
     outcome_t   out;
     model_hyp_t hyp;
+    model_hyp_t hyps       [        $];
     params_t    p;
     int         bank;
     int         buffer;
@@ -377,62 +386,98 @@ package rphi_ref_pkg;
       hyp.addr[layer] = (layer == inner) ? int'(seed.inner_addr)
                       : (layer == anchor) ? int'(seed.anchor_addr) : 0;
     end
+    hyp.taken  = -1;
+    hyp.parent = 0;
+    hyps.push_back(hyp);
 
     for (int layer = 0; layer < NumLayers; layer++) begin
-      model_hyp_t best;
-      int         taken[2];
+      model_hyp_t children[$];
+      model_hyp_t ranked  [$];
+      int         taken   [2];
 
       if (layer == inner || layer == anchor) continue;
-      best     = hyp;
       taken[0] = hit_a[layer];
       taken[1] = hit_b[layer];
-      foreach (taken[h]) begin
-        model_hyp_t child;
-        hit_t       hit;
-        bit         alive;
-        if (taken[h] < 0) continue;
-        hit   = store[buffer][layer][taken[h]];
-        child = hyp;
-        alive = 0;
-        for (int k = 0; k < NumLanes; k++) begin
-          int s;
-          s             = lane_const(bank, layer, int'(seed.base) + k);
-          child.mx[k]   = max(hyp.mx[k], int'(hit.lead) - s);
-          child.mn[k]   = min(hyp.mn[k], int'(hit.trail) - s);
-          child.live[k] = hyp.live[k] && (child.mn[k] - child.mx[k] >= 0);
-          alive |= child.live[k];
+      foreach (hyps[p]) begin
+        model_hyp_t skip;
+        skip        = hyps[p];
+        skip.taken  = -1;
+        skip.parent = p;
+        children.push_back(skip);
+        foreach (taken[h]) begin
+          model_hyp_t child;
+          hit_t       hit;
+          bit         alive;
+          if (taken[h] < 0) continue;
+          hit   = store[buffer][layer][taken[h]];
+          child = hyps[p];
+          alive = 0;
+          for (int k = 0; k < NumLanes; k++) begin
+            int s;
+            s             = lane_const(bank, layer, int'(seed.base) + k);
+            child.mx[k]   = max(hyps[p].mx[k], int'(hit.lead) - s);
+            child.mn[k]   = min(hyps[p].mn[k], int'(hit.trail) - s);
+            child.live[k] = hyps[p].live[k] && (child.mn[k] - child.mx[k] >= 0);
+            alive |= child.live[k];
+          end
+          if (!alive) continue;
+          child.mask[layer] = 1;
+          child.addr[layer] = taken[h];
+          child.taken       = taken[h];
+          child.parent      = p;
+          children.push_back(child);
         end
-        if (!alive) continue;
-        child.mask[layer] = 1;
-        child.addr[layer] = taken[h];
-        if (ranks_before(child, best, layer)) best = child;
       end
-      hyp = best;
+
+      // selection sort by the ranking, then the best few are kept
+      while (children.size() > 0) begin
+        int best;
+        best = 0;
+        for (int i = 1; i < children.size(); i++) begin
+          if (ranks_before(children[i], children[best])) best = i;
+        end
+        ranked.push_back(children[best]);
+        children.delete(best);
+      end
+      hyps.delete();
+      foreach (ranked[i]) begin
+        if (i < num_hyp) hyps.push_back(ranked[i]);
+      end
+      out.drops_at[layer] = ranked.size() - hyps.size();
+      out.drops += out.drops_at[layer];
     end
 
-    // acceptance
+    // acceptance: the first qualifying hypothesis, best first
     begin
-      int nhits;
       int best_k;
       int half;
 
-      nhits  = hit_count(hyp);
       half   = int'(p.pt_half_width);
       best_k = -1;
-      for (int k = 0; k < NumLanes; k++) begin
-        int grid;
-        int threshold;
-        grid = int'(seed.base) + k;
-        threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
-        if (!hyp.live[k] || nhits < threshold) continue;
-        if (best_k < 0 || (hyp.mn[k] - hyp.mx[k]) > (hyp.mn[best_k] - hyp.mx[best_k])) best_k = k;
+      foreach (hyps[i]) begin
+        int nhits;
+        nhits = hit_count(hyps[i]);
+        for (int k = 0; k < NumLanes; k++) begin
+          int grid;
+          int threshold;
+          grid = int'(seed.base) + k;
+          threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
+          if (!hyps[i].live[k] || nhits < threshold) continue;
+          if (best_k < 0 || (hyps[i].mn[k] - hyps[i].mx[k]) > (hyps[i].mn[best_k] - hyps[i].mx[best_k]))
+            best_k = k;
+        end
+        if (best_k >= 0) begin
+          hyp = hyps[i];
+          break;
+        end
       end
       if (best_k < 0) return out;
 
-      out.cand      = '0;
-      out.cand.seq  = seed.seq;
-      out.cand.bank = seed.bank;
-      out.cand.pair = seed.pair;
+      out.cand        = '0;
+      out.cand.seq    = seed.seq;
+      out.cand.buffer = seed.buffer;
+      out.cand.bank   = seed.bank;
+      out.cand.pair   = seed.pair;
       for (int layer = 0; layer < NumLayers; layer++) begin
         hit_t hit;
         if (!hyp.mask[layer]) continue;

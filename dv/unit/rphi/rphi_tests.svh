@@ -216,6 +216,117 @@ task automatic test_two_compatible();
   end_test("two_compatible");
 endtask
 
+// Hits of a P0 track on grid point 20 with only lane 4 live, placed by their
+// offsets from the track in every layer.
+function automatic void offset_hit(int layer, int lo, int hi);
+  int centre;
+  centre = 32768 + track_bend(layer, 20.0);
+  add_hit(layer, centre + lo, centre + hi);
+endfunction
+
+function automatic seed_t offset_seed(int seq, int buffer);
+  int centre [2];
+  centre[0] = 32768 + track_bend(0, 20.0);
+  centre[1] = 32768 + track_bend(5, 20.0);
+  return make_seed(seq, buffer, 0, PairP0, find_hit(buffer, 0, centre[0] - 100),
+                   find_hit(buffer, 5, centre[1] - 100), 16);
+endfunction
+
+// A narrow noise hit in layer 1 ranks above the true hit and leaves no lane
+// for the true hits of layers 2 to 4, so only the second hypothesis keeps
+// the track.
+task automatic test_second_hypothesis();
+  int       seq;
+  int       buffer;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test("second_hypothesis");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  offset_hit(0, -100, 100);
+  offset_hit(1, -100, 100);
+  offset_hit(1, 40, 80);
+  for (int layer = 2; layer <= 4; layer++) offset_hit(layer, -20, 20);
+  offset_hit(5, -100, 100);
+  store_event(buffer);
+
+  s       = offset_seed(seq, buffer);
+  num_hyp = 1;
+  out     = model_seed(s);
+  num_hyp = 2;
+  check(!out.has_cand, "one hypothesis loses the track");
+  out = add_one(s);
+  check(out.has_cand && out.cand.mask == 6'b111111, "second hypothesis keeps the track");
+  check(int'(out.cand.addr[1]) == find_hit(buffer, 1, 32768 + track_bend(1, 20.0) - 100),
+        "true layer-1 hit");
+  check(out.drops == 5, $sformatf("five children dropped (%0d)", out.drops));
+  end_test("second_hypothesis");
+endtask
+
+// Two hits fit both hypotheses in every layer, so the stages after the first
+// keep two of six live children. Both slots carry such seeds in one step.
+task automatic test_four_drops();
+  int       seq;
+  int       buffer;
+  seed_t    s;
+  outcome_t out;
+
+  begin_test("four_drops");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  for (int layer = 0; layer < NumLayers; layer++) begin
+    offset_hit(layer, -100, 100);
+    if (layer != 0) offset_hit(layer, -90, 90);
+  end
+  store_event(buffer);
+
+  s   = offset_seed(seq, buffer);
+  out = add_one(s);
+  check(out.drops_at[1] == 1, "one parent in the first stage");
+  check(out.drops_at[2] == 4 && out.drops_at[3] == 4 && out.drops_at[4] == 4,
+        $sformatf("four dropped per stage (%p)", out.drops_at));
+  check(out.has_cand && out.cand.mask == 6'b111111, "track found");
+  add_step(2'b11, s, s);
+  s.pair = PairP2;
+  s.anchor_addr = hit_addr_t'(find_hit(buffer, 4, 32768 + track_bend(4, 20.0) - 100));
+  s.anchor = store[buffer][4][s.anchor_addr];
+  out = add_one(s);
+  check(out.drops == 13 && out.redundant, "P2 seed drops as many and is redundant");
+  end_test("four_drops");
+endtask
+
+// In layer 4 the skip child of the first hypothesis ties with a hit child of
+// the second on hits, lanes and width. The first parent decides, and both
+// qualify, so the candidate is the skip child.
+task automatic test_skip_tie();
+  int       seq;
+  int       buffer;
+  outcome_t out;
+
+  begin_test("skip_tie");
+  seq    = new_seq();
+  buffer = seq % NumBufs;
+  clear_pending();
+  offset_hit(0, -100, 100);
+  offset_hit(1, -100, -10);
+  offset_hit(1, 10, 100);
+  offset_hit(2, -100, -60);
+  offset_hit(2, 10, 90);
+  offset_hit(3, 40, 60);
+  offset_hit(4, -90, -70);
+  offset_hit(5, -100, 100);
+  store_event(buffer);
+
+  out = add_one(offset_seed(seq, buffer));
+  check(out.has_cand && out.cand.mask == 6'b101111, "skip child of the first parent wins");
+  check(int'(out.cand.addr[1]) == find_hit(buffer, 1, 32768 + track_bend(1, 20.0) + 10),
+        "second layer-1 hit");
+  end_test("skip_tie");
+endtask
+
 task automatic test_thresholds();
   int     seq;
   int     buffer;
@@ -535,6 +646,9 @@ task automatic run_tests(string only);
   if (only == "" || only == "straddle") test_straddle();
   if (only == "" || only == "four_read") test_four_read();
   if (only == "" || only == "two_compatible") test_two_compatible();
+  if (only == "" || only == "second_hypothesis") test_second_hypothesis();
+  if (only == "" || only == "four_drops") test_four_drops();
+  if (only == "" || only == "skip_tie") test_skip_tie();
   if (only == "" || only == "thresholds") test_thresholds();
   if (only == "" || only == "redundancy") test_redundancy();
   if (only == "" || only == "ownership") test_ownership();

@@ -26,7 +26,7 @@ rtl=(
 )
 
 verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  -O2 -j "$(nproc)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -Wno-fatal -Wno-lint -Wno-style \
+  -O2 -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_rphi -Mdir "$build/obj" \
   +incdir+"$WAC_ROOT/rtl" +incdir+"$here" \
   "${rtl[@]/#/$WAC_ROOT/}" "$here/rphi_ref_pkg.sv" "$here/tb_rphi.sv" \

@@ -204,7 +204,9 @@ module tb_rphi;
     flags = '0;
     if (out.third > 0) flags.third_hit = 1'b1;
     if (out.xsec_drop) flags.xsec_drop = 1'b1;
+    if (out.drops > 0) flags.hyp_drop = 1'b1;
     count_expected[CntThirdHit] += out.third;
+    count_expected[CntHypDrop] += out.drops;
     count_expected[CntXsecDrop] += out.xsec_drop;
     if (out.has_cand) begin
       if (!cap_count.exists(seq)) cap_count[seq] = 0;
@@ -355,9 +357,10 @@ module tb_rphi;
 
     tests_run++;
     if (test_failures == 0) begin
-      $display("PASS rphi_%s (%0d candidates, %0d third hits, %0d cut, %0d xsec, FIFO peak %0d)",
-               name, received.size(), count_received[CntThirdHit], count_received[CntCandDrop],
-               count_received[CntXsecDrop], fifo_peak);
+      $display(
+          "PASS rphi_%s (%0d candidates, %0d third hits, %0d dropped hypotheses, %0d cut, %0d xsec, FIFO peak %0d)",
+          name, received.size(), count_received[CntThirdHit], count_received[CntHypDrop],
+          count_received[CntCandDrop], count_received[CntXsecDrop], fifo_peak);
     end else begin
       $display("FAIL rphi_%s", name);
       failures++;
