@@ -22,6 +22,7 @@ class wac_event_proc;
   int anchors_not_examined;
   wac_cand cands[$];  // accepted by r-phi, in candidate order
   wac_cand kept[$];  // past redundancy, ownership and the cap
+  wac_back back;  // r-z, kept list, fit and selection
 
   function new(wac_tables event_tables, int hyps);
     tables = event_tables;
@@ -42,6 +43,7 @@ class wac_event_proc;
       if (cand != null) cands.push_back(cand);
     end
     filter_candidates();
+    run_back();
   endfunction
 
   // ==========================================================================
@@ -153,13 +155,19 @@ class wac_event_proc;
   // ==========================================================================
   function void emit(wac_hit hit);
     int tol = tables.tolerance(hit.layer);
+    int z_tol = tables.z_tolerance(hit.layer);
     int offset = 0;
     int source = int'(hit.src);
+    int z_value;
 
     if (hit.src == SrcLeft) offset = -tables.sector_width();
     if (hit.src == SrcRight) offset = tables.sector_width();
     hit.lead = wrap16(hit.lead - tol + offset);
     hit.trail = wrap16(hit.trail + tol + offset);
+    z_value = hit.z_lo - z_tol;
+    hit.z_lo = int'(signed'(z_value[ZW-1:0]));
+    z_value = hit.z_hi + z_tol;
+    hit.z_hi = int'(signed'(z_value[ZW-1:0]));
 
     if (stream[hit.layer][source].size() > 0) begin
       int previous = stream[hit.layer][source][$].lead;
@@ -611,40 +619,56 @@ class wac_event_proc;
   endfunction
 
   // ==========================================================================
-  // TRACKS BEFORE THE FITTER
+  // R-Z, DUPLICATE REMOVAL, FIT AND SELECTION
   // ==========================================================================
-  function int num_tracks();
-    return min_int(kept.size(), MaxTracks);
+  function void run_back();
+    wac_track tracks[$];
+
+    back = new(tables);
+    foreach (kept[i]) begin
+      wac_track track = new();
+      track.from_cand(kept[i]);
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (track.mask[layer]) track.hit[layer] = store[layer][track.addr[layer]];
+      tracks.push_back(track);
+    end
+    back.run(tracks);
+    flags |= back.flags;
+    foreach (counts[i]) counts[i] += back.counts[i];
   endfunction
 
-  function beat_t track_beat(wac_cand cand);
-    beat_t beat = '0;
-    int phi0 = (cand.mx + cand.mn) >>> 1;
-    beat[127:124] = BeatTrack;
-    beat[105:88] = phi0[17:0];
-    beat[35:30] = cand.mask;
-    beat[26:22] = cand.lane[4:0];
-    return beat;
+  function int num_tracks();
+    return back.reported.size();
+  endfunction
+
+  function bit [6*NumClasses-1:0] class_counts();
+    return back.class_counts();
+  endfunction
+
+  function beat_t track_beat(int position);
+    return back.reported[position].beat();
   endfunction
 
   function void fill_result(wac_result res);
     res.tracks.delete();
-    for (int i = 0; i < num_tracks(); i++) begin
+    foreach (back.reported[i]) begin
+      wac_track track = back.reported[i];
       wac_track_info info = new();
-      info.beat = track_beat(kept[i]);
-      info.pair = kept[i].pair;
+      info.beat = track.beat();
+      info.pair = track.pair;
       for (int layer = 0; layer < NumLayers; layer++) begin
-        info.has_hit[layer] = kept[i].mask[layer];
+        info.has_hit[layer] = track.mask[layer];
         info.hit_word[layer] = '0;
         info.link[layer] = -1;
-        if (!kept[i].mask[layer]) continue;
-        info.hit_word[layer] = store[layer][kept[i].addr[layer]].word;
-        info.link[layer] = store[layer][kept[i].addr[layer]].link;
+        if (!track.mask[layer]) continue;
+        info.hit_word[layer] = track.hit[layer].word;
+        info.link[layer] = track.hit[layer].link;
       end
       res.tracks.push_back(info);
     end
     res.num_seeds = seeds.size();
     res.num_cands = kept.size();
-    res.flags = {1'b0, flags};
+    res.flags = flags;
+    res.class_count = back.class_count;
   endfunction
 endclass

@@ -28,7 +28,8 @@ class wac_frame;
   // Flags may still arrive after processing, so the header is rebuilt.
   function void update_header();
     if (expected == null || proc == null) return;
-    expected.header = make_header(tag, seq, 8'd0, proc.num_tracks(), flags | proc.flags);
+    expected.header = make_header(tag, seq, 8'd0, proc.num_tracks(), flags | proc.flags,
+                                  proc.class_counts());
   endfunction
 endclass
 
@@ -67,6 +68,7 @@ class wac_model;
   bit overrun_pending;
 
   wac_expected expected_queue[$];
+  wac_expected accepted_queue[$];  // accepted events from their t0, for the result buffers
 
   function new(int num_hyp = 1);
     hyp_limit = num_hyp;
@@ -100,6 +102,7 @@ class wac_model;
     early_pending = 1'b0;
     overrun_pending = 1'b0;
     expected_queue.delete();
+    accepted_queue.delete();
   endfunction
 
   function void count(counter_e counter, longint unsigned amount = 1);
@@ -333,6 +336,7 @@ class wac_model;
     frame.expected.seq = frame.seq;
     in_flight.push_back(frame);
     in_order.push_back(frame);
+    accepted_queue.push_back(frame.expected);
     return frame;
   endfunction
 
@@ -349,8 +353,11 @@ class wac_model;
     frame.proc = new(tables[frame.bank], hyp_limit);
     frame.proc.run(frame.words);
     foreach (counts[i]) counts[i] += frame.proc.counts[i];
-    for (int i = 0; i < frame.proc.num_tracks(); i++)
-      frame.expected.tracks.push_back(frame.proc.track_beat(frame.proc.kept[i]));
+    frame.expected.tables = tables[frame.bank];
+    foreach (frame.proc.back.reported[i]) begin
+      frame.expected.tracks.push_back(frame.proc.track_beat(i));
+      frame.expected.track_data.push_back(frame.proc.back.reported[i]);
+    end
     frame.update_header();
 
     while (in_order.size() > 0 && in_order[0].closed)

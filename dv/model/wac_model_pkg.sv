@@ -11,6 +11,7 @@ package wac_model_pkg;
 
   `include "wac_model_types.svh"
   `include "wac_model_tables.svh"
+  `include "wac_model_back.svh"
   `include "wac_model_event.svh"
   `include "wac_model_framing.svh"
   `include "wac_scoreboard.svh"

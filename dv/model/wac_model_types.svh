@@ -1,23 +1,26 @@
 // ============================================================================
 // HEADER FIELDS
 // ============================================================================
-localparam int HeaderFlagsLsb = 28;  // flags occupy header bits 45:28
-localparam int NumFlags = 18;
+localparam int HeaderFlagsLsb = 25;  // flags occupy header bits 45:25
+localparam int NumFlags = 21;
 
-// flag bits, counted from header bit 28
-localparam int FlagTrunc0 = 12;  // trunc[5:0] in 17:12
-localparam int FlagNbrTrunc = 11;
-localparam int FlagLateWord = 10;
-localparam int FlagOrderErr = 9;
-localparam int FlagEarlyPrev = 8;
-localparam int FlagOverrunPrev = 7;
-localparam int FlagNoTlast = 6;
-localparam int FlagSeedCut = 5;
-localparam int FlagSeedWide = 4;
-localparam int FlagThirdHit = 3;
-localparam int FlagCandCut = 2;
-localparam int FlagHypDrop = 1;
-localparam int FlagXsecDrop = 0;
+// flag bits, counted from header bit 25
+localparam int FlagTrunc0 = 15;  // trunc[5:0] in 20:15
+localparam int FlagNbrTrunc = 14;
+localparam int FlagLateWord = 13;
+localparam int FlagOrderErr = 12;
+localparam int FlagEarlyPrev = 11;
+localparam int FlagOverrunPrev = 10;
+localparam int FlagNoTlast = 9;
+localparam int FlagSeedCut = 8;
+localparam int FlagSeedWide = 7;
+localparam int FlagThirdHit = 6;
+localparam int FlagCandCut = 5;
+localparam int FlagHypDrop = 4;
+localparam int FlagXsecDrop = 3;
+localparam int FlagRzDrop = 2;
+localparam int FlagKeptCut = 1;
+localparam int FlagSelCut = 0;
 
 localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
 
@@ -30,13 +33,14 @@ typedef bit [OutW-1:0] beat_t;
 // Beats are built from explicit bit positions and not from the packed structs
 // of wac_pkg, so a format slip in either one shows up as a mismatch.
 function automatic beat_t make_header(bit [7:0] tag, bit [7:0] seq, bit [7:0] lost, int ntracks,
-                                      model_flags_t flags);
+                                      model_flags_t flags, bit [6*NumClasses-1:0] class_count = '0);
   beat_t beat = '0;
   beat[127:124] = BeatHeader;
   beat[123:116] = tag;
   beat[115:108] = seq;
   beat[107:100] = lost;
   beat[99:94] = 6'(ntracks);
+  beat[93:46] = class_count;
   beat[HeaderFlagsLsb+:NumFlags] = flags;
   return beat;
 endfunction
@@ -83,6 +87,9 @@ endfunction
 // ============================================================================
 // CONTRACT CLASSES
 // ============================================================================
+typedef class wac_tables;
+typedef class wac_track;
+
 class wac_expected;
   longint t0;
   longint release_cycle;
@@ -90,6 +97,9 @@ class wac_expected;
   bit [7:0] seq;
   bit [127:0] header;  // lost field zero
   bit [127:0] tracks[$];
+  wac_track track_data[$];  // the model's track behind each beat
+  wac_tables tables;  // the event's bank
+  int result_buffer = -1;  // -1 until taken, -2 when refused
 endclass
 
 class wac_event_words;
@@ -108,7 +118,8 @@ class wac_result;
   wac_track_info tracks[$];
   int num_seeds;
   int num_cands;  // candidates past redundancy, ownership and the cap
-  bit [18:0] flags;  // header flags in 17:0, bit 18 always zero
+  model_flags_t flags;  // header flags, bit 0 is header bit 25
+  int class_count[NumClasses];
 endclass
 
 // ============================================================================

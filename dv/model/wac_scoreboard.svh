@@ -14,9 +14,25 @@ class wac_scoreboard;
   bit lasts[$];
   int beat_index;
   bit waiting;  // a beat was presented and not taken in the previous cycle
+  beat_t taken_tracks[$];  // track beats of the current event taken so far
+
+  int free_buffers = NumResultBufs;
+  int events_refused;
+  longint unsigned counter_offset[NumCounters];
+
+  // A reset builds a new scoreboard, so the dump file is shared by all of them.
+  static int fit_dump;
+  static bit fit_dump_opened;
+  int fit_lines;
 
   function new(wac_model model);
+    string path;
     ref_model = model;
+    if (!fit_dump_opened && $value$plusargs("FIT_DUMP=%s", path)) begin
+      fit_dump_opened = 1'b1;
+      fit_dump = $fopen(path, "w");
+      if (fit_dump == 0) error(-1, $sformatf("cannot open the fit dump %s", path));
+    end
   endfunction
 
   function void error(longint cycle, string text);
@@ -27,6 +43,8 @@ class wac_scoreboard;
 
   function void out_cycle(longint cycle, bit tvalid, bit tready, bit [127:0] data, bit tlast);
     bit slot_now = 1'b0;
+
+    take_buffers();
 
     while (ref_model.num_expected() > 0 && ref_model.peek_expected().release_cycle <= cycle) begin
       wac_expected next = ref_model.pop_expected();
@@ -42,19 +60,42 @@ class wac_scoreboard;
   endfunction
 
   // ==========================================================================
+  // RESULT BUFFERS
+  // ==========================================================================
+  // The block takes a buffer at the event's first track, flag or class count
+  // write, which the model cannot time, so the model takes it at t0, the
+  // earliest such write. A buffer freed in a cycle serves takes of the next.
+  function void take_buffers();
+    while (ref_model.accepted_queue.size() > 0) begin
+      wac_expected next = ref_model.accepted_queue.pop_front();
+      if (free_buffers > 0) begin
+        free_buffers--;
+        next.result_buffer = NumResultBufs - 1 - free_buffers;
+      end else begin
+        next.result_buffer = -2;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // SLOT
   // ==========================================================================
-  // Loss for want of a result buffer is not modelled. Accepted events start
-  // at least 56 cycles apart, so at most seven are between t0 and release,
-  // and with the one on the output they fit the eight buffers.
   // The lost count is cleared when a header is presented, so an event whose
   // own header is not taken is reported in the next header.
   function bit start_event(wac_expected next, bit tready);
     beat_t header = next.header;
 
+    if (next.result_buffer == -2) begin
+      events_lost++;
+      events_refused++;
+      lost_since_header++;
+      return 1'b0;
+    end
+
     if (current != null) begin
       events_lost++;
       lost_since_header++;
+      free_buffers++;
       return 1'b0;
     end
 
@@ -62,6 +103,7 @@ class wac_scoreboard;
     lost_since_header = 0;
     beats.delete();
     lasts.delete();
+    taken_tracks.delete();
     beats.push_back(header);
     lasts.push_back(1'b0);
 
@@ -114,11 +156,127 @@ class wac_scoreboard;
 
     waiting = !tready;
     if (!tready) return;
+    if (data[127:124] == BeatTrack && beat_index > 0 && beat_index <= current.track_data.size()) begin
+      check_track(cycle, current, beat_index - 1, data);
+      dump_fit(current, beat_index - 1, data);
+      taken_tracks.push_back(data);
+    end
     beat_index++;
     if (beat_index == beats.size()) begin
+      check_shared(cycle, current);
       events_checked++;
+      free_buffers++;
       current = null;
     end
+  endfunction
+
+  // ==========================================================================
+  // TRACK INVARIANTS
+  // ==========================================================================
+  // The reported lanes must hold minmax >= 0 over the reported layers in both
+  // views, with the hits of the model's track behind the beat.
+  function void check_track(longint cycle, wac_expected event_data, int index, beat_t data);
+    wac_track track = event_data.track_data[index];
+    wac_tables tables = event_data.tables;
+    bit [NumLayers-1:0] mask = data[35:30];
+    int c = int'(data[26:22]);
+    int t = int'(data[21:17]);
+    int rphi_lo = -(1 << 30);
+    int rphi_hi = 1 << 30;
+    int rz_lo = tables.z0_min();
+    int rz_hi = tables.z0_max();
+    string where = $sformatf("tag %02h seq %02h track %0d", event_data.tag, event_data.seq, index);
+
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      wac_hit hit = track.hit[layer];
+      if (!mask[layer]) continue;
+      if (hit == null) begin
+        error(cycle, $sformatf("%s: layer %0d reported without a hit of the model", where, layer));
+        return;
+      end
+      rphi_lo = max_int(rphi_lo, hit.lead - tables.rphi_const(layer, c));
+      rphi_hi = min_int(rphi_hi, hit.trail - tables.rphi_const(layer, c));
+      rz_lo = max_int(rz_lo, hit.z_lo - tables.rz_const(layer, t));
+      rz_hi = min_int(rz_hi, hit.z_hi - tables.rz_const(layer, t));
+    end
+    if (rphi_hi - rphi_lo < 0)
+      error(cycle, $sformatf("%s: mask %02h fails r-phi minmax at lane %0d (%0d > %0d)", where,
+                             mask, c, rphi_lo, rphi_hi));
+    if (rz_hi - rz_lo < 0)
+      error(cycle, $sformatf("%s: mask %02h fails r-z minmax at lane %0d (%0d > %0d)", where, mask,
+                             t, rz_lo, rz_hi));
+  endfunction
+
+  // No two reported tracks of one event may be duplicates.
+  function void check_shared(longint cycle, wac_expected event_data);
+    int limit;
+    if (event_data.tables == null) return;
+    limit = event_data.tables.n_shared();
+    if (limit == 0) return;
+    for (int i = 0; i < taken_tracks.size(); i++) begin
+      for (int j = i + 1; j < taken_tracks.size(); j++) begin
+        wac_track a = event_data.track_data[i];
+        wac_track b = event_data.track_data[j];
+        bit [NumLayers-1:0] both = taken_tracks[i][35:30] & taken_tracks[j][35:30];
+        int same = 0;
+        for (int layer = 0; layer < NumLayers; layer++)
+          if (both[layer] && a.addr[layer] == b.addr[layer]) same++;
+        if (same >= limit)
+          error(cycle, $sformatf("tag %02h seq %02h: tracks %0d and %0d share %0d hits",
+                                 event_data.tag, event_data.seq, i, j, same));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // FIT DUMP
+  // ==========================================================================
+  // One line per reported track of four layers or more: the fit inputs of the
+  // model and the block's rho and z0 from the beat.
+  function void dump_fit(wac_expected event_data, int index, beat_t data);
+    wac_track track = event_data.track_data[index];
+    string u_text = "";
+    string v_text = "";
+    if (fit_dump == 0 || track.entry < 0) return;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (layer > 0) begin
+        u_text = {u_text, ","};
+        v_text = {v_text, ","};
+      end
+      u_text = {u_text, $sformatf("%0d", track.u[layer])};
+      v_text = {v_text, $sformatf("%0d", track.v[layer])};
+    end
+    $fdisplay(fit_dump, "track tag=%02h seq=%02h mask=%0d region=%0d u=%s v=%s rho=%0d z0=%0d rho_grid=%0d z0_grid=%0d",
+              event_data.tag, event_data.seq, track.mask, track.region, u_text, v_text,
+              int'(signed'(data[123:106])), int'(signed'(data[69:52])),
+              event_data.tables.rho_grid(track.lane), 32 * track.z0_sum());
+    fit_lines++;
+  endfunction
+
+  // ==========================================================================
+  // COUNTERS
+  // ==========================================================================
+  // Called after the last release, with COUNT[0] to COUNT[21] as read.
+  function longint unsigned expected_count(int index);
+    longint unsigned value = ref_model.counts[index];
+    if (index == int'(CntLost)) value += longint'(events_lost);
+    value -= counter_offset[index];
+    return (value > 64'hffff_ffff) ? 64'hffff_ffff : value;
+  endfunction
+
+  function void check_counters(int unsigned counts[]);
+    if (counts.size() < NumCounters)
+      error(-1, $sformatf("%0d counters read, %0d expected", counts.size(), NumCounters));
+    for (int index = 0; index < NumCounters && index < counts.size(); index++) begin
+      if (longint'(counts[index]) != expected_count(index))
+        error(-1, $sformatf("COUNT[%0d] reads %0d, the model has %0d", index, counts[index],
+                            expected_count(index)));
+    end
+  endfunction
+
+  // A write to COUNT[index], valid while no event is in flight.
+  function void clear_counter(int index);
+    counter_offset[index] = ref_model.counts[index] + ((index == int'(CntLost)) ? events_lost : 0);
   endfunction
 
   // ==========================================================================
@@ -135,7 +293,8 @@ class wac_scoreboard;
     end
     if (ref_model.num_unfinished() > 0)
       error(-1, $sformatf("%0d accepted events still being framed", ref_model.num_unfinished()));
-    $display("wac_scoreboard: %0d events checked, %0d lost, %0d errors", events_checked,
-             events_lost, errors);
+    if (fit_dump != 0) $fflush(fit_dump);
+    $display("wac_scoreboard: %0d events checked, %0d lost, %0d refused a result buffer, %0d errors",
+             events_checked, events_lost, events_refused, errors);
   endfunction
 endclass

@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Builds the duplicate-removal testbench and runs every test of tests.txt.
+set -uo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
+build="${1:-$WAC_ROOT/build/unit/dedupe}"
+mkdir -p "$build"
+
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_dedupe -Mdir "$build/obj" \
+    -o tb_dedupe -f "$here/dedupe.f" >"$build/build.log" 2>&1; then
+  echo "FAIL dedupe_build: Verilator build failed (see $build/build.log)"
+  exit 1
+fi
+
+status=0
+while read -r name seed; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  log="$build/$name.log"
+  timeout 600 "$build/obj/tb_dedupe" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +TEST="$name" +SEED="$seed" >"$log" 2>&1
+  result="$(grep -E "^(PASS|FAIL) dedupe_$name" "$log" | tail -n 1)"
+  if [[ -z "$result" ]]; then
+    result="FAIL dedupe_$name: no result (see $log)"
+  elif grep -qE '^%(Error|Warning)|Assertion failed' "$log" && [[ "$result" == PASS* ]]; then
+    result="FAIL dedupe_$name: assertion or simulator error (see $log)"
+  fi
+  echo "$result"
+  [[ "$result" == PASS* ]] || status=1
+done <"$here/tests.txt"
+exit $status

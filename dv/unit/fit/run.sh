@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Builds the fitter testbench and runs every test of tests.txt.
+set -uo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
+build="${1:-$WAC_ROOT/build/unit/fit}"
+mkdir -p "$build"
+
+if ! python3 "$WAC_ROOT/tools/wac_tables.py" --out "$build/tables" >"$build/tables.log" 2>&1; then
+  echo "FAIL fit_tables: table generator failed (see $build/tables.log)"
+  exit 1
+fi
+
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_fit -Mdir "$build/obj" \
+    -o tb_fit -f "$here/fit.f" >"$build/build.log" 2>&1; then
+  echo "FAIL fit_build: Verilator build failed (see $build/build.log)"
+  exit 1
+fi
+
+status=0
+while read -r name seed; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  log="$build/$name.log"
+  timeout 600 "$build/obj/tb_fit" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +TEST="$name" +SEED="$seed" +TABLES="$build/tables" >"$log" 2>&1
+  result="$(grep -E "^(PASS|FAIL) fit_$name" "$log" | tail -n 1)"
+  if [[ -z "$result" ]]; then
+    result="FAIL fit_$name: no result (see $log)"
+  elif grep -qE '^%(Error|Warning)|Assertion failed' "$log" && [[ "$result" == PASS* ]]; then
+    result="FAIL fit_$name: assertion or simulator error (see $log)"
+  fi
+  echo "$result"
+  [[ "$result" == PASS* ]] || status=1
+done <"$here/tests.txt"
+exit $status
