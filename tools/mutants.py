@@ -77,6 +77,15 @@ def mutate(text):
     return None
 
 
+def locate(lines, index, old):
+    """Index of the row's line: as drawn, or the nearest line with the same text
+    once edits above it have moved it."""
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == old]
+    return min(matches, key=lambda number: abs(number - index)) if matches else None
+
+
 def draw(args):
     table = pathlib.Path(args.table)
     rows = read_table(table)
@@ -137,9 +146,11 @@ def run(args):
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
         target = copy / row["file"]
         lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            sys.exit(f"mutants: row {row['id']} no longer matches {row['file']}:{row['line']}")
+        index = locate(lines, int(row["line"]) - 1, row["old"])
+        if index is None:
+            print(f"mutant {row['id']} {row['file']}:{row['line']}: line gone")
+            survivors.append(row["id"])
+            continue
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
