@@ -5,9 +5,10 @@ set -u
 root="${WAC_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}"
 export WAC_ROOT="$root"
 build="$(mkdir -p "${1:-$root/build/tb}" && cd "${1:-$root/build/tb}" && pwd)"
-tables="$root/build/tables"
+tables="$build/tables"
 list="$root/dv/tests/tests.list"
 only="${ONLY:-}"  # optional space-separated test names
+counters="${COUNTERS:-1}"  # 0 builds without the scoreboard's counter comparison
 known="$root/dv/tests/known_failures.txt"
 jobs="${JOBS:-8}"
 mkdir -p "$build/logs"
@@ -28,7 +29,12 @@ if ! python3 "$root/tools/wac_tables.py" --out "$tables" > "$build/tables.log" 2
   exit 1
 fi
 
-if ! verilator --binary --timing --assert -j "$jobs" \
+# The scoreboard compares COUNT[0..21] at the end of every test.
+defines=()
+[ "$counters" = 0 ] || defines+=(+define+WAC_CHECK_COUNTERS)
+echo "counter check: $([ "$counters" = 0 ] && echo off || echo on)"
+
+if ! verilator --binary --timing --assert -j "$jobs" "${defines[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
     --top-module wac_tb_top -Mdir "$build/obj" -o wac_tb \
     -f "$root/rtl/wac.f" -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f" \
@@ -41,16 +47,40 @@ fi
 # RUN
 # The random initial state comes from the test's seed, so a rerun of one
 # line of the list repeats the test exactly.
+# Arguments after the seed are passed on, with @BUILD@ standing for the build folder.
 run_one() {
   local name="$1" seed="$2"
   shift 2
   timeout 900 "$build/obj/wac_tb" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +TABLES="$tables" "$@" > "$build/logs/$name.log" 2>&1
+    +verilator+rand+reset+2 +TABLES="$tables" "${@//@BUILD@/$build}" > "$build/logs/$name.log" 2>&1
 }
 export -f run_one
 export build tables
 
+rm -f "$build/fit_dump.txt"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$selected"
+
+# FIT ACCURACY
+# The dump of fit_accuracy is judged by the fit check script, whose verdict
+# is one more result.
+verdicts="$build/verdicts.list"
+cp "$selected" "$verdicts"
+if grep -q '^fit_accuracy\s' "$selected"; then
+  echo "fit_check" >> "$verdicts"
+  log="$build/logs/fit_check.log"
+  if [ ! -f "$root/tools/wac_fit_check.py" ]; then
+    echo "FAIL fit_check: tools/wac_fit_check.py not found" > "$log"
+  else
+    python3 "$root/tools/wac_fit_check.py" "$build/fit_dump.txt" --min-tracks 1000 > "$log" 2>&1
+  fi
+  verdict="$(grep -m1 -E '^(PASS|FAIL)' "$log")"
+  case "$verdict" in
+    PASS*) echo "PASS fit_check" >> "$log" ;;
+    FAIL*) reason="${verdict#FAIL}"; reason="${reason# fit_check:}"
+           echo "FAIL fit_check: ${reason# }" >> "$log" ;;
+    *) echo "FAIL fit_check: no PASS or FAIL line from the fit check" >> "$log" ;;
+  esac
+fi
 
 # REPORT
 passed=0
@@ -72,7 +102,7 @@ while read -r name seed rest; do
     echo "FAIL $name: $reason"
     unexpected=$((unexpected + 1))
   fi
-done < "$selected"
+done < "$verdicts"
 
 # Known failures are listed in dv/tests/known_failures.txt with their reason.
 # They are reported above and counted here, but do not fail the run.

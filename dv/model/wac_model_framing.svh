@@ -70,7 +70,7 @@ class wac_model;
   wac_expected expected_queue[$];
   wac_expected accepted_queue[$];  // accepted events from their t0, for the result buffers
 
-  function new(int num_hyp = 1);
+  function new(int num_hyp = 2);
     hyp_limit = num_hyp;
     foreach (tables[bank]) tables[bank] = new();
     reset();

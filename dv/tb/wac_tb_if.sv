@@ -30,4 +30,8 @@ interface wac_tb_if (
   logic                           pready;
   logic                           pslverr;
 
+  // r-z output to fit start, measured in the DUT
+  int                             rz_fit_margin;  // smallest over the events seen
+  int                             rz_fit_events;  // events with an r-z output
+
 endinterface

@@ -8,8 +8,9 @@ package wac_tb_pkg;
 
   localparam realtime SettleTime = 0.1ns;  // after the falling edge, before sampling
 
-  localparam int NumTables = 5;  // parameters, geometry, r-phi, seed pairs, r-z
+  localparam int NumTables = 7;  // parameters, geometry, r-phi, seed pairs, r-z, fit, fit auxiliary
   localparam int ArmCycles = 4;  // longest wait for TREADY and PREADY after release
+  localparam int ModelHyps = 2;  // hypotheses kept per r-phi stage
 
   // ==========================================================================
   // TABLE IMAGES
@@ -17,7 +18,9 @@ package wac_tb_pkg;
   class wac_table_set;
     bit [31:0] words[NumTables][$];
 
-    static string file_name[NumTables] = '{"param.hex", "geom.hex", "rphi.hex", "seed.hex", "rz.hex"};
+    static string file_name[NumTables] = '{
+        "param.hex", "geom.hex", "rphi.hex", "seed.hex", "rz.hex", "fit.hex", "aux.hex"
+    };
 
     function bit load(string dir, output string reason);
       for (int id = 0; id < NumTables; id++) begin
@@ -61,12 +64,59 @@ package wac_tb_pkg;
       return param_field(ParTol0 + layer, 11, 0);
     endfunction
 
+    function int ztol(int layer);
+      return param_field(ParTol0 + layer, 23, 16);
+    endfunction
+
     function int sector_width();
       return param_field(ParSector, 15, 0);
     endfunction
 
     function int rphi(int layer, int grid);
       return int'($signed(words[TblRphi][32 * layer + grid][15:0]));
+    endfunction
+
+    function int rz(int layer, int grid);
+      return int'($signed(words[TblRz][32 * layer + grid][15:0]));
+    endfunction
+
+    function int z0_min();
+      return int'($signed(words[TblParam][ParZ0Min][11:0]));
+    endfunction
+
+    function int z0_max();
+      return int'($signed(words[TblParam][ParZ0Max][11:0]));
+    endfunction
+
+    function int hits_needed(int grid);
+      int half = param_field(ParHitThresh, 12, 8);
+      return (16 - half <= grid && grid <= 15 + half) ? param_field(ParHitThresh, 2, 0) :
+                                                        param_field(ParHitThresh, 6, 4);
+    endfunction
+
+    function int pt_limit(int side, int level);
+      return param_field(ParPtThresh0 + 4 * side + level, 17, 0);
+    endfunction
+
+    function void set_pt_limit(int side, int level, int value);
+      words[TblParam][ParPtThresh0+4*side+level] = 32'(value & 32'h3ffff);
+    endfunction
+
+    // selector class of a fitted rho, -1 below the lowest threshold
+    function int class_of(int rho);
+      int side = (rho < 0) ? 0 : 1;
+      int magnitude = (rho < 0) ? -rho : rho;
+      int level = -1;
+      for (int j = 0; j < 4; j++) if (magnitude <= pt_limit(side, j)) level = j;
+      return (level < 0) ? -1 : 4 * side + level;
+    endfunction
+
+    function int z_origin(int layer, int module_id);
+      return int'($signed(words[TblGeom][2*(8*layer+module_id)+1][19:8]));
+    endfunction
+
+    function void set_z_origin(int layer, int module_id, int value);
+      words[TblGeom][2*(8*layer+module_id)+1][19:8] = 12'(value);
     endfunction
 
     function void set_phi_origin(int layer, int module_id, int value);
@@ -89,15 +139,35 @@ package wac_tb_pkg;
       trail = (lead + (((int'(word[31:28]) + 1) * pitch) >>> 8)) & 32'hffff;
     endfunction
 
+    // z extent of one cluster word, 12-bit signed and wrapping
+    function void z_extent(bit [63:0] word, output int z_lo, output int z_hi);
+      int entry = 8 * int'(word[53:51]) + int'(word[50:45]);
+      bit [31:0] g1 = words[TblGeom][2*entry+1];
+      bit [11:0] low = 12'(int'($signed(g1[19:8])) + int'(word[27:22]) * int'(g1[27:20]));
+      bit [11:0] high = 12'(int'($signed(low)) + int'(g1[27:20]));
+      z_lo = int'($signed(low));
+      z_hi = int'($signed(high));
+    endfunction
+
     // hits of one link share after row merge and tolerance, in emission order
     function void share_hits(bit [63:0] share[$], int link, ref int lead[$], ref int trail[$],
                              ref int layer[$]);
+      int z_lo[$], z_hi[$];
+      share_points(share, link, lead, trail, z_lo, z_hi, layer);
+    endfunction
+
+    // as share_hits, with the z extent of each hit after the z tolerance (that of the earlier
+    // word of a merged pair)
+    function void share_points(bit [63:0] share[$], int link, ref int lead[$], ref int trail[$],
+                               ref int z_lo[$], ref int z_hi[$], ref int layer[$]);
       bit have_pending = 0;
       bit [63:0] pending;
       int pending_lead, pending_trail;
       int offset = (link == LinkLeft) ? -sector_width() : (link == LinkRight) ? sector_width() : 0;
       lead.delete();
       trail.delete();
+      z_lo.delete();
+      z_hi.delete();
       layer.delete();
       foreach (share[i]) begin
         int l, t;
@@ -107,31 +177,159 @@ package wac_tb_pkg;
         if (have_pending && pending[53:51] == word[53:51] && pending[50:45] == word[50:45] &&
             pending[27:22] == word[27:22] && pending[44] != word[44] &&
             ((pending_lead > l) ? pending_lead : l) < ((pending_trail < t) ? pending_trail : t)) begin
-          push_hit(lead, trail, layer, (pending_lead > l) ? pending_lead : l,
-                   (pending_trail < t) ? pending_trail : t, int'(word[53:51]), offset);
+          push_hit(lead, trail, z_lo, z_hi, layer, (pending_lead > l) ? pending_lead : l,
+                   (pending_trail < t) ? pending_trail : t, pending, offset);
           have_pending = 0;
         end else begin
-          if (have_pending) begin
-            push_hit(lead, trail, layer, pending_lead, pending_trail, int'(pending[53:51]), offset);
-          end
+          if (have_pending) push_hit(lead, trail, z_lo, z_hi, layer, pending_lead, pending_trail,
+                                     pending, offset);
           have_pending = 1;
           pending = word;
           pending_lead = l;
           pending_trail = t;
         end
       end
-      if (have_pending) begin
-        push_hit(lead, trail, layer, pending_lead, pending_trail, int'(pending[53:51]), offset);
-      end
+      if (have_pending)
+        push_hit(lead, trail, z_lo, z_hi, layer, pending_lead, pending_trail, pending, offset);
     endfunction
 
-    function void push_hit(ref int lead[$], ref int trail[$], ref int layer[$], input int l,
-                           input int t, input int hit_layer, input int offset);
+    function void push_hit(ref int lead[$], ref int trail[$], ref int z_lo[$], ref int z_hi[$],
+                           ref int layer[$], input int l, input int t, input bit [63:0] word,
+                           input int offset);
+      int hit_layer = int'(word[53:51]);
+      int low, high;
+      bit [11:0] wrapped;
+      z_extent(word, low, high);
       lead.push_back((l - tol(hit_layer) + offset) & 32'hffff);
       trail.push_back((t + tol(hit_layer) + offset) & 32'hffff);
+      wrapped = 12'(low - ztol(hit_layer));
+      z_lo.push_back(int'($signed(wrapped)));
+      wrapped = 12'(high + ztol(hit_layer));
+      z_hi.push_back(int'($signed(wrapped)));
       layer.push_back(hit_layer);
     endfunction
+
+    // ------------------------------------------------------------------------
+    // R-Z STAGE OF ONE CANDIDATE
+    // ------------------------------------------------------------------------
+    // Lane pick from the seed hits and the luminous window, then the layers of
+    // apply in order 0 to 5. A layer that would end every lane is left out of
+    // kept. Returns 0 when none of the eight lanes starts live.
+    function bit rz_lanes(int inner, int anchor, bit [5:0] apply, int z_lo[6], int z_hi[6],
+                          output int base, output int mx[8], output int mn[8],
+                          output bit [7:0] live, output bit [5:0] kept);
+      int lo[NumGrid], hi[NumGrid];
+      int first = -1;
+      int last = -1;
+      kept = '0;
+      base = 0;
+      live = '0;
+      for (int t = 0; t < NumGrid; t++) begin
+        lo[t] = z0_min();
+        hi[t] = z0_max();
+        if (z_lo[inner] - rz(inner, t) > lo[t]) lo[t] = z_lo[inner] - rz(inner, t);
+        if (z_lo[anchor] - rz(anchor, t) > lo[t]) lo[t] = z_lo[anchor] - rz(anchor, t);
+        if (z_hi[inner] - rz(inner, t) < hi[t]) hi[t] = z_hi[inner] - rz(inner, t);
+        if (z_hi[anchor] - rz(anchor, t) < hi[t]) hi[t] = z_hi[anchor] - rz(anchor, t);
+        if (hi[t] - lo[t] >= 0) begin
+          if (first < 0) first = t;
+          last = t;
+        end
+      end
+      if (first < 0) return 0;
+      if (last - first + 1 <= NumLanes) base = (first < NumGrid - NumLanes) ? first : NumGrid - NumLanes;
+      else base = first + ((last - first + 1 - NumLanes) >> 1);
+      for (int k = 0; k < NumLanes; k++) begin
+        mx[k] = lo[base+k];
+        mn[k] = hi[base+k];
+        live[k] = hi[base+k] - lo[base+k] >= 0;
+      end
+      if (live == '0) return 0;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int next_mx[8], next_mn[8];
+        bit [7:0] next_live;
+        if (!apply[layer] || layer == inner || layer == anchor) continue;
+        for (int k = 0; k < NumLanes; k++) begin
+          int shift = rz(layer, base + k);
+          next_mx[k] = (z_lo[layer] - shift > mx[k]) ? z_lo[layer] - shift : mx[k];
+          next_mn[k] = (z_hi[layer] - shift < mn[k]) ? z_hi[layer] - shift : mn[k];
+          next_live[k] = live[k] && next_mn[k] - next_mx[k] >= 0;
+        end
+        if (next_live == '0) continue;
+        mx = next_mx;
+        mn = next_mn;
+        live = next_live;
+        kept[layer] = 1;
+      end
+      kept[inner] = 1;
+      kept[anchor] = 1;
+      return 1;
+    endfunction
+
+    // Final mask of a candidate with r-phi lane c, zero when it is dropped,
+    // and the reported r-z lane.
+    function bit [5:0] rz_result(int inner, int anchor, bit [5:0] mask, int z_lo[6], int z_hi[6],
+                                 int c, output int cot_lane);
+      int base, mx[8], mn[8], best = -1;
+      bit [7:0] live;
+      bit [5:0] kept;
+      cot_lane = -1;
+      if (!rz_lanes(inner, anchor, mask, z_lo, z_hi, base, mx, mn, live, kept)) return '0;
+      if ($countones(kept) < hits_needed(c)) return '0;
+      for (int k = 0; k < NumLanes; k++)
+        if (live[k] && (best < 0 || mn[k] - mx[k] > mn[best] - mx[best])) best = k;
+      cot_lane = base + best;
+      return kept;
+    endfunction
   endclass
+
+  // uniform 0 to high as a signed int, so that an offset below zero stays signed
+  function automatic int draw(int high);
+    return int'($urandom_range(high));
+  endfunction
+
+  // ==========================================================================
+  // TRACK BEAT FIELDS
+  // ==========================================================================
+  function automatic int beat_rho(bit [127:0] beat);
+    return int'($signed(beat[123:106]));
+  endfunction
+
+  function automatic int beat_phi0(bit [127:0] beat);
+    return int'($signed(beat[105:88]));
+  endfunction
+
+  function automatic int beat_cot(bit [127:0] beat);
+    return int'($signed(beat[87:70]));
+  endfunction
+
+  function automatic int beat_z0(bit [127:0] beat);
+    return int'($signed(beat[69:52]));
+  endfunction
+
+  function automatic int beat_chi2(bit [127:0] beat);
+    return int'(beat[51:36]);
+  endfunction
+
+  function automatic bit [5:0] beat_mask(bit [127:0] beat);
+    return beat[35:30];
+  endfunction
+
+  function automatic int beat_cls(bit [127:0] beat);
+    return int'(beat[29:27]);
+  endfunction
+
+  function automatic int beat_rphi_lane(bit [127:0] beat);
+    return int'(beat[26:22]);
+  endfunction
+
+  function automatic int beat_rz_lane(bit [127:0] beat);
+    return int'(beat[21:17]);
+  endfunction
+
+  function automatic bit is_track(bit [127:0] beat);
+    return beat[127:124] == BeatTrack;
+  endfunction
 
   // ==========================================================================
   // LINK WORDS
@@ -328,8 +526,12 @@ package wac_tb_pkg;
       return int'(header[107:100]);
     endfunction
 
-    function bit [18:0] flags();
-      return header[45:27];
+    function bit [20:0] flags();
+      return header[45:25];
+    endfunction
+
+    function int class_count(int cls);
+      return int'(header[46+6*cls+:6]);
     endfunction
 
     function bit closed_lost();
@@ -495,7 +697,7 @@ package wac_tb_pkg;
 
     function new(virtual wac_tb_if vif, int unsigned seed);
       this.vif = vif;
-      model = new(1);
+      model = new(ModelHyps);
       scoreboard = new(model);
       detector = new(seed);
       foreach (links[link]) links[link] = new(link, vif);
@@ -548,6 +750,9 @@ package wac_tb_pkg;
         if (vif.pready) error("PREADY high in reset");
         if (vif.out_tvalid) error("output TVALID high in reset");
       end else if (in_reset) begin
+        if (cycle < reset_release + 2 && ((vif.link_tvalid & vif.link_tready) != '0 ||
+                                          (vif.psel && vif.penable && vif.pready)))
+          error("transfer accepted before the logic left reset");
         if (vif.link_tready == '1 && tready_up < 0) tready_up = cycle;
         if (vif.pready && pready_up < 0) pready_up = cycle;
         if (tready_up >= 0 && pready_up >= 0) begin
@@ -622,7 +827,7 @@ package wac_tb_pkg;
     function void restart_model();
       retired_errors  += scoreboard.errors;
       retired_checked += scoreboard.events_checked;
-      model = new(1);
+      model = new(ModelHyps);
       scoreboard = new(model);
     endfunction
 
@@ -663,28 +868,79 @@ package wac_tb_pkg;
       read(RegCount0 + 12'(4 * index), value);
     endtask
 
-    // The r-z table is listed as not built, so PSLVERR on its words is
-    // accepted and the model gets it only when it loads.
+    task read_counters(output int unsigned values[]);
+      wac_apb_op ops[$];
+      values = new[NumCounters];
+      for (int index = 0; index < NumCounters; index++)
+        ops.push_back(post(0, RegCount0 + 12'(4 * index)));
+      wait_op(ops[$]);
+      foreach (ops[index]) begin
+        values[index] = ops[index].rdata;
+        if (ops[index].slverr) error($sformatf("COUNT[%0d] read with PSLVERR", index));
+      end
+    endtask
+
+    // The run script defines WAC_CHECK_COUNTERS unless the counter
+    // comparison is switched off.
+    task check_counters();
+      int unsigned values[];
+      read_counters(values);
+`ifdef WAC_CHECK_COUNTERS
+      scoreboard.check_counters(values);
+`else
+      $display("INFO counters read but not compared: %p", values);
+`endif
+    endtask
+
+    // Table words from addr on, written over APB and handed to the model.
+    task write_table(bit bank, int id, int addr, bit [31:0] values[$], bit expect_err = 0);
+      wac_apb_op ops[$];
+      void'(post(1, RegTblSel, {23'd0, bank, 4'd0, 4'(id)}));
+      void'(post(1, RegTblAddr, 32'(addr)));
+      foreach (values[i]) ops.push_back(post(1, RegTblData, values[i]));
+      wait_op(ops[$]);
+      foreach (ops[i]) begin
+        if (ops[i].slverr != expect_err) begin
+          error($sformatf("table %0d bank %0d word %0d: PSLVERR %0b, expected %0b", id, bank,
+                          addr + i, ops[i].slverr, expect_err));
+          return;
+        end
+      end
+      if (expect_err) return;
+      foreach (values[i]) tables[bank].words[id][addr+i] = values[i];
+      model.load_table(bank, id, tables[bank].words[id]);
+    endtask
+
+    // The model's result for an event run alone under a table set.
+    function wac_result probe(wac_table_set set, bit [63:0] words[NumLinks][$]);
+      wac_model       twin = new(ModelHyps);
+      wac_event_words event_words = new();
+      wac_result      result = new();
+      for (int id = 0; id < NumTables; id++) twin.load_table(0, id, set.words[id]);
+      foreach (words[link]) event_words.words[link] = words[link];
+      twin.run_event(0, event_words, result);
+      return result;
+    endfunction
+
     task load_bank(bit bank, wac_table_set set, bit readback = 0);
       for (int id = 0; id < NumTables; id++) begin
         wac_apb_op ops[$];
         bit [31:0] written[$];
-        post(1, RegTblSel, {23'd0, bank, 4'd0, 4'(id)});
-        post(1, RegTblAddr, 0);
+        void'(post(1, RegTblSel, {23'd0, bank, 4'd0, 4'(id)}));
+        void'(post(1, RegTblAddr, 0));
         foreach (set.words[id][i]) ops.push_back(post(1, RegTblData, set.words[id][i]));
         wait_op(ops[$]);
         foreach (ops[i]) begin
-          if (ops[i].slverr && id != TblRz) begin
+          if (ops[i].slverr) begin
             error($sformatf("table %0d bank %0d word %0d: PSLVERR on load", id, bank, i));
             break;
           end
         end
-        if (id == TblRz && ops[0].slverr) continue;
         written = set.words[id];
         model.load_table(bank, id, written);
         if (readback) begin
           ops.delete();
-          post(1, RegTblAddr, 0);
+          void'(post(1, RegTblAddr, 0));
           foreach (set.words[id][i]) ops.push_back(post(0, RegTblData));
           wait_op(ops[$]);
           foreach (ops[i]) begin

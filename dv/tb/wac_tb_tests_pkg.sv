@@ -5,13 +5,16 @@ package wac_tb_tests_pkg;
   import wac_tb_pkg::*;
 
   localparam real PhiUnitsPerRad = 65536.0;
-  localparam int  FlagBitThirdHit = 4;    // header flag bits, counted from bit 27
-  localparam int  FlagBitSeedCut  = 6;
-  localparam int  FlagBitNoTlast  = 7;
-  localparam int  FlagBitOverrun  = 8;
-  localparam int  FlagBitEarly    = 9;
-  localparam int  FlagBitLateWord = 11;
-  localparam int  FlagBitTrunc0   = 13;
+  localparam int  FlagBitSelCut   = 0;    // header flag bits, counted from bit 25
+  localparam int  FlagBitKeptCut  = 1;
+  localparam int  FlagBitRzDrop   = 2;
+  localparam int  FlagBitThirdHit = 6;
+  localparam int  FlagBitSeedCut  = 8;
+  localparam int  FlagBitNoTlast  = 9;
+  localparam int  FlagBitOverrun  = 10;
+  localparam int  FlagBitEarly    = 11;
+  localparam int  FlagBitLateWord = 13;
+  localparam int  FlagBitTrunc0   = 15;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
@@ -31,6 +34,8 @@ package wac_tb_tests_pkg;
     longint           period = EventPeriod;
     bit [7:0]         next_tag = 8'h10;
     bit               active_bank;
+    longint           switch_cycles[$];  // completion of every CTRL.switch write since reset
+    longint           last_start = -1;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       this.name = name;
@@ -82,6 +87,7 @@ package wac_tb_tests_pkg;
       configure();
       env.reset(4);
       body();
+      if (!env.in_reset) env.check_counters();
       finish();
     endtask
 
@@ -96,20 +102,53 @@ package wac_tb_tests_pkg;
       ctrl(CtrlSwitch);
       if (enable) begin
         ctrl(CtrlEnable);
-        env.send_empty(8'hff, env.cycle + 2);
+        void'(env.send_empty(8'hff, env.cycle + 2));
         env.wait_cycles(EventPeriod);
       end
     endtask
 
     task ctrl(bit [31:0] value);
-      env.write(RegCtrl, value);
-      if (value[1]) active_bank = ~active_bank;
+      wac_apb_op op = env.post(1, RegCtrl, value);
+      env.wait_op(op);
+      if (op.slverr) fail($sformatf("CTRL write 0x%08h: PSLVERR", value));
+      if (value[1]) begin
+        active_bank = ~active_bank;
+        switch_cycles.push_back(op.cycle);
+      end
+    endtask
+
+    // Bank an event was framed under: a switch counts for t0 after its access.
+    function bit bank_of(wac_sent_event record);
+      bit bank = 0;
+      foreach (switch_cycles[i]) if (switch_cycles[i] < record.t0) bank = ~bank;
+      return bank;
+    endfunction
+
+    // Parameter words of the inactive bank, written once no event in flight
+    // uses it, then a switch to that bank.
+    task retune(int index[$], bit [31:0] value[$]);
+      bit [31:0] status;
+      bit        bank = ~active_bank;
+      do env.read(RegStatus, status); while (status[2]);
+      foreach (index[i]) begin
+        bit [31:0] word[$];
+        word.push_back(value[i]);
+        env.write_table(bank, TblParam, index[i], word);
+      end
+      ctrl(CtrlEnable | CtrlSwitch);
     endtask
 
     function wac_sent_event send_next(longint start, wac_gen_event ev = null);
       if (ev == null) ev = env.new_event(next_tag);
       next_tag++;
+      if (start > last_start) last_start = start;
       return env.send(ev, start, traffic);
+    endfunction
+
+    // earliest start one period after the latest event sent
+    function longint spaced(longint earliest);
+      if (last_start >= 0 && earliest < last_start + period) return last_start + period;
+      return earliest;
     endfunction
 
     // num_events events, one every period cycles from start
@@ -122,6 +161,31 @@ package wac_tb_tests_pkg;
       wac_gen_event ev = new();
       ev.tag = tag;
       return ev;
+    endfunction
+
+    function wac_gen_event retag(wac_gen_event ev, bit [7:0] tag);
+      wac_gen_event twin = blank_event(tag);
+      twin.words = ev.words;
+      twin.truth = ev.truth;
+      foreach (twin.words[link]) foreach (twin.words[link][i]) twin.words[link][i][63:56] = tag;
+      return twin;
+    endfunction
+
+    // one hit per home layer and nothing on the neighbor links
+    function bit single_track_points(wac_gen_event ev, wac_table_set set, output int lead[6],
+                                     output int trail[6], output int z_lo[6], output int z_hi[6]);
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int l[$], t[$], low[$], high[$], which[$];
+        set.share_points(ev.words[layer], layer, l, t, low, high, which);
+        if (l.size() != 1) return 0;
+        lead[layer]  = l[0];
+        trail[layer] = t[0];
+        z_lo[layer]  = low[0];
+        z_hi[layer]  = high[0];
+      end
+      for (int link = NumHome; link < NumLinks; link++)
+        foreach (ev.words[link][i]) if (!ev.words[link][i][55]) return 0;
+      return 1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -195,6 +259,72 @@ package wac_tb_tests_pkg;
       foreach (rx_event.beats[k])
         if (rx_event.beats[k][127:124] == BeatTrack && rx_event.beats[k][35:30] == mask) return 1;
       return 0;
+    endfunction
+
+    function int track_count(wac_rx_event rx_event);
+      int count = 0;
+      if (rx_event == null) return 0;
+      foreach (rx_event.beats[k]) count += int'(is_track(rx_event.beats[k]));
+      return count;
+    endfunction
+
+    task read_counter_value(int index, output int value);
+      bit [31:0] word;
+      env.read_counter(index, word);
+      value = int'(word);
+    endtask
+
+    // Classes, output order and class counts of one event by the selection
+    // rules, with the limits of the bank it was framed under.
+    function void check_selection(wac_rx_event rx_event, wac_table_set set);
+      int per_class[NumClasses] = '{default: 0};
+      int prev_rank = -1;
+      int prev_magnitude = -1;
+      int expected_tracks = 0;
+      bit over = 0;
+      string where;
+      if (rx_event == null || !rx_event.taken_in_slot || rx_event.last_cycle < 0) return;
+      where = $sformatf("tag 0x%02h", rx_event.tag());
+      foreach (rx_event.beats[k]) begin
+        bit [127:0] beat = rx_event.beats[k];
+        int rho, cls, rank, magnitude;
+        if (!is_track(beat)) continue;
+        rho = beat_rho(beat);
+        magnitude = (rho < 0) ? -rho : rho;
+        cls = beat_cls(beat);
+        if (set.class_of(rho) != cls)
+          fail($sformatf("%s track %0d: class %0d, the limits give %0d for rho %0d", where, k, cls,
+                         set.class_of(rho), rho));
+        rank = 2 * (3 - cls % 4) + cls / 4;
+        if (rank < prev_rank || (rank == prev_rank && magnitude < prev_magnitude))
+          fail($sformatf("%s track %0d: class %0d |rho| %0d out of order", where, k, cls, magnitude));
+        prev_rank = rank;
+        prev_magnitude = magnitude;
+        per_class[cls]++;
+      end
+      for (int cls = 0; cls < NumClasses; cls++) begin
+        int shown = (rx_event.class_count(cls) > 8) ? 8 : rx_event.class_count(cls);
+        if (per_class[cls] != shown)
+          fail($sformatf("%s: %0d tracks of class %0d for a class count of %0d", where,
+                         per_class[cls], cls, rx_event.class_count(cls)));
+        expected_tracks += shown;
+        over |= rx_event.class_count(cls) > 8;
+      end
+      if (rx_event.ntracks() != expected_tracks)
+        fail($sformatf("%s: ntracks %0d, class counts give %0d", where, rx_event.ntracks(),
+                       expected_tracks));
+      if (rx_event.flags()[FlagBitSelCut] != over)
+        fail($sformatf("%s: sel_cut %0b with class counts over eight %0b", where,
+                       rx_event.flags()[FlagBitSelCut], over));
+    endfunction
+
+    // smallest distance from an event's last r-z output to its fit start
+    function void check_rz_fit_margin();
+      $display("INFO %s: smallest margin from the last r-z output to S_FIT %0d cycles over %0d events",
+               name, vif.rz_fit_margin, vif.rz_fit_events);
+      check(vif.rz_fit_events > 0, "no event with an r-z output reached its fit start");
+      check(vif.rz_fit_margin >= 0,
+            $sformatf("an r-z output came %0d cycles after its event's fit start", -vif.rz_fit_margin));
     endfunction
 
     function void finish();
@@ -341,7 +471,7 @@ package wac_tb_tests_pkg;
         bit ok = 1;
         env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0,
                                $urandom_range(1) ? 1 : -1,
-                               ($urandom_range(200) - 100) / 1000.0, 0.0, 0.2);
+                               (draw(200) - 100) / 1000.0, 0.0, 0.2);
         env.detector.finish_event(ev);
         for (int layer = 0; layer < NumLayers && ok; layer++) begin
           int hl[$], ht[$], hy[$];
@@ -413,14 +543,15 @@ package wac_tb_tests_pkg;
       rx_found = header_of(found);
       rx_lost  = header_of(lost);
       check(rx_found != null && rx_lost != null, "event not released");
+      // phi0 is the fitted value, so the lane and the mask identify the track
       if (rx_found != null) begin
         bit ok = 0;
         foreach (rx_found.beats[k]) begin
           if (rx_found.beats[k][127:124] == BeatTrack && rx_found.beats[k][35:30] == 6'h3f &&
-              rx_found.beats[k][26:22] == lane && $signed(rx_found.beats[k][105:88]) == edge_phi)
+              rx_found.beats[k][26:22] == lane)
             ok = 1;
         end
-        check(ok, $sformatf("track on min = max not reported in lane %0d at phi0 %0d", lane, edge_phi));
+        check(ok, $sformatf("track on min = max not reported in lane %0d", lane));
       end
       if (rx_lost != null)
         check(rx_lost.ntracks() == 0, "track one unit past min = max still reported");
@@ -458,7 +589,7 @@ package wac_tb_tests_pkg;
       bit [63:0] share[$];
       ev = blank_event(tag);
       env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0, $urandom_range(1) ? 1 : -1,
-                             ($urandom_range(200) - 100) / 1000.0, 0.0, 0.3);
+                             (draw(200) - 100) / 1000.0, 0.0, 0.3);
       env.detector.finish_event(ev);
       share = ev.words[layer];
       if (share.size() == 0 || share[0][55]) return ev;
@@ -511,10 +642,17 @@ package wac_tb_tests_pkg;
     while (share.size() > keep) share.delete(share.size() - 1);
   endfunction
 
+  // With back_end set, the clean events carry four tracks each, and every
+  // track of the home sector must come out with both views fitted.
   class wac_test_caps_overflow_then_clean extends wac_test;
     localparam int OverLayer = 2;
     localparam int OverWords = 72;
-    localparam bit [18:0] CapFlags = 19'h7ffc8;  // framing, caps and seed budget, not seed_wide
+    localparam bit [20:0] CapFlags = 21'h1fff23;  // framing, caps, budgets and the kept and class cuts
+    localparam int Phi0Window = 400;  // phi units between truth and fitted phi0
+    localparam real CotWindow = 0.1;
+    localparam real Z0WindowMm = 48.0;
+
+    bit back_end;
 
     virtual function void configure();
       env.detector.num_tracks = 16;
@@ -540,10 +678,11 @@ package wac_tb_tests_pkg;
       check(env.tables[active_bank].win_in() > OverWords + 2, "stimulus: W_IN below the share");
       over = send_next(env.cycle + 8, full);
 
-      env.detector.num_tracks = 1;
+      env.detector.num_tracks = back_end ? 4 : 1;
       env.detector.noise_per_layer = 0;
       env.detector.pt_min_gev = 5.0;
       env.detector.pt_max_gev = 20.0;
+      if (back_end) env.detector.phi0_margin_rad = -0.07;
       stream(over.start + 2 * period, 4);
       env.drain();
 
@@ -552,20 +691,57 @@ package wac_tb_tests_pkg;
       if (rx_event != null) begin
         check(rx_event.flags()[FlagBitTrunc0+OverLayer], "trunc not set for the layer over the cap");
         check(rx_event.flags()[FlagBitSeedCut], "seed_cut not set at the caps");
+        // candidates at the caps reach r-z, and most lose noise hits there
+        if (back_end) begin
+          check(rx_event.ntracks() > 0 || rx_event.flags()[FlagBitRzDrop],
+                "event at the caps: no track and no r-z drop, so nothing reached r-z");
+          check_selection(rx_event, env.tables[active_bank]);
+        end
       end
       for (int i = 2; i < env.sent.size(); i++) begin
         rx_event = header_of(env.sent[i]);
         if (rx_event == null) continue;
         check((rx_event.flags() & CapFlags) == 0,
-              $sformatf("clean event tag 0x%02h has flags 0x%05h", rx_event.tag(), rx_event.flags()));
+              $sformatf("clean event tag 0x%02h has flags 0x%06h", rx_event.tag(), rx_event.flags()));
+        if (back_end) begin
+          check_clean_tracks(env.sent[i], rx_event);
+          check_selection(rx_event, env.tables[active_bank]);
+        end
         // a track whose layer-5 hit is in a neighbor belongs to that sector
-        if (env.sent[i].ev.truth.size() == 1 && env.sent[i].ev.truth[0].has_hit[5]
+        else if (env.sent[i].ev.truth.size() == 1 && env.sent[i].ev.truth[0].has_hit[5]
             && env.sent[i].ev.truth[0].sector_of_hit[5] == 0)
           check(rx_event.ntracks() > 0, $sformatf("clean event tag 0x%02h without its track",
                                                   rx_event.tag()));
       end
       check_counter(CntClusterTrunc, words_over, "cluster truncation");
     endtask
+
+    // Every truth track with six home hits must be reported with its phi0,
+    // charge, cot(theta) and z0.
+    function void check_clean_tracks(wac_sent_event record, wac_rx_event rx_event);
+      foreach (record.ev.truth[t]) begin
+        wac_truth truth = record.ev.truth[t];
+        int  phi0 = 32768 + int'(truth.phi0_rad * PhiUnitsPerRad);
+        bit  home = 1;
+        bit  seen = 0;
+        foreach (truth.has_hit[layer])
+          if (!truth.has_hit[layer] || truth.sector_of_hit[layer] != 0) home = 0;
+        if (!home) continue;
+        foreach (rx_event.beats[k]) begin
+          bit [127:0] beat = rx_event.beats[k];
+          real cot = beat_cot(beat) / 65536.0;
+          real z0 = beat_z0(beat) / 64.0;
+          if (!is_track(beat) || beat_phi0(beat) - phi0 > Phi0Window || phi0 - beat_phi0(beat) > Phi0Window)
+            continue;
+          if ((beat_rho(beat) < 0) != (truth.charge > 0)) continue;
+          if (cot - truth.cot_theta > CotWindow || truth.cot_theta - cot > CotWindow) continue;
+          if (z0 - truth.z0_mm > Z0WindowMm || truth.z0_mm - z0 > Z0WindowMm) continue;
+          seen = 1;
+        end
+        check(seen, $sformatf("clean event tag 0x%02h: track pT %0.2f phi0 %0d cot %0.3f z0 %0.1f not reported",
+                              rx_event.tag(), truth.pt_gev, phi0, truth.cot_theta, truth.z0_mm));
+      end
+    endfunction
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -627,6 +803,7 @@ package wac_tb_tests_pkg;
       end
       $display("INFO %s: smallest margin at release %0d cycles", name, min_margin);
       check(min_margin >= 0, $sformatf("negative margin at release (%0d)", min_margin));
+      check_rz_fit_margin();
       check_counter(CntEarly, 0, "early events");
       check_counter(CntOverrun, 0, "overrun events");
       check_counter(CntLost, 0, "lost events");
@@ -1129,11 +1306,15 @@ package wac_tb_tests_pkg;
       num_events = 16;
     endfunction
 
+    // The crossing tracks sit at the lowest selector threshold, so the lowest
+    // limits are opened and ownership alone decides which sector reports them.
     virtual function void configure();
       env.detector.noise_per_layer = crossing ? 0 : 6;
       env.detector.both_charges = 1;
       traffic.stall_pct = 5;
       min_events = num_events;
+      foreach (env.tables[bank])
+        for (int side = 0; side < 2; side++) env.tables[bank].set_pt_limit(side, 0, 32'h3ffff);
     endfunction
 
     function bit same_cluster(bit [63:0] a, bit [63:0] b);
@@ -1175,7 +1356,7 @@ package wac_tb_tests_pkg;
         real  edge_rad = 0.19635 - $urandom_range(1200) / 10000.0;
         bit   ok = 1;
         env.detector.add_track(ev, 3.0 + $urandom_range(20) / 100.0, charge, side * edge_rad,
-                               ($urandom_range(100) - 50) * 1.0, 0.1);
+                               (draw(100) - 50) * 1.0, 0.1);
         env.detector.finish_event(ev);
         if (ev.truth.size() != 1) continue;
         for (int layer = 0; layer < NumLayers; layer++) begin
@@ -1194,8 +1375,8 @@ package wac_tb_tests_pkg;
         int  side = $urandom_range(1) ? 1 : -1;
         real edge_rad = 0.19635 - $urandom_range(1200) / 10000.0;
         env.detector.add_track(ev, 3.0 + $urandom_range(1700) / 100.0, $urandom_range(1) ? 1 : -1,
-                               side * edge_rad, ($urandom_range(200) - 100) * 1.0,
-                               ($urandom_range(100) - 50) / 100.0);
+                               side * edge_rad, (draw(200) - 100) * 1.0,
+                               (draw(100) - 50) / 100.0);
       end
       env.detector.finish_event(ev);
       return ev;
@@ -1325,6 +1506,1253 @@ package wac_tb_tests_pkg;
   endclass
 
   // ==========================================================================
+  // R-Z
+  // ==========================================================================
+  // Only P0 runs. The layer-4 module of the track is moved in z: in bank 0
+  // the hit's edge lands on min = max of the only r-z lane it leaves live,
+  // and in bank 1 one unit further, where r-z drops the layer-4 hit.
+  class wac_test_rz_edge_min_equals_max extends wac_test;
+    localparam int ShiftLayer = 4;  // the last layer P0 applies in r-z
+    int module_id;
+    int shift;           // z_origin change in bank 0, mm
+    int step;            // bank 1 goes one unit further, +1 or -1
+    int lane_on;         // r-z lane reported on the edge
+    int lane_past;       // r-z lane reported once the hit is dropped
+    int tries;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      foreach (env.tables[bank]) env.tables[bank].words[TblParam][ParPairEnable] = 32'h1;
+      min_events = 2;
+    endfunction
+
+    function wac_gen_event place_track(bit [7:0] tag);
+      wac_table_set set = env.tables[0];
+      for (tries = 0; tries < 400; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        int lead[6], trail[6], z_lo[6], z_hi[6];
+        int base, mx[8], mn[8], landing[8];
+        bit [7:0] live;
+        bit [5:0] kept;
+        bit up = 1'($urandom_range(1));
+        int best = -1;
+        bit unique_best = 1;
+
+        env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0, $urandom_range(1) ? 1 : -1,
+                               (draw(200) - 100) / 1000.0, (draw(120) - 60) * 1.0,
+                               (draw(160) - 80) / 100.0);
+        env.detector.finish_event(ev);
+        if (!single_track_points(ev, set, lead, trail, z_lo, z_hi)) continue;
+        if (!set.rz_lanes(0, 5, 6'b001110, z_lo, z_hi, base, mx, mn, live, kept)) continue;
+        if (kept != 6'b101111) continue;
+        module_id = int'(ev.words[ShiftLayer][0][50:45]);
+
+        // shift putting the layer-4 lower edge on mn (up) or upper edge on mx
+        for (int k = 0; k < NumLanes; k++) begin
+          int r = set.rz(ShiftLayer, base + k);
+          if (!live[k]) continue;
+          landing[k] = up ? mn[k] - z_lo[ShiftLayer] + r : mx[k] - z_hi[ShiftLayer] + r;
+          if (best >= 0 && landing[k] == landing[best]) unique_best = 0;
+          if (best < 0 || (up ? landing[k] > landing[best] : landing[k] < landing[best])) begin
+            best = k;
+            unique_best = 1;
+          end
+        end
+        if (best < 0 || !unique_best) continue;
+        shift = landing[best];
+        step = up ? 1 : -1;
+        if (z_lo[ShiftLayer] + shift + step < -2048 || z_hi[ShiftLayer] + shift + step > 2047) continue;
+        if (set.z_origin(ShiftLayer, module_id) + shift + step < -2048 ||
+            set.z_origin(ShiftLayer, module_id) + shift + step > 2047)
+          continue;
+
+        // the whole stage, on the edge and one unit past it
+        begin
+          int z_lo_on[6] = z_lo, z_hi_on[6] = z_hi, z_lo_past[6] = z_lo, z_hi_past[6] = z_hi;
+          z_lo_on[ShiftLayer] += shift;
+          z_hi_on[ShiftLayer] += shift;
+          z_lo_past[ShiftLayer] += shift + step;
+          z_hi_past[ShiftLayer] += shift + step;
+          if (set.rz_result(0, 5, 6'h3f, z_lo_on, z_hi_on, 16, lane_on) != 6'h3f) continue;
+          if (lane_on != base + best) continue;
+          if (set.rz_result(0, 5, 6'h3f, z_lo_past, z_hi_past, 16, lane_past) != 6'h2f) continue;
+        end
+        return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      wac_gen_event  ev_on;
+      wac_sent_event on, past;
+      wac_rx_event   rx_on, rx_past;
+      int            rz_hit_drops, rz_drops;
+
+      ev_on = place_track(next_tag);
+      if (ev_on == null) begin
+        fail("stimulus: no track with a single r-z lane on the layer-4 edge");
+        return;
+      end
+      $display("INFO %s: module %0d shift %0d step %0d, lane %0d on the edge, %0d past it, %0d tries",
+               name, module_id, shift, step, lane_on, lane_past, tries);
+      env.tables[0].set_z_origin(ShiftLayer, module_id,
+                                 env.tables[0].z_origin(ShiftLayer, module_id) + shift);
+      env.tables[1].set_z_origin(ShiftLayer, module_id,
+                                 env.tables[1].z_origin(ShiftLayer, module_id) + shift + step);
+      setup();
+      ctrl(CtrlEnable | CtrlSwitch);
+
+      on = send_next(env.cycle + 8, ev_on);
+      env.wait_t0(on);
+      env.wait_cycles(period);
+      ctrl(CtrlEnable | CtrlSwitch);
+      past = send_next(on.t0 + 2 * period, retag(ev_on, next_tag));
+      env.drain();
+
+      rx_on = header_of(on);
+      rx_past = header_of(past);
+      check(rx_on != null && rx_past != null, "event not released");
+      if (rx_on != null) begin
+        bit seen = 0;
+        foreach (rx_on.beats[k])
+          if (is_track(rx_on.beats[k]) && beat_mask(rx_on.beats[k]) == 6'h3f &&
+              beat_rz_lane(rx_on.beats[k]) == lane_on)
+            seen = 1;
+        check(seen, $sformatf("track on r-z min = max not reported with six layers in lane %0d",
+                              lane_on));
+        check(!rx_on.flags()[FlagBitRzDrop], "rz_drop set with the edge on min = max");
+      end
+      if (rx_past != null) begin
+        bit seen = 0;
+        foreach (rx_past.beats[k])
+          if (is_track(rx_past.beats[k]) && beat_mask(rx_past.beats[k]) == 6'h2f &&
+              beat_rz_lane(rx_past.beats[k]) == lane_past)
+            seen = 1;
+        check(seen, $sformatf("track one unit past the edge not reported without layer 4 in lane %0d",
+                              lane_past));
+        check(rx_past.flags()[FlagBitRzDrop], "rz_drop not set when the layer-4 hit was dropped");
+      end
+      read_counter_value(CntRzHitDrop, rz_hit_drops);
+      read_counter_value(CntRzDrop, rz_drops);
+      check(rz_hit_drops == 1 && rz_drops == 0,
+            $sformatf("r-z counters: %0d hits and %0d candidates dropped, expected 1 and 0",
+                      rz_hit_drops, rz_drops));
+    endtask
+  endclass
+
+  // Each event moves one edge of the luminous window next to its track: just
+  // inside, the edge touches the six-layer interval and the track is kept
+  // whole; just outside, no cot(theta) point is left and the candidate is
+  // dropped and counted.
+  class wac_test_rz_z0_window extends wac_test;
+    bit outside;
+    int expected_lane[$];
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 6;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = num_events;
+    endfunction
+
+    // z0 bounds of the given layers at one grid point, without the window
+    function void bounds(wac_table_set set, bit [5:0] layers, int z_lo[6], int z_hi[6], int t,
+                         output int lo, output int hi);
+      lo = -(1 << 20);
+      hi = 1 << 20;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (!layers[layer]) continue;
+        if (z_lo[layer] - set.rz(layer, t) > lo) lo = z_lo[layer] - set.rz(layer, t);
+        if (z_hi[layer] - set.rz(layer, t) < hi) hi = z_hi[layer] - set.rz(layer, t);
+      end
+    endfunction
+
+    // the window edge for one track, and the lane expected inside it
+    function wac_gen_event place_track(bit [7:0] tag, bit upper, output int z0_min, output int z0_max,
+                                       output int lane);
+      wac_table_set set = env.tables[0];
+      for (int tries = 0; tries < 400; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        wac_table_set trial = set.copy();
+        int lead[6], trail[6], z_lo[6], z_hi[6];
+        int window_edge = upper ? (1 << 20) : -(1 << 20);
+        int base, mx[8], mn[8];
+        bit [7:0] live;
+        bit [5:0] kept;
+
+        env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0, $urandom_range(1) ? 1 : -1,
+                               (draw(200) - 100) / 1000.0,
+                               (upper ? 1.0 : -1.0) * $urandom_range(100, 20),
+                               (draw(160) - 80) / 100.0);
+        env.detector.finish_event(ev);
+        if (!single_track_points(ev, set, lead, trail, z_lo, z_hi)) continue;
+
+        for (int t = 0; t < NumGrid; t++) begin
+          int lo, hi;
+          bounds(set, outside ? 6'b100001 : 6'h3f, z_lo, z_hi, t, lo, hi);
+          if (hi < lo) continue;
+          if (upper && lo < window_edge) window_edge = lo;
+          if (!upper && hi > window_edge) window_edge = hi;
+        end
+        if (window_edge == (1 << 20) || window_edge == -(1 << 20)) continue;
+        if (outside) window_edge += upper ? -1 : 1;
+        z0_min = upper ? set.z0_min() : window_edge;
+        z0_max = upper ? window_edge : set.z0_max();
+        if (z0_min > z0_max || z0_min < -2048 || z0_max > 2047) continue;
+        trial.words[TblParam][ParZ0Min] = 32'(z0_min & 12'hfff);
+        trial.words[TblParam][ParZ0Max] = 32'(z0_max & 12'hfff);
+
+        if (outside) begin
+          if (trial.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept)) continue;
+          lane = -1;
+        end else if (trial.rz_result(0, 5, 6'h3f, z_lo, z_hi, 16, lane) != 6'h3f) continue;
+        return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      int rz_drops, rz_hit_drops;
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event  ev;
+        wac_sent_event record;
+        int            z0_min, z0_max, lane;
+        int            index[$];
+        bit [31:0]     value[$];
+        ev = place_track(next_tag, i % 2 == 0, z0_min, z0_max, lane);
+        if (ev == null) begin
+          fail("stimulus: no track placement for the window edge");
+          return;
+        end
+        $display("INFO %s: tag 0x%02h window [%0d, %0d], lane %0d", name, ev.tag, z0_min, z0_max, lane);
+        index = '{ParZ0Min, ParZ0Max};
+        value = '{32'(z0_min & 12'hfff), 32'(z0_max & 12'hfff)};
+        retune(index, value);
+        record = send_next(spaced(env.cycle + 8), ev);
+        expected_lane.push_back(lane);
+        env.wait_t0(record);
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (rx_event == null) continue;
+        if (outside) begin
+          check(rx_event.ntracks() == 0,
+                $sformatf("tag 0x%02h: track outside the window reported", rx_event.tag()));
+          check(rx_event.flags()[FlagBitRzDrop],
+                $sformatf("tag 0x%02h: rz_drop not set for a track outside the window", rx_event.tag()));
+        end else begin
+          bit seen = 0;
+          foreach (rx_event.beats[k])
+            if (is_track(rx_event.beats[k]) && beat_mask(rx_event.beats[k]) == 6'h3f &&
+                beat_rz_lane(rx_event.beats[k]) == expected_lane[i-1])
+              seen = 1;
+          check(seen, $sformatf("tag 0x%02h: track inside the window not reported whole in lane %0d",
+                                rx_event.tag(), expected_lane[i-1]));
+          check(!rx_event.flags()[FlagBitRzDrop],
+                $sformatf("tag 0x%02h: rz_drop set for a track inside the window", rx_event.tag()));
+        end
+      end
+      read_counter_value(CntRzDrop, rz_drops);
+      read_counter_value(CntRzHitDrop, rz_hit_drops);
+      check(rz_drops == (outside ? num_events : 0) && rz_hit_drops == 0,
+            $sformatf("r-z counters: %0d candidates and %0d hits dropped, expected %0d and 0",
+                      rz_drops, rz_hit_drops, outside ? num_events : 0));
+    endtask
+  endclass
+
+  // A copy of the track's cluster in one middle layer, in a z segment far
+  // away, is placed first in the share. It has the track's phi edges, so it
+  // ties with the true hit in r-phi and wins by its lower address, and r-z
+  // must then drop it.
+  class wac_test_rz_noise_fits_phi_not_z extends wac_test;
+    localparam real Z0WindowMm = 48.0;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 10;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = num_events;
+    endfunction
+
+    function wac_gen_event noisy_event(bit [7:0] tag);
+      wac_table_set set = env.tables[0];
+      for (int tries = 0; tries < 400; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        int lead[6], trail[6], z_lo[6], z_hi[6];
+        int layer = $urandom_range(3, 2);
+        int lane;
+        bit [63:0] word, noise;
+        int zseg, far;
+
+        env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0, $urandom_range(1) ? 1 : -1,
+                               (draw(200) - 100) / 1000.0, (draw(160) - 80) * 1.0,
+                               (draw(160) - 80) / 100.0);
+        env.detector.finish_event(ev);
+        word = ev.words[layer][0];
+        ev.words[layer].delete();
+        ev.words[layer].push_back(word);
+        if (!single_track_points(ev, set, lead, trail, z_lo, z_hi)) continue;
+        if (set.rz_result(0, 5, 6'h3f, z_lo, z_hi, 16, lane) != 6'h3f) continue;
+
+        zseg = int'(word[27:22]);
+        far = (zseg >= 32) ? zseg - $urandom_range(14, 8) : zseg + $urandom_range(14, 8);
+        noise = word;
+        noise[27:22] = 6'(far);
+        set.z_extent(noise, z_lo[layer], z_hi[layer]);
+        if (set.rz_result(0, 5, 6'h3f, z_lo, z_hi, 16, lane) != (6'h3f & ~(6'h1 << layer))) continue;
+
+        ev.words[layer].push_front(noise);
+        return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      int rz_hit_drops;
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = noisy_event(next_tag);
+        if (ev == null) begin
+          fail("stimulus: no track placement for the noise copy");
+          return;
+        end
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        wac_truth    truth = env.sent[i].ev.truth[0];
+        bit          seen = 0;
+        if (rx_event == null) continue;
+        foreach (rx_event.beats[k]) begin
+          real z0 = beat_z0(rx_event.beats[k]) / 64.0;
+          if (is_track(rx_event.beats[k]) && $countones(beat_mask(rx_event.beats[k])) >= 5 &&
+              z0 - truth.z0_mm <= Z0WindowMm && truth.z0_mm - z0 <= Z0WindowMm)
+            seen = 1;
+        end
+        check(seen, $sformatf("tag 0x%02h: track with the noise copy not reported with its own hits",
+                              rx_event.tag()));
+      end
+      read_counter_value(CntRzHitDrop, rz_hit_drops);
+      $display("INFO %s: %0d noise hits dropped in r-z", name, rz_hit_drops);
+      check(rz_hit_drops > 0, "no noise hit reached r-z, so the case was not exercised");
+    endtask
+  endclass
+
+  // ==========================================================================
+  // BACK END AT THE CAPS
+  // ==========================================================================
+  class wac_test_random_caps_back_end extends wac_test;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 24;
+    endfunction
+
+    virtual function void configure();
+      env.detector.pt_min_gev = 3.0;
+      env.detector.pt_max_gev = 50.0;
+      env.detector.both_charges = 1;
+      min_events = num_events;
+    endfunction
+
+    virtual task body();
+      longint start;
+      longint min_margin = Latency;
+      longint prev_last = -1;
+      int     tracks = 0;
+
+      setup();
+      start = env.cycle + 8;
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev;
+        wac_traffic   shape = new();
+        env.detector.num_tracks = $urandom_range(32, 8);
+        env.detector.noise_per_layer = 72 - env.detector.num_tracks + $urandom_range(24);
+        ev = env.new_event(next_tag);
+        for (int link = 0; link < NumLinks; link++) begin
+          if (link < NumHome) begin
+            trim_share(ev.words[link], MaxHome - $urandom_range(3));
+            check(ev.words[link].size() >= MaxHome - 3,
+                  $sformatf("stimulus: layer %0d has %0d words", link, ev.words[link].size()));
+          end
+          shape.stall_budget[link] = EventPeriod - 8 - ev.words[link].size();
+          if (shape.stall_budget[link] < 0) shape.stall_budget[link] = 0;
+        end
+        shape.stall_pct = $urandom_range(15);
+        traffic = shape;
+        void'(send_next(start + i * period, ev));
+      end
+      env.drain();
+
+      check_all_released(1);
+      foreach (env.sent[i]) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (i == 0 || rx_event == null) continue;
+        if (prev_last >= 0 && rx_event.present_cycle - prev_last - 1 < min_margin)
+          min_margin = rx_event.present_cycle - prev_last - 1;
+        prev_last = rx_event.last_cycle;
+        tracks += rx_event.ntracks();
+        check(!rx_event.flags()[FlagBitEarly] && !rx_event.flags()[FlagBitOverrun],
+              $sformatf("tag 0x%02h: early_prev or overrun_prev", rx_event.tag()));
+        check_selection(rx_event, env.tables[active_bank]);
+      end
+      $display("INFO %s: %0d tracks, smallest margin at release %0d cycles", name, tracks, min_margin);
+      check(min_margin >= 0, $sformatf("negative margin at release (%0d)", min_margin));
+      check(tracks > 0, "no track reported at the caps");
+      check_rz_fit_margin();
+      check_counter(CntLost, 0, "lost events");
+      check_counter(CntEvents, num_events, "accepted events");
+    endtask
+  endclass
+
+  // ==========================================================================
+  // DUPLICATE REMOVAL
+  // ==========================================================================
+  // A second helix is bent away from the track by a fraction of a grid step
+  // and crosses it inside a run of layers, where it adds no cluster of its
+  // own. An event qualifies when the model, with duplicate removal off,
+  // reports exactly two tracks sharing S hits. It is sent under N_SHARED = S
+  // (kept once) and under N_SHARED = S + 1 (both kept).
+  class wac_test_dedupe_shared_hits extends wac_test;
+    localparam int Rounds = 3;
+    localparam real Spacing = 2.0 * RhoMax / 31.0;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = 2 * Rounds;
+    endfunction
+
+    function int shared_words(wac_track_info a, wac_track_info b);
+      int same = 0;
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (a.has_hit[layer] && b.has_hit[layer] && a.hit_word[layer] == b.hit_word[layer]) same++;
+      return same;
+    endfunction
+
+    function wac_table_set with_shared(int n_shared);
+      wac_table_set set = env.tables[0].copy();
+      set.words[TblParam][ParShared] = 32'(n_shared);
+      return set;
+    endfunction
+
+    function wac_gen_event pair_event(bit [7:0] tag, int want, output int shared_hits);
+      for (int tries = 0; tries < 2000; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        wac_gen_event other = blank_event(tag);
+        wac_result    result;
+        int   charge = $urandom_range(1) ? 1 : -1;
+        real  pt = $urandom_range(500, 1500) / 100.0;
+        real  phi0 = (draw(120) - 60) / 1000.0;
+        real  z0 = (draw(100) - 50) * 1.0;
+        real  cot = (draw(120) - 60) / 100.0;
+        real  rho = -charge * 0.3 * FieldT / (2.0 * pt);
+        real  rho_other = rho + ($urandom_range(1) ? 1.0 : -1.0) * Spacing *
+                          $urandom_range(150, 20) / 100.0;
+        int   first = $urandom_range(NumLayers - want);
+        real  r_cross = 0.0;
+        real  phi0_other;
+
+        if (rho_other == 0.0) continue;
+        for (int layer = first; layer < first + want; layer++) r_cross += radius_mm(layer) / 1000.0;
+        r_cross = r_cross / want;
+        phi0_other = phi0 - $asin(r_cross * rho) + $asin(r_cross * rho_other);
+        env.detector.add_track(ev, pt, charge, phi0, z0, cot);
+        env.detector.finish_event(ev);
+        env.detector.add_track(other, 0.3 * FieldT / (2.0 * ((rho_other < 0) ? -rho_other : rho_other)),
+                               (rho_other < 0) ? 1 : -1, phi0_other, z0, cot);
+        env.detector.finish_event(other);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          bit [63:0] share[$];
+          if (layer >= first && layer < first + want) continue;
+          foreach (ev.words[layer][i]) if (!ev.words[layer][i][55]) share.push_back(ev.words[layer][i]);
+          foreach (other.words[layer][i])
+            if (!other.words[layer][i][55]) share.push_back(other.words[layer][i]);
+          if (share.size() == 0) continue;
+          sort_home_share(env.tables[0], share);
+          ev.words[layer] = share;
+        end
+
+        result = env.probe(with_shared(0), ev.words);
+        if (result.tracks.size() != 2) continue;
+        shared_hits = shared_words(result.tracks[0], result.tracks[1]);
+        if (shared_hits < 2 || shared_hits > 5) continue;
+        if (env.probe(with_shared(shared_hits), ev.words).tracks.size() != 1) continue;
+        if (env.probe(with_shared(shared_hits + 1), ev.words).tracks.size() != 2) continue;
+        $display("INFO %s: tag 0x%02h, %0d hits shared, layers %0d to %0d crossed, %0d tries", name,
+                 tag, shared_hits, first, first + want - 1, tries);
+        return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      wac_sent_event once[Rounds];
+      wac_sent_event both[Rounds];
+      int            dup_drops;
+
+      setup();
+      for (int round = 0; round < Rounds; round++) begin
+        wac_gen_event ev;
+        int           shared_hits;
+        int           index[$] = '{ParShared};
+        bit [31:0]    value[$];
+        ev = pair_event(next_tag, 3 + round % 2, shared_hits);
+        if (ev == null) begin
+          fail("stimulus: no pair of tracks sharing hits found by the model");
+          return;
+        end
+        value = '{32'(shared_hits)};
+        retune(index, value);
+        once[round] = send_next(spaced(env.cycle + 8), ev);
+        env.wait_t0(once[round]);
+        value = '{32'(shared_hits + 1)};
+        retune(index, value);
+        both[round] = send_next(spaced(env.cycle + 8), retag(ev, next_tag));
+        env.wait_t0(both[round]);
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int round = 0; round < Rounds; round++) begin
+        wac_rx_event rx_once = header_of(once[round]);
+        wac_rx_event rx_both = header_of(both[round]);
+        check(track_count(rx_once) == 1,
+              $sformatf("round %0d: %0d tracks reported sharing N_SHARED hits, expected 1", round,
+                        track_count(rx_once)));
+        check(track_count(rx_both) == 2,
+              $sformatf("round %0d: %0d tracks reported sharing N_SHARED - 1 hits, expected 2", round,
+                        track_count(rx_both)));
+      end
+      read_counter_value(CntDupDrop, dup_drops);
+      check(dup_drops >= Rounds,
+            $sformatf("duplicate counter %0d, expected at least %0d", dup_drops, Rounds));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // SELECTION
+  // ==========================================================================
+  function automatic int limit_of(real pt_gev);
+    return int'($floor(0.3 * FieldT / (2.0 * pt_gev) * 1048576.0 + 0.5));
+  endfunction
+
+  // A positive and a negative track, with the model's fitted |rho| of each.
+  // For every level j the limits put each track exactly on pt_limit[side][j]
+  // (class 4 side + j), and then one unit below it (the level under j, or
+  // below the lowest threshold for j = 0).
+  class wac_test_select_on_threshold extends wac_test;
+    int          magnitude[2];
+    int          expected_cls[$][2];
+    wac_table_set framed[$];
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = 8;
+    endfunction
+
+    function wac_gen_event two_tracks(bit [7:0] tag);
+      for (int tries = 0; tries < 100; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        wac_result    result;
+        bit           have[2] = '{0, 0};
+        env.detector.add_track(ev, $urandom_range(500, 1000) / 100.0, 1,
+                               -0.07 + (draw(20) - 10) / 1000.0,
+                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
+        env.detector.add_track(ev, $urandom_range(500, 1000) / 100.0, -1,
+                               0.07 + (draw(20) - 10) / 1000.0,
+                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
+        env.detector.finish_event(ev);
+        result = env.probe(env.tables[0], ev.words);
+        if (result.tracks.size() != 2) continue;
+        foreach (result.tracks[k]) begin
+          int rho = beat_rho(result.tracks[k].beat);
+          int side = (rho < 0) ? 0 : 1;
+          have[side] = 1;
+          magnitude[side] = (rho < 0) ? -rho : rho;
+        end
+        if (have[0] && have[1] && magnitude[0] > 1 && magnitude[1] > 1) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      wac_gen_event ev;
+      int           below;
+
+      ev = two_tracks(next_tag);
+      if (ev == null) begin
+        fail("stimulus: no event with one track of each charge");
+        return;
+      end
+      $display("INFO %s: |rho| %0d (positive) and %0d (negative)", name, magnitude[0], magnitude[1]);
+      setup();
+      for (int level = 0; level < 4; level++) begin
+        for (int past = 0; past < 2; past++) begin
+          wac_sent_event record;
+          int            index[$];
+          bit [31:0]     value[$];
+          int            cls[2];
+          for (int side = 0; side < 2; side++) begin
+            for (int j = 0; j < 4; j++) begin
+              int limit = (j < level) ? magnitude[side] + 1 :
+                          (j == level && past == 0) ? magnitude[side] : magnitude[side] - 1;
+              index.push_back(ParPtThresh0 + 4 * side + j);
+              value.push_back(32'(limit));
+            end
+            cls[side] = (past == 0) ? 4 * side + level : (level == 0) ? -1 : 4 * side + level - 1;
+          end
+          retune(index, value);
+          framed.push_back(env.tables[active_bank].copy());
+          expected_cls.push_back(cls);
+          record = send_next(spaced(env.cycle + 8), retag(ev, next_tag));
+          env.wait_t0(record);
+        end
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (rx_event == null) continue;
+        check_selection(rx_event, framed[i-1]);
+        for (int side = 0; side < 2; side++) begin
+          bit seen = 0;
+          foreach (rx_event.beats[k]) begin
+            bit [127:0] beat = rx_event.beats[k];
+            if (!is_track(beat) || ((beat_rho(beat) < 0) ? 0 : 1) != side) continue;
+            seen = 1;
+            check(expected_cls[i-1][side] >= 0 && beat_cls(beat) == expected_cls[i-1][side],
+                  $sformatf("tag 0x%02h side %0d: class %0d, expected %0d", rx_event.tag(), side,
+                            beat_cls(beat), expected_cls[i-1][side]));
+            check(beat_rho(beat) == ((side == 0) ? -magnitude[0] : magnitude[1]),
+                  $sformatf("tag 0x%02h side %0d: rho %0d is not the one the limits were set on",
+                            rx_event.tag(), side, beat_rho(beat)));
+          end
+          check(seen == (expected_cls[i-1][side] >= 0),
+                $sformatf("tag 0x%02h side %0d: track %s", rx_event.tag(), side,
+                          seen ? "reported below the lowest threshold" : "not reported"));
+        end
+      end
+      read_counter_value(CntSelBelow, below);
+      check(below == 2, $sformatf("%0d tracks counted below the lowest threshold, expected 2", below));
+    endtask
+  endclass
+
+  // Nine positive tracks above the highest threshold: the one with the
+  // largest |rho| is dropped.
+  class wac_test_select_nine_in_class extends wac_test;
+    localparam int Members = 9;
+    localparam int TopClass = 3;  // positive charge, level 3
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 4;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = num_events;
+    endfunction
+
+    function wac_gen_event nine_tracks(bit [7:0] tag);
+      for (int tries = 0; tries < 50; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        wac_result    result;
+        for (int i = 0; i < Members; i++)
+          env.detector.add_track(ev, $urandom_range(1600, 3000) / 100.0, 1,
+                                 -0.14 + 0.035 * i + (draw(10) - 5) / 1000.0,
+                                 (draw(100) - 50) * 1.0, (draw(160) - 80) / 100.0);
+        env.detector.finish_event(ev);
+        result = env.probe(env.tables[0], ev.words);
+        if (result.class_count[TopClass] == Members) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      int dropped;
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = nine_tracks(next_tag);
+        if (ev == null) begin
+          fail("stimulus: the model does not put nine tracks in one class");
+          return;
+        end
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        int          in_class = 0;
+        if (rx_event == null) continue;
+        check_selection(rx_event, env.tables[active_bank]);
+        foreach (rx_event.beats[k])
+          in_class += int'(is_track(rx_event.beats[k]) && beat_cls(rx_event.beats[k]) == TopClass);
+        check(rx_event.class_count(TopClass) == Members && in_class == 8 &&
+              rx_event.flags()[FlagBitSelCut],
+              $sformatf("tag 0x%02h: class count %0d, %0d tracks of the class, sel_cut %0b",
+                        rx_event.tag(), rx_event.class_count(TopClass), in_class,
+                        rx_event.flags()[FlagBitSelCut]));
+      end
+      read_counter_value(CntSelDrop, dropped);
+      check(dropped == num_events,
+            $sformatf("%0d tracks counted beyond eight, expected %0d", dropped, num_events));
+    endtask
+  endclass
+
+  // pT bands inside the four levels of the loaded limits (3, 5, 8, 12 GeV)
+  function automatic real band_pt(int level, int unsigned draw);
+    case (level)
+      0: return 3.4 + (draw % 1000) / 1000.0 * 1.2;
+      1: return 5.5 + (draw % 1000) / 1000.0 * 2.0;
+      2: return 8.8 + (draw % 1000) / 1000.0 * 2.2;
+      default: return 13.5 + (draw % 1000) / 1000.0 * 16.5;
+    endcase
+  endfunction
+
+  class wac_test_select_both_charges extends wac_test;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 12;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 2;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      traffic.stall_pct = 5;
+      min_events = num_events;
+    endfunction
+
+    virtual task body();
+      int seen_class[NumClasses] = '{default: 0};
+      int shared_levels = 0;
+
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = blank_event(next_tag);
+        for (int k = 0; k < 10; k++) begin
+          int  level = $urandom_range(3);
+          real span = (level < 2) ? 0.10 : 0.14;
+          env.detector.add_track(ev, band_pt(level, $urandom), (k % 2 == 0) ? 1 : -1,
+                                 (draw(2000) - 1000) / 1000.0 * span,
+                                 (draw(160) - 80) * 1.0, (draw(160) - 80) / 100.0);
+        end
+        env.detector.finish_event(ev);
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        bit          level_side[4][2] = '{default: '{default: 0}};
+        if (rx_event == null) continue;
+        check_selection(rx_event, env.tables[active_bank]);
+        foreach (rx_event.beats[k]) begin
+          if (!is_track(rx_event.beats[k])) continue;
+          seen_class[beat_cls(rx_event.beats[k])]++;
+          level_side[beat_cls(rx_event.beats[k]) % 4][beat_cls(rx_event.beats[k]) / 4] = 1;
+        end
+        for (int level = 0; level < 4; level++)
+          shared_levels += int'(level_side[level][0] && level_side[level][1]);
+      end
+      $display("INFO %s: tracks per class %p, %0d levels with both charges", name, seen_class,
+               shared_levels);
+      foreach (seen_class[cls])
+        check(seen_class[cls] > 0, $sformatf("stimulus: no track of class %0d reported", cls));
+      check(shared_levels > 0, "stimulus: no level with tracks of both charges in one event");
+    endtask
+  endclass
+
+  // Thirty-two tracks, four in each class, so that all of them are reported.
+  // The seed budget finds 32 tracks only when each anchor examines few inner
+  // hits, so P0 runs alone with a seed window for pT above 30 GeV, and the
+  // selector limits are moved into that range.
+  class wac_test_tracks_32_on_time extends wac_test;
+    localparam int SeedWindow = 600;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 6;
+    endfunction
+
+    function real level_pt(int level);
+      case (level)
+        0: return 30.0;
+        1: return 45.0;
+        2: return 70.0;
+        default: return 110.0;
+      endcase
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      foreach (env.tables[bank]) begin
+        env.tables[bank].words[TblParam][ParPairEnable] = 32'h1;
+        env.tables[bank].words[TblParam][ParSeedWin0] = SeedWindow;
+        for (int side = 0; side < 2; side++)
+          for (int level = 0; level < 4; level++)
+            env.tables[bank].set_pt_limit(side, level, limit_of(level_pt(level)));
+      end
+      min_events = num_events;
+    endfunction
+
+    // Positive tracks fill the left half and negative ones the right half,
+    // with pT rising towards the centre, so that neighbors bend alike and
+    // never cross.
+    function wac_gen_event full_event(bit [7:0] tag);
+      for (int tries = 0; tries < 40; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        wac_result    result;
+        for (int side = 0; side < 2; side++) begin
+          for (int i = 0; i < MaxTracks / 2; i++) begin
+            int  level = i / 4;
+            real low = level_pt(level) * 1.08;
+            real high = (level == 3) ? 300.0 : level_pt(level + 1) * 0.92;
+            real place = 0.15 - 0.15 * (i + 0.5) / (MaxTracks / 2) + (draw(10) - 5) / 10000.0;
+            env.detector.add_track(ev, low + (high - low) * ((i % 4) + draw(100) / 100.0) / 4.0,
+                                   (side == 0) ? 1 : -1, (side == 0) ? -place : place,
+                                   (draw(160) - 80) * 1.0, (draw(160) - 80) / 100.0);
+          end
+        end
+        env.detector.finish_event(ev);
+        result = env.probe(env.tables[0], ev.words);
+        if (result.tracks.size() == MaxTracks) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = full_event(next_tag);
+        if (ev == null) begin
+          fail("stimulus: the model does not report 32 tracks for any placement");
+          return;
+        end
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (rx_event == null) continue;
+        check_selection(rx_event, env.tables[active_bank]);
+        check(rx_event.ntracks() == MaxTracks && track_count(rx_event) == MaxTracks,
+              $sformatf("tag 0x%02h: %0d tracks reported, expected 32", rx_event.tag(),
+                        track_count(rx_event)));
+        check(rx_event.present_cycle == env.sent[i].t0 + Latency &&
+              rx_event.last_cycle == rx_event.present_cycle + MaxTracks,
+              $sformatf("tag 0x%02h: header at t0 + %0d, last beat at t0 + %0d", rx_event.tag(),
+                        rx_event.present_cycle - env.sent[i].t0, rx_event.last_cycle - env.sent[i].t0));
+      end
+      check_rz_fit_margin();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // FIT
+  // ==========================================================================
+  // Each track is sent clean and then with its cluster in one middle layer
+  // moved by a few strips, far enough for a larger chi-square and near
+  // enough to stay on the track.
+  class wac_test_fit_noise_chi2 extends wac_test;
+    localparam int Rounds = 6;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = 2 * Rounds;
+    endfunction
+
+    function void moved_pair(bit [7:0] tag, output wac_gen_event clean, output wac_gen_event moved);
+      clean = null;
+      moved = null;
+      for (int tries = 0; tries < 200; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        int  lead[6], trail[6], z_lo[6], z_hi[6];
+        int  layer = $urandom_range(4, 1);
+        int  sign = $urandom_range(1) ? 1 : -1;
+        wac_result base;
+        env.detector.add_track(ev, $urandom_range(500, 1500) / 100.0, $urandom_range(1) ? 1 : -1,
+                               (draw(200) - 100) / 1000.0, (draw(120) - 60) * 1.0,
+                               (draw(160) - 80) / 100.0);
+        env.detector.finish_event(ev);
+        if (!single_track_points(ev, env.tables[0], lead, trail, z_lo, z_hi)) continue;
+        base = env.probe(env.tables[0], ev.words);
+        if (base.tracks.size() != 1 || beat_mask(base.tracks[0].beat) != 6'h3f) continue;
+
+        for (int strips = 8; strips >= 2; strips--) begin
+          wac_gen_event twin = retag(ev, tag + 1);
+          wac_result    result;
+          bit           ok = 1;
+          foreach (twin.words[layer][i]) begin
+            int strip = int'(twin.words[layer][i][43:32]) + sign * strips;
+            if (strip < 0 || strip + int'(twin.words[layer][i][31:28]) > 1023) ok = 0;
+            else twin.words[layer][i][43:32] = 12'(strip);
+          end
+          if (!ok) continue;
+          result = env.probe(env.tables[0], twin.words);
+          if (result.tracks.size() != 1 || beat_mask(result.tracks[0].beat) != 6'h3f) continue;
+          if (beat_chi2(result.tracks[0].beat) <= beat_chi2(base.tracks[0].beat)) continue;
+          clean = ev;
+          moved = twin;
+          return;
+        end
+      end
+    endfunction
+
+    virtual task body();
+      wac_sent_event clean[Rounds];
+      wac_sent_event moved[Rounds];
+      setup();
+      for (int round = 0; round < Rounds; round++) begin
+        wac_gen_event ev_clean, ev_moved;
+        moved_pair(next_tag, ev_clean, ev_moved);
+        if (ev_clean == null) begin
+          fail("stimulus: no moved cluster that stays on the track");
+          return;
+        end
+        clean[round] = send_next(spaced(env.cycle + 8), ev_clean);
+        moved[round] = send_next(clean[round].start + period, ev_moved);
+        env.wait_t0(moved[round]);
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int round = 0; round < Rounds; round++) begin
+        wac_rx_event rx_clean = header_of(clean[round]);
+        wac_rx_event rx_moved = header_of(moved[round]);
+        if (rx_clean == null || rx_moved == null) continue;
+        if (track_count(rx_clean) != 1 || track_count(rx_moved) != 1) begin
+          fail($sformatf("round %0d: %0d and %0d tracks, expected one each", round,
+                         track_count(rx_clean), track_count(rx_moved)));
+          continue;
+        end
+        $display("INFO %s: round %0d chi2 %0d clean, %0d with the moved hit", name, round,
+                 beat_chi2(rx_clean.beats[0]), beat_chi2(rx_moved.beats[0]));
+        check(beat_mask(rx_clean.beats[0]) == 6'h3f && beat_mask(rx_moved.beats[0]) == 6'h3f,
+              $sformatf("round %0d: masks %02h and %02h, expected six layers", round,
+                        beat_mask(rx_clean.beats[0]), beat_mask(rx_moved.beats[0])));
+        check(beat_chi2(rx_moved.beats[0]) > beat_chi2(rx_clean.beats[0]),
+              $sformatf("round %0d: chi2 %0d with the moved hit, not above %0d", round,
+                        beat_chi2(rx_moved.beats[0]), beat_chi2(rx_clean.beats[0])));
+      end
+    endtask
+  endclass
+
+  // Tracks over every layer mask that the class threshold admits and that a
+  // seed pair can find, and over the four z regions. The scoreboard writes
+  // the fit inputs and results to the file given by +FIT_DUMP.
+  class wac_test_fit_accuracy extends wac_test;
+    localparam int TracksPerEvent = 6;
+    localparam int MinTracks = 1000;
+    localparam int HitsNeeded = 4;
+    bit [5:0] masks[$];
+    int       reported[64][NumRegions];
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 200;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      foreach (env.tables[bank]) env.tables[bank].words[TblParam][ParHitThresh][2:0] = 3'(HitsNeeded);
+      for (int mask = 0; mask < 64; mask++) begin
+        bit [5:0] m = 6'(mask);
+        if ($countones(m) < HitsNeeded || $countones(m) < env.tables[0].hits_needed(16)) continue;
+        if ((m[0] && m[5]) || (m[1] && m[5]) || (m[0] && m[4])) masks.push_back(m);
+      end
+      min_events = num_events;
+    endfunction
+
+    // cot(theta) inside the grid points of a region, within the barrel at z0
+    function real region_cot(int region, real z0);
+      real low = CotMax * (2.0 * (8 * region) - 31.0) / 31.0 + 0.03;
+      real high = CotMax * (2.0 * (8 * region + 7) - 31.0) / 31.0 - 0.03;
+      real reach = (1000.0 - ((z0 < 0.0) ? -z0 : z0)) / 1010.0;
+      if (low < -reach) low = -reach;
+      if (high > reach) high = reach;
+      return low + (high - low) * $urandom_range(1000) / 1000.0;
+    endfunction
+
+    virtual task body();
+      int combos = masks.size() * NumRegions;
+      int track_index = 0;
+      int total = 0;
+      int empty = 0;
+
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = blank_event(next_tag);
+        for (int k = 0; k < TracksPerEvent; k++) begin
+          int  combo = track_index % combos;
+          bit [5:0] mask = masks[combo % masks.size()];
+          int  region = combo / masks.size();
+          real z0 = (draw(100) - 50) * 1.0;
+          real phi0 = -0.11 + 0.22 * (k + 0.5) / TracksPerEvent + (draw(20) - 10) / 1000.0;
+          for (int layer = 0; layer < NumLayers; layer++)
+            env.detector.ineff[layer] = mask[layer] ? 0.0 : 1.0;
+          env.detector.add_track(ev, $urandom_range(400, 2000) / 100.0, $urandom_range(1) ? 1 : -1,
+                                 phi0, z0, region_cot(region, z0));
+          track_index++;
+        end
+        foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+        env.detector.finish_event(ev);
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (rx_event == null) continue;
+        foreach (rx_event.beats[k]) begin
+          if (!is_track(rx_event.beats[k])) continue;
+          reported[beat_mask(rx_event.beats[k])][beat_rz_lane(rx_event.beats[k]) >> 3]++;
+          total++;
+        end
+      end
+      foreach (masks[m])
+        for (int region = 0; region < NumRegions; region++)
+          if (reported[masks[m]][region] == 0) begin
+            empty++;
+            fail($sformatf("no track reported with mask %02h in region %0d", masks[m], region));
+          end
+      $display("INFO %s: %0d tracks over %0d masks and %0d regions, %0d combinations empty", name,
+               total, masks.size(), NumRegions, empty);
+      check(total >= MinTracks, $sformatf("%0d tracks reported, expected at least %0d", total, MinTracks));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // BANK SWITCH OF THE SELECTOR LIMITS
+  // ==========================================================================
+  // Bank 0 has higher pT limits than bank 1, so a track near a limit changes
+  // class with the bank. Switches land while an event is being framed.
+  class wac_test_bank_switch_thresholds_mid_event extends wac_test;
+    function real alt_pt(int level);
+      case (level)
+        0: return 3.6;
+        1: return 6.5;
+        2: return 10.0;
+        default: return 16.0;
+      endcase
+    endfunction
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 16;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 6;
+      env.detector.noise_per_layer = 4;
+      env.detector.pt_min_gev = 3.2;
+      env.detector.pt_max_gev = 24.0;
+      env.detector.both_charges = 1;
+      env.detector.phi0_margin_rad = -0.05;
+      traffic.stall_pct = 5;
+      min_events = num_events;
+      for (int side = 0; side < 2; side++)
+        for (int level = 0; level < 4; level++)
+          env.tables[0].set_pt_limit(side, level, limit_of(alt_pt(level)));
+    endfunction
+
+    virtual task body();
+      bit [31:0] value;
+      int        moved = 0;
+      int        mid_event = 0;
+      int        first_switch;
+
+      setup();
+      first_switch = switch_cycles.size();
+
+      // table 5 of the active bank is busy, that of the idle bank reads back
+      env.write(RegTblSel, {23'd0, active_bank, 4'd0, 4'(TblFit)});
+      env.write(RegTblAddr, 0);
+      env.read(RegTblData, value, 1);
+      check(value == 0, $sformatf("table 5 of the active bank reads 0x%08h", value));
+      env.write(RegTblSel, {23'd0, ~active_bank, 4'd0, 4'(TblFit)});
+      env.write(RegTblAddr, 7);
+      env.read(RegTblData, value);
+      check(value == env.tables[~active_bank].words[TblFit][7],
+            $sformatf("table 5 word 7 of the idle bank reads 0x%08h", value));
+
+      stream(env.cycle + 8);
+      for (int i = 2; i < num_events; i += 3) begin
+        env.wait_t0(env.sent[i]);
+        env.wait_cycles($urandom_range(6, 2));
+        ctrl(CtrlEnable | CtrlSwitch);
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int k = first_switch; k < switch_cycles.size(); k++) begin
+        foreach (env.sent[i]) begin
+          longint last = -1;
+          foreach (env.sent[i].shares[link])
+            if (env.sent[i].shares[link].last_cycle > last) last = env.sent[i].shares[link].last_cycle;
+          if (env.sent[i].t0 >= 0 && env.sent[i].t0 < switch_cycles[k] && last >= switch_cycles[k])
+            mid_event++;
+        end
+      end
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        bit          bank = bank_of(env.sent[i]);
+        if (rx_event == null) continue;
+        check_selection(rx_event, env.tables[bank]);
+        foreach (rx_event.beats[k])
+          if (is_track(rx_event.beats[k]) && env.tables[0].class_of(beat_rho(rx_event.beats[k])) !=
+              env.tables[1].class_of(beat_rho(rx_event.beats[k])))
+            moved++;
+      end
+      $display("INFO %s: %0d switches, %0d inside an event, %0d tracks whose class depends on the bank",
+               name, switch_cycles.size() - first_switch, mid_event, moved);
+      check(mid_event >= switch_cycles.size() - first_switch,
+            "stimulus: a switch did not land inside an event");
+      check(moved > 0, "stimulus: no reported track changes class with the bank");
+    endtask
+  endclass
+
+  // ==========================================================================
+  // RESET UNDER FULL TRAFFIC
+  // ==========================================================================
+  // Reset comes while events at the caps are in flight, the output is busy
+  // and the APB host is reading. Through the reset every link presents a
+  // word and an ID read waits in its access phase, and both must be taken
+  // in the first cycle out of reset and not before.
+  class wac_test_reset_first_cycle extends wac_test;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 10;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 12;
+      env.detector.noise_per_layer = 100;
+      env.detector.both_charges = 1;
+      min_events = 6;  // events in flight at the reset are lost, six follow it
+    endfunction
+
+    virtual task body();
+      wac_apb_op     id_read, sel_write, sel_read;
+      wac_sent_event first_word;
+      bit [31:0]     value;
+      int            sent_before;
+
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = env.new_event(next_tag);
+        for (int link = 0; link < NumHome; link++) trim_share(ev.words[link], MaxHome);
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.wait_t0(env.sent[3]);
+      env.wait_until(env.sent[3].t0 + Latency - 16);
+      for (int i = 0; i < 16; i++) void'(env.post(0, RegStatus));
+      env.wait_until(env.sent[3].t0 + Latency);
+      check(vif.out_tvalid && !env.links_idle() && !env.apb.idle(),
+            "stimulus: output, links or APB idle at the reset");
+
+      #(0.3ns);
+      vif.rst_ni = 0;
+      env.in_reset = 1;
+      env.tready_up = -1;
+      env.pready_up = -1;
+      foreach (env.links[link]) env.links[link].flush();
+      env.apb.flush();
+      env.rx.reset();
+      env.restart_model();
+      active_bank = 0;
+      switch_cycles.delete();
+      sent_before = env.sent.size();
+      first_word = env.send(blank_event(8'h80), env.cycle + 1, traffic);
+      for (int link = 0; link < NumLinks; link++) begin
+        first_word.ev.words[link].push_back(empty_word(8'h80, (link < NumHome) ? link : 0));
+        first_word.shares[link].words = first_word.ev.words[link];
+        first_word.shares[link].stall_pct = 0;
+      end
+      id_read = env.post(0, RegId);
+      sel_write = env.post(1, RegTblSel, 32'h0000_0103);
+      sel_read = env.post(0, RegTblSel);
+      env.wait_cycles(4);
+      check(vif.psel && vif.penable && (vif.link_tvalid == '1),
+            "stimulus: APB access or link words not presented in reset");
+      #(0.5ns);
+      vif.rst_ni = 1;
+      env.reset_release = env.cycle;
+      while (env.in_reset) env.tick();
+
+      check(id_read.done && id_read.cycle == env.out_of_reset,
+            $sformatf("APB access waiting at release completed in cycle %0d, out of reset in %0d",
+                      id_read.cycle, env.out_of_reset));
+      check(id_read.rdata == BlockId && !id_read.slverr, "ID read in the first cycle out of reset wrong");
+      foreach (first_word.shares[link])
+        check(first_word.shares[link].first_cycle == env.out_of_reset,
+              $sformatf("link %0d word waiting at release taken in cycle %0d, out of reset in %0d",
+                        link, first_word.shares[link].first_cycle, env.out_of_reset));
+      env.wait_op(sel_read);
+      check(!sel_write.slverr && !sel_read.slverr && sel_read.rdata == 32'h0000_0103,
+            $sformatf("TBL_SEL after reset reads 0x%08h", sel_read.rdata));
+      while (!env.links_idle()) env.tick();
+      env.read(RegStatus, value);
+      check(value[1] == 0, "active bank not bank 0 after reset");
+      check_counter(CntEvents, 0, "accepted events after reset");
+      check_counter(CntDisabledDrop, NumLinks, "disabled drops after reset");
+
+      // tables are unknown after reset, so load them again
+      setup();
+      stream(env.cycle + 8, 6);
+      env.drain();
+      check_all_released(sent_before + 1);
+    endtask
+  endclass
+
+  // ==========================================================================
   // TEST LIST
   // ==========================================================================
   function automatic wac_test wac_make_test(string name, virtual wac_tb_if vif, int unsigned seed);
@@ -1415,6 +2843,64 @@ package wac_tb_tests_pkg;
       end
       "efficiency_smoke": begin
         wac_test_efficiency_smoke test = new(name, vif, seed);
+        return test;
+      end
+      "rz_edge_min_equals_max": begin
+        wac_test_rz_edge_min_equals_max test = new(name, vif, seed);
+        return test;
+      end
+      "rz_z0_window_inside", "rz_z0_window_outside": begin
+        wac_test_rz_z0_window test = new(name, vif, seed);
+        test.outside = (name == "rz_z0_window_outside");
+        return test;
+      end
+      "rz_noise_fits_phi_not_z": begin
+        wac_test_rz_noise_fits_phi_not_z test = new(name, vif, seed);
+        return test;
+      end
+      "caps_overflow_then_clean_rz": begin
+        wac_test_caps_overflow_then_clean test = new(name, vif, seed);
+        test.back_end = 1;
+        return test;
+      end
+      "random_caps_back_end": begin
+        wac_test_random_caps_back_end test = new(name, vif, seed);
+        return test;
+      end
+      "dedupe_shared_hits": begin
+        wac_test_dedupe_shared_hits test = new(name, vif, seed);
+        return test;
+      end
+      "select_on_threshold": begin
+        wac_test_select_on_threshold test = new(name, vif, seed);
+        return test;
+      end
+      "select_nine_in_class": begin
+        wac_test_select_nine_in_class test = new(name, vif, seed);
+        return test;
+      end
+      "select_both_charges": begin
+        wac_test_select_both_charges test = new(name, vif, seed);
+        return test;
+      end
+      "tracks_32_on_time": begin
+        wac_test_tracks_32_on_time test = new(name, vif, seed);
+        return test;
+      end
+      "fit_noise_chi2": begin
+        wac_test_fit_noise_chi2 test = new(name, vif, seed);
+        return test;
+      end
+      "fit_accuracy": begin
+        wac_test_fit_accuracy test = new(name, vif, seed);
+        return test;
+      end
+      "bank_switch_thresholds_mid_event": begin
+        wac_test_bank_switch_thresholds_mid_event test = new(name, vif, seed);
+        return test;
+      end
+      "reset_first_cycle": begin
+        wac_test_reset_first_cycle test = new(name, vif, seed);
         return test;
       end
       default: return null;

@@ -38,6 +38,58 @@ module wac_tb_top;
   );
 
   // ==========================================================================
+  // R-Z TO FIT MARGIN
+  // ==========================================================================
+  // Cycles from the last r-z output of an event to its fit start, negative
+  // when an r-z output comes after it. The record of a sequence number is
+  // cleared when its event starts seeding, and nothing is taken before the
+  // first reset because the DUT state is random until then.
+  longint monitor_cycle;
+  bit     seen_reset;
+  longint rz_last[256];
+  longint fit_cycle[256];
+  bit     fit_seen[256];
+
+  initial begin
+    tb_if.rz_fit_margin = 1 << 30;
+    tb_if.rz_fit_events = 0;
+  end
+
+  always @(negedge clk) begin
+    int seq;
+    monitor_cycle++;
+    if (u_dut.rst_n !== 1'b1) begin
+      seen_reset = 1'b1;
+      foreach (rz_last[i]) begin
+        rz_last[i]  = -1;
+        fit_seen[i] = 1'b0;
+      end
+    end else if (seen_reset) begin
+      if (u_dut.seed_start.valid) begin
+        seq = int'(u_dut.seed_start.desc.seq);
+        rz_last[seq]  = -1;
+        fit_seen[seq] = 1'b0;
+      end
+      if (u_dut.rz_valid) begin
+        seq = int'(u_dut.rz_cand.seq);
+        if (fit_seen[seq] && fit_cycle[seq] - monitor_cycle < tb_if.rz_fit_margin)
+          tb_if.rz_fit_margin = int'(fit_cycle[seq] - monitor_cycle);
+        rz_last[seq] = monitor_cycle;
+      end
+      if (u_dut.fit_start.valid) begin
+        seq = int'(u_dut.fit_start.desc.seq);
+        fit_seen[seq]  = 1'b1;
+        fit_cycle[seq] = monitor_cycle;
+        if (rz_last[seq] >= 0) begin
+          tb_if.rz_fit_events++;
+          if (monitor_cycle - rz_last[seq] < tb_if.rz_fit_margin)
+            tb_if.rz_fit_margin = int'(monitor_cycle - rz_last[seq]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // TEST
   // ==========================================================================
   initial begin

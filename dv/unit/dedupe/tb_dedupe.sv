@@ -323,6 +323,22 @@ module tb_dedupe;
     run_event(ev);
   endtask
 
+  // The same seq comes round 256 events after a list was taken, and must
+  // start a new list instead of meeting the tracks of the old one.
+  task automatic test_seq_wrap();
+    wac_track cands[$];
+    dedupe_event ev_first;
+    dedupe_event ev_again;
+    for (int i = 0; i < 3; i++) cands.push_back(env.make_track(6'b111111, 10 + i));
+    ev_first = new_event(0, 0, cands);
+    run_event(ev_first);
+    repeat (4 * EventPeriod) @(negedge clk);
+    next_seq = ev_first.seq;
+    ev_again = new_event(1, 0, cands);
+    require(ev_again.expected.counts[CntDupDrop] == 0, "kept list of seq_wrap");
+    run_event(ev_again);
+  endtask
+
   // Random events from a small pool of hits, every N_SHARED from 1 to 7
   task automatic test_random(int events, int max_cands, int max_gap);
     for (int event_index = 0; event_index < events; event_index++) begin
@@ -380,6 +396,7 @@ module tb_dedupe;
       "over_32":       test_over_32();
       "back_to_back":  test_back_to_back();
       "shared_zero":   test_shared_zero();
+      "seq_wrap":      test_seq_wrap();
       "random_sparse": test_random(12, 20, 3);
       "random_dense":  test_random(12, 64, 0);
       default:         failure = {"unknown test ", test};
