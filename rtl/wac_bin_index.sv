@@ -27,24 +27,28 @@ module wac_bin_index
   localparam int unsigned NumChunks = NumBins / ChunkBins;
   localparam int unsigned ChunkW = $clog2(NumChunks);
   localparam int unsigned ScanLevels = $clog2(ChunkBins) + 1;
+  localparam int unsigned IncW = $clog2(NumInc + 1);
 
   // Each entry holds a bin count until the build passes its chunk, and
   // idx(bin) afterwards.
-  hit_addr_t [NumBufs-1:0][NumBins-1:0] bins_q;
-  hit_addr_t [NumBufs-1:0][NumBins-1:0] bins_d;
+  typedef hit_addr_t [ChunkBins-1:0] chunk_t;
 
-  logic                                 build_q;
-  logic      [ ChunkW-1:0]              chunk_q;
-  buf_t                                 build_buf_q;
-  hit_addr_t                            base_q;
-  logic      [NumBufs-1:0]              sealed_q;
-  logic      [NumBufs-1:0]              ready_q;
+  chunk_t    [NumBufs-1:0][NumChunks-1:0] bins_q;
+  chunk_t    [NumBufs-1:0][NumChunks-1:0] bins_d;
 
-  logic                                 scan_active;
-  logic      [ ChunkW-1:0]              scan_chunk;
-  buf_t                                 scan_buf;
-  hit_addr_t                            scan_base;
-  hit_addr_t [ChunkBins:0]              scan;
+  logic                                   build_q;
+  logic      [ ChunkW-1:0]                chunk_q;
+  buf_t                                   build_buf_q;
+  hit_addr_t                              base_q;
+  logic      [NumBufs-1:0]                sealed_q;
+  logic      [NumBufs-1:0]                ready_q;
+
+  logic                                   scan_active;
+  logic      [ ChunkW-1:0]                scan_chunk;
+  buf_t                                   scan_buf;
+  hit_addr_t                              scan_base;
+  hit_addr_t [ChunkBins:0]                scan;
+  chunk_t                                 scan_counts;
 
   // ==========================================================================
   // PREFIX SCAN
@@ -58,6 +62,10 @@ module wac_bin_index
     scan_base   = index_i.valid ? start_i[index_i.buffer] : base_q;
   end
 
+  // The chunk is picked whole, because a read per bin at a computed index
+  // elaborates into one wide shifter for every bin.
+  assign scan_counts = bins_q[scan_buf][scan_chunk];
+
   // Inclusive scan of {base, count[0], ..., count[15]}: entry k is idx of the
   // chunk's bin k, and entry 16 is the base of the next chunk.
   always_comb begin
@@ -66,7 +74,7 @@ module wac_bin_index
     level       = '0;
     level[0][0] = scan_base;
     for (int unsigned k = 1; k <= ChunkBins; k++) begin
-      level[0][k] = bins_q[scan_buf][ChunkBins*scan_chunk+k-1];
+      level[0][k] = scan_counts[k-1];
     end
     for (int unsigned step = 0; step < ScanLevels; step++) begin
       for (int unsigned k = 0; k <= ChunkBins; k++) begin
@@ -82,31 +90,44 @@ module wac_bin_index
   // ==========================================================================
   // COUNTS
   // ==========================================================================
-  always_comb begin
-    bins_d = bins_q;
+  // Every entry has its own write select, so the scan and the clear need no
+  // write at a computed index.
+  logic [NumInc-1:0][NumBufs-1:0] inc_hit;
+  logic [NumInc-1:0][NumBins-1:0] inc_onehot;
 
+  always_comb begin
+    for (int unsigned source = 0; source < NumInc; source++) begin
+      inc_onehot[source] = NumBins'(1) << inc_bin_i[source];
+      for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
+        inc_hit[source][buffer] = inc_valid_i[source] && (inc_buf_i[source] == buf_t'(buffer));
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
-      for (int unsigned bin = 0; bin < NumBins; bin++) begin
-        hit_addr_t inc;
-        inc = '0;
-        for (int unsigned source = 0; source < NumInc; source++) begin
-          if (inc_valid_i[source] && (inc_buf_i[source] == buf_t'(buffer))
-              && (inc_bin_i[source] == bin_t'(bin))) begin
-            inc = inc + 1'b1;
+      for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
+        logic scan_here;
+        logic clear_here;
+        scan_here  = scan_active && (scan_buf == buf_t'(buffer)) && (scan_chunk == ChunkW'(chunk));
+        clear_here = open_i.valid && (open_i.buffer == buf_t'(buffer));
+
+        for (int unsigned k = 0; k < ChunkBins; k++) begin
+          logic [IncW-1:0] inc;
+          inc = '0;
+          for (int unsigned source = 0; source < NumInc; source++) begin
+            inc = inc + IncW'(inc_hit[source][buffer] && inc_onehot[source][ChunkBins*chunk+k]);
+          end
+
+          if (clear_here) begin
+            bins_d[buffer][chunk][k] = '0;
+          end else if (scan_here) begin
+            bins_d[buffer][chunk][k] = scan[k];
+          end else begin
+            bins_d[buffer][chunk][k] = bins_q[buffer][chunk][k] + hit_addr_t'(inc);
           end
         end
-        bins_d[buffer][bin] = bins_q[buffer][bin] + inc;
       end
-    end
-
-    if (scan_active) begin
-      for (int unsigned k = 0; k < ChunkBins; k++) begin
-        bins_d[scan_buf][ChunkBins*scan_chunk+k] = scan[k];
-      end
-    end
-
-    if (open_i.valid) begin
-      bins_d[open_i.buffer] = '0;
     end
   end
 
