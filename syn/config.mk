@@ -13,9 +13,11 @@ export SYNTH_HIERARCHICAL ?= 1
 export VERILOG_DEFINES     = -DSYNTHESIS
 
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 
 export CORNER               = WC
 export CORNERS              = WC BC

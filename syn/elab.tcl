@@ -1,7 +1,7 @@
 set root $::env(WAC_ROOT)
 
 # Macros are black boxes described by their Liberty views.
-foreach macro {fakeregfile_64x64 fakeregfile_128x64} {
+foreach macro {fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32} {
   yosys read_liberty -lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/$macro.lib
 }
 
