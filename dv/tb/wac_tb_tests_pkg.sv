@@ -8,6 +8,7 @@ package wac_tb_tests_pkg;
   localparam int  FlagBitSelCut   = 0;    // header flag bits, counted from bit 25
   localparam int  FlagBitKeptCut  = 1;
   localparam int  FlagBitRzDrop   = 2;
+  localparam int  FlagBitXsecDrop = 3;
   localparam int  FlagBitThirdHit = 6;
   localparam int  FlagBitSeedCut  = 8;
   localparam int  FlagBitNoTlast  = 9;
@@ -2753,6 +2754,474 @@ package wac_tb_tests_pkg;
   endclass
 
   // ==========================================================================
+  // HIT CLASSES AND OVERLAP HITS
+  // ==========================================================================
+  function automatic int inner_of(int pair);
+    return (pair == 1) ? 1 : 0;
+  endfunction
+
+  function automatic int anchor_of(int pair);
+    return (pair == 2) ? 4 : 5;
+  endfunction
+
+  // Lanes of a seed at r-phi entry, from the seed-pair bound and the two seed hits.
+  function automatic bit seed_lanes(wac_table_set set, int pair, int i_lead, int i_trail, int a_lead,
+                                    int a_trail, output int base, output int mx[8], output int mn[8],
+                                    output bit [7:0] live);
+    int lt = a_lead - i_trail;
+    int tl = a_trail - i_lead;
+    int first = -1;
+    int last = -1;
+    base = 0;
+    live = '0;
+    for (int c = 0; c < NumGrid; c++) begin
+      int d = int'($signed(set.words[TblSeed][32*pair+c][15:0]));
+      if (lt <= d && d <= tl) begin
+        if (first < 0) first = c;
+        last = c;
+      end
+    end
+    if (first < 0) return 0;
+    if (last - first + 1 <= NumLanes) base = (first < NumGrid - NumLanes) ? first : NumGrid - NumLanes;
+    else base = first + ((last - first + 1 - NumLanes) >> 1);
+    for (int k = 0; k < NumLanes; k++) begin
+      int c = base + k;
+      int si = set.rphi(inner_of(pair), c);
+      int sa = set.rphi(anchor_of(pair), c);
+      mx[k] = (i_lead - si > a_lead - sa) ? i_lead - si : a_lead - sa;
+      mn[k] = (i_trail - si < a_trail - sa) ? i_trail - si : a_trail - sa;
+      live[k] = mn[k] - mx[k] >= 0;
+    end
+    return 1;
+  endfunction
+
+  // road window of one layer over the live lanes
+  function automatic void road_window(wac_table_set set, int base, int mx[8], int mn[8],
+                                      bit [7:0] live, int layer, output int win_lo, output int win_hi);
+    win_lo = 1 << 20;
+    win_hi = -(1 << 20);
+    for (int k = 0; k < NumLanes; k++) begin
+      int s = set.rphi(layer, base + k);
+      if (!live[k]) continue;
+      if (mx[k] + s < win_lo) win_lo = mx[k] + s;
+      if (mn[k] + s > win_hi) win_hi = mn[k] + s;
+    end
+  endfunction
+
+  // lanes left live once one more hit is taken
+  function automatic bit [7:0] take_lanes(wac_table_set set, int base, ref int mx[8], ref int mn[8],
+                                          input bit [7:0] live, input int layer, input int lead,
+                                          input int trail);
+    bit [7:0] next = '0;
+    for (int k = 0; k < NumLanes; k++) begin
+      int s = set.rphi(layer, base + k);
+      if (lead - s > mx[k]) mx[k] = lead - s;
+      if (trail - s < mn[k]) mn[k] = trail - s;
+      next[k] = live[k] && mn[k] - mx[k] >= 0;
+    end
+    return next;
+  endfunction
+
+  // grid points at which every layer of layers overlaps
+  function automatic bit [31:0] common_points(wac_table_set set, int lead[6], int trail[6],
+                                              bit [5:0] layers);
+    bit [31:0] points = '0;
+    for (int c = 0; c < NumGrid; c++) begin
+      int mx = -(1 << 20);
+      int mn = 1 << 20;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int s = set.rphi(layer, c);
+        if (!layers[layer]) continue;
+        if (lead[layer] - s > mx) mx = lead[layer] - s;
+        if (trail[layer] - s < mn) mn = trail[layer] - s;
+      end
+      points[c] = mn - mx >= 0;
+    end
+    return points;
+  endfunction
+
+  // Live P0 lanes of a track whose layers in layers are all taken.
+  function automatic bit [7:0] track_lanes(wac_table_set set, int lead[6], int trail[6],
+                                           bit [5:0] layers, output int base);
+    int       mx[8], mn[8];
+    bit [7:0] live;
+    if (!seed_lanes(set, 0, lead[0], trail[0], lead[5], trail[5], base, mx, mn, live)) return '0;
+    for (int layer = 1; layer < 5; layer++)
+      if (layers[layer]) live = take_lanes(set, base, mx, mn, live, layer, lead[layer], trail[layer]);
+    return live;
+  endfunction
+
+  // Word 5 gives H = 8, so grid points 8 to 23 are high pT and need five hits
+  // and the others six. Every track misses one of layers 1 to 4 and lies
+  // just above or just below the split in pT, with all its compatible grid
+  // points on one side. Those above must come out, those below must not. The
+  // tracks below are sent again once the low-pT class also takes five hits,
+  // and must then come out, so six of six is what holds them back.
+  class wac_test_high_pt_class extends wac_test;
+    localparam int HalfWidth = 8;
+    localparam bit [31:0] SplitThresholds = 32'h0000_0865;  // H = 8, 6 hits low pT, 5 high pT
+    localparam bit [31:0] FiveEverywhere  = 32'h0000_0855;
+    localparam bit [31:0] HighPoints = 32'h00ff_ff00;        // 16 - H to 15 + H
+    localparam int Phi0Window = 400;
+
+    bit [5:0]      mask_of[int];     // by tag
+    bit            above_of[int];
+    real           pt_range[2][2];  // [above][low, high]
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 16;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      env.detector.neighbor_noise = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      traffic.stall_pct = 5;
+      min_events = num_events + num_events / 2;
+    endfunction
+
+    // |rho| in units of rho_max / 31, so grid point c sits at |2c - 31|
+    function real pt_of(real grid_units);
+      return 0.3 * FieldT / (2.0 * RhoMax * grid_units / 31.0);
+    endfunction
+
+    function wac_gen_event split_event(bit [7:0] tag, bit above, int charge, int missing);
+      wac_table_set set = env.tables[active_bank];
+      for (int tries = 0; tries < 500; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        real       units = (above ? 11.5 : 17.0) + $urandom_range(350) / 100.0;
+        real       pt = pt_of(units);
+        int        lead[6], trail[6], z_lo[6], z_hi[6];
+        int        base, mx[8], mn[8];
+        bit [5:0]  layers = 6'h3f & ~(6'h1 << missing);
+        bit [5:0]  kept;
+        bit [7:0]  live;
+        bit [31:0] points;
+        bit        ok = 1;
+
+        env.detector.add_track(ev, pt, charge, (draw(200) - 100) / 1000.0, (draw(100) - 50) * 1.0,
+                               (draw(100) - 50) / 100.0);
+        env.detector.finish_event(ev);
+        for (int layer = 0; layer < NumLayers; layer++)
+          if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != 0) ok = 0;
+        if (!ok) continue;
+
+        // drop the layer, then the hits as this sector sees them
+        ev.words[missing].delete();
+        ev.words[missing].push_back(empty_word(tag, missing));
+        ev.truth[0].has_hit[missing] = 0;
+        for (int layer = 0; layer < NumLayers && ok; layer++) begin
+          int l[$], t[$], low[$], high[$], which[$];
+          set.share_points(ev.words[layer], layer, l, t, low, high, which);
+          if (l.size() != int'(layers[layer])) ok = 0;
+          else if (layers[layer]) begin
+            lead[layer] = l[0];
+            trail[layer] = t[0];
+            z_lo[layer] = low[0];
+            z_hi[layer] = high[0];
+          end
+        end
+        if (!ok) continue;
+
+        // every compatible point on one side, found by P0 and whole in r-z
+        points = common_points(set, lead, trail, layers);
+        if (points == 0 || (above ? (points & ~HighPoints) : (points & HighPoints)) != 0) continue;
+        if (track_lanes(set, lead, trail, layers, base) == '0) continue;
+        if (!set.rz_lanes(0, 5, layers, z_lo, z_hi, base, mx, mn, live, kept) || kept != layers) continue;
+
+        if (pt < pt_range[above][0] || pt_range[above][0] == 0.0) pt_range[above][0] = pt;
+        if (pt > pt_range[above][1]) pt_range[above][1] = pt;
+        $display("INFO %s: tag 0x%02h %s the split, pT %0.2f charge %0d, layer %0d missing, points 0x%08h",
+                 name, tag, above ? "above" : "below", pt, charge, missing, points);
+        mask_of[tag] = layers;
+        above_of[tag] = above;
+        return ev;
+      end
+      return null;
+    endfunction
+
+    // reported beats of the truth track, and of anything else
+    function void reports(wac_sent_event record, output int truth_beats, output int other_beats,
+                          output int lane);
+      wac_rx_event rx_event = header_of(record);
+      wac_truth    truth = record.ev.truth[0];
+      int          phi0 = 32768 + int'(truth.phi0_rad * PhiUnitsPerRad);
+      truth_beats = 0;
+      other_beats = 0;
+      lane = -1;
+      if (rx_event == null) return;
+      foreach (rx_event.beats[k]) begin
+        bit [127:0] beat = rx_event.beats[k];
+        if (!is_track(beat)) continue;
+        if ((beat_rho(beat) < 0) == (truth.charge > 0) && beat_mask(beat) == mask_of[record.ev.tag] &&
+            beat_phi0(beat) - phi0 <= Phi0Window && phi0 - beat_phi0(beat) <= Phi0Window) begin
+          truth_beats++;
+          lane = beat_rphi_lane(beat);
+        end else other_beats++;
+      end
+    endfunction
+
+    virtual task body();
+      wac_sent_event main[$];
+      wac_sent_event again[$];
+      int            index[$] = '{ParHitThresh};
+      bit [31:0]     value[$];
+      int            made[2] = '{0, 0};
+      int            seen[2] = '{0, 0};
+      int            seen_again = 0;
+
+      setup();
+      value = '{SplitThresholds};
+      retune(index, value);
+      check(env.tables[active_bank].hits_needed(16 - HalfWidth) == 5 &&
+            env.tables[active_bank].hits_needed(15 + HalfWidth) == 5 &&
+            env.tables[active_bank].hits_needed(15 - HalfWidth) == 6 &&
+            env.tables[active_bank].hits_needed(16 + HalfWidth) == 6,
+            "stimulus: word 5 does not split the grid at H = 8");
+
+      // both sides, both charges, each of layers 1 to 4 missing
+      for (int i = 0; i < num_events; i++) begin
+        bit           above = (i % 2 == 0);
+        int           charge = ((i / 8) % 2 == 0) ? 1 : -1;
+        wac_gen_event ev = split_event(next_tag, above, charge, 1 + (i / 2) % 4);
+        if (ev == null) begin
+          fail("stimulus: no track with its compatible points on one side of the split");
+          return;
+        end
+        main.push_back(send_next(env.cycle + 8 + i * period, ev));
+        made[above]++;
+      end
+
+      // below the split again, with five hits enough in both classes
+      env.wait_t0(main[$]);
+      value = '{FiveEverywhere};
+      retune(index, value);
+      foreach (main[i]) begin
+        wac_gen_event twin;
+        if (above_of[main[i].ev.tag]) continue;
+        twin = retag(main[i].ev, next_tag);
+        mask_of[twin.tag] = mask_of[main[i].ev.tag];
+        again.push_back(send_next(spaced(env.cycle + 8), twin));
+      end
+      env.drain();
+      check_all_released(1);
+
+      foreach (main[i]) begin
+        int  truth_beats, other_beats, lane;
+        bit  above = above_of[main[i].ev.tag];
+        reports(main[i], truth_beats, other_beats, lane);
+        seen[above] += truth_beats;
+        check(other_beats == 0, $sformatf("tag 0x%02h: %0d track beats that are not its track",
+                                          main[i].ev.tag, other_beats));
+        if (above) begin
+          check(truth_beats == 1,
+                $sformatf("tag 0x%02h: five-hit track above the split reported %0d times", main[i].ev.tag,
+                          truth_beats));
+          check(lane < 0 || HighPoints[lane],
+                $sformatf("tag 0x%02h: reported in lane %0d, outside the high-pT class",
+                          main[i].ev.tag, lane));
+        end else begin
+          check(truth_beats == 0, $sformatf("tag 0x%02h: five-hit track below the split reported",
+                                            main[i].ev.tag));
+        end
+      end
+      foreach (again[i]) begin
+        int truth_beats, other_beats, lane;
+        reports(again[i], truth_beats, other_beats, lane);
+        seen_again += truth_beats;
+        check(truth_beats == 1 && other_beats == 0,
+              $sformatf("tag 0x%02h: below the split with five hits allowed, reported %0d times, %0d other beats",
+                        again[i].ev.tag, truth_beats, other_beats));
+        check(lane < 0 || !HighPoints[lane],
+              $sformatf("tag 0x%02h: track below the split reported in high-pT lane %0d",
+                        again[i].ev.tag, lane));
+      end
+      $display("INFO %s: above the split %0d generated (pT %0.2f to %0.2f), %0d reported", name,
+               made[1], pt_range[1][0], pt_range[1][1], seen[1]);
+      $display("INFO %s: below the split %0d generated (pT %0.2f to %0.2f), %0d reported", name,
+               made[0], pt_range[0][0], pt_range[0][1], seen[0]);
+      $display("INFO %s: below the split with five hits allowed, %0d sent, %0d reported", name,
+               again.size(), seen_again);
+    endtask
+  endclass
+
+  // A track whose layer-5 hit lies just inside the left edge of the home
+  // sector, and one more layer-5 cluster just across it in the left
+  // neighbor, on the track's z segment. Both sectors see a layer-5 hit that
+  // fits, so the left sector must keep the track and this one must drop it.
+  // The left sector runs through the model on its own links.
+  class wac_test_boundary_layer5 extends wac_test_sectors;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 8;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 0;
+      env.detector.neighbor_noise = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      traffic.stall_pct = 5;
+      min_events = 2 * num_events;
+    endfunction
+
+    // one hit of each listed layer on one link of one sector's words
+    function bit link_points(wac_table_set set, bit [63:0] share[$], int link, bit [5:0] want,
+                             ref int lead[6], ref int trail[6], ref int z_lo[6], ref int z_hi[6]);
+      int l[$], t[$], low[$], high[$], which[$];
+      bit [5:0] got = '0;
+      set.share_points(share, link, l, t, low, high, which);
+      foreach (l[i]) begin
+        if (!want[which[i]]) continue;
+        if (got[which[i]]) return 0;
+        got[which[i]] = 1;
+        lead[which[i]] = l[i];
+        trail[which[i]] = t[i];
+        z_lo[which[i]] = low[i];
+        z_hi[which[i]] = high[i];
+      end
+      return got == want;
+    endfunction
+
+    // The spec's rules applied to the stimulus: in this sector every seed's
+    // layer-5 window reaches the left neighbor and overlaps the neighbor's
+    // cluster, and the six home hits make a track. In the left sector the
+    // neighbor's cluster and the track's hits 0 to 4 make a track.
+    function bit both_fit(wac_gen_event ev, output int edge_offset);
+      wac_table_set set = env.tables[active_bank];
+      int home_lo = set.param_field(ParHomeLo, 15, 0);
+      int lead[6], trail[6], z_lo[6], z_hi[6];
+      int x_lead[6], x_trail[6], x_lo[6], x_hi[6];
+      int base, mx[8], mn[8];
+      bit [5:0] kept;
+      bit [7:0] live;
+      bit seeded = 0;
+
+      // this sector
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (!link_points(set, ev.words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi)) return 0;
+      if (!link_points(set, ev.words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi)) return 0;
+      edge_offset = lead[5] + set.tol(5) - home_lo;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int win_lo, win_hi;
+        int inner = inner_of(pair);
+        int anchor = anchor_of(pair);
+        if (!seed_lanes(set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor], base, mx, mn,
+                        live) || live == '0)
+          continue;
+        seeded |= (pair == 0);
+        road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
+        if (win_lo >= home_lo || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+      end
+      if (!seeded || track_lanes(set, lead, trail, 6'h3f, base) == '0) return 0;
+      if (!set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) || kept != 6'h3f) return 0;
+
+      // the left sector
+      if (!link_points(set, ev.left_words[5], 5, 6'h20, lead, trail, z_lo, z_hi)) return 0;
+      if (!link_points(set, ev.left_words[LinkRight], LinkRight, 6'h1f, lead, trail, z_lo, z_hi))
+        return 0;
+      return track_lanes(set, lead, trail, 6'h3f, base) != '0;
+    endfunction
+
+    function wac_gen_event straddle_event(bit [7:0] tag, output real pt, output int edge_offset);
+      for (int tries = 0; tries < 2000; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        real phi5, rho;
+        int  zseg;
+        bit  ok = 1;
+        pt = 4.0 + $urandom_range(1600) / 100.0;
+        rho = -0.3 * FieldT / (2.0 * pt);
+        phi5 = real'(HomeLo + int'($urandom_range(40, 2)) - PhiCentre) / PhiScale;
+        env.detector.add_track(ev, pt, 1, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
+                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
+        for (int layer = 0; layer < NumLayers; layer++)
+          if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != 0) ok = 0;
+        if (!ok) continue;
+        zseg = $rtoi($floor((ev.truth[0].z_mm[5] - real'(ZOriginMm)) / real'(SegLenMm)));
+        env.detector.add_cluster(ev, -1, 5, modules_of(5) - 1, 0, Strips - 1, 0, zseg);
+        env.detector.finish_event(ev);
+        if (both_fit(ev, edge_offset)) return ev;
+      end
+      return null;
+    endfunction
+
+    // the same track without the neighbor's cluster
+    function wac_gen_event without_cluster(wac_gen_event ev, bit [7:0] tag);
+      wac_gen_event alone = retag(ev, tag);
+      foreach (ev.left_words[link]) begin
+        alone.left_words[link] = ev.left_words[link];
+        foreach (alone.left_words[link][i]) alone.left_words[link][i][63:56] = tag;
+      end
+      alone.words[LinkLeft].delete();
+      alone.words[LinkLeft].push_back(empty_word(tag, 0));
+      alone.left_words[5].delete();
+      alone.left_words[5].push_back(empty_word(tag, 5));
+      return alone;
+    endfunction
+
+    virtual task body();
+      wac_gen_event pairs[$];
+      bit           alone_of[int];  // by tag
+      int           reported[2][2] = '{default: 0};  // [alone][left]
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        real          pt;
+        int           edge_offset;
+        wac_gen_event ev = straddle_event(next_tag + 8'(2 * i), pt, edge_offset);
+        if (ev == null) begin
+          fail("stimulus: no track with a fitting layer-5 hit on both sides of the edge");
+          return;
+        end
+        $display("INFO %s: tag 0x%02h pT %0.2f, home layer-5 cluster %0d units inside home_lo", name,
+                 ev.tag, pt, edge_offset);
+        pairs.push_back(ev);
+        pairs.push_back(without_cluster(ev, next_tag + 8'(2 * i + 1)));
+        alone_of[ev.tag] = 0;
+        alone_of[ev.tag+1] = 1;
+      end
+      foreach (pairs[i]) void'(send_next(env.cycle + 8 + i * period, pairs[i]));
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_gen_event ev = env.sent[i].ev;
+        wac_rx_event  rx_event = header_of(env.sent[i]);
+        wac_result    left = new();
+        bit           alone = alone_of[ev.tag];
+        int           home = track_count(rx_event);
+        int           from_left = 0;
+        string        who;
+        string        what = alone ? "alone" : "with both";
+        env.model.run_event(active_bank, words_of(ev.left_words), left);
+        foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
+        reported[alone][0] += home;
+        reported[alone][1] += from_left;
+        who = (home + from_left == 0) ? "no sector" :
+              (home == 0) ? "the left sector" : (from_left == 0) ? "this sector" : "both sectors";
+        $display("INFO %s: tag 0x%02h (%s) reported by %s (%0d here, %0d on the left)", name, ev.tag,
+                 what, who, home, from_left);
+        check(home + from_left == 1, $sformatf("tag 0x%02h: track reported %0d times over both sectors",
+                                               ev.tag, home + from_left));
+        if (alone) begin
+          check(home == 1, $sformatf("tag 0x%02h: track without the neighbor cluster not kept here",
+                                     ev.tag));
+          if (rx_event != null)
+            check(!rx_event.flags()[FlagBitXsecDrop],
+                  $sformatf("tag 0x%02h: xsec_drop set without a neighbor layer-5 hit", ev.tag));
+        end else begin
+          check(from_left == 1, $sformatf("tag 0x%02h: the left sector does not keep the track", ev.tag));
+          if (rx_event != null && home == 0)
+            check(rx_event.flags()[FlagBitXsecDrop], $sformatf("tag 0x%02h: xsec_drop not set", ev.tag));
+        end
+      end
+      $display("INFO %s: %0d tracks with a layer-5 hit on both sides, %0d reports here, %0d on the left",
+               name, num_events, reported[0][0], reported[0][1]);
+      $display("INFO %s: %0d tracks without the neighbor cluster, %0d reports here, %0d on the left",
+               name, num_events, reported[1][0], reported[1][1]);
+    endtask
+  endclass
+
+  // ==========================================================================
   // TEST LIST
   // ==========================================================================
   function automatic wac_test wac_make_test(string name, virtual wac_tb_if vif, int unsigned seed);
@@ -2901,6 +3370,14 @@ package wac_tb_tests_pkg;
       end
       "reset_first_cycle": begin
         wac_test_reset_first_cycle test = new(name, vif, seed);
+        return test;
+      end
+      "high_pt_class_six_of_six": begin
+        wac_test_high_pt_class test = new(name, vif, seed);
+        return test;
+      end
+      "boundary_layer5_both_sides": begin
+        wac_test_boundary_layer5 test = new(name, vif, seed);
         return test;
       end
       default: return null;
