@@ -10,7 +10,7 @@ TOP       := wac_top
 RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
-        mutants synth pnr coverage formal model clean
+        mutants mutants-ci synth pnr coverage formal model clean
 
 all: lint elab test
 
@@ -51,8 +51,16 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # MUTANTS
+# CI runs the rows of the units whose rows have a unit testbench and are all
+# killed or waived. The others need a top-level build each.
+MUTANT_CI_UNITS ?= dedupe,fit,seed
+
 mutants:
-	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants
+	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 2
+
+mutants-ci:
+	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-ci \
+	  --units $(MUTANT_CI_UNITS) --jobs 2
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

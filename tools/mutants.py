@@ -7,7 +7,9 @@ there. A row is killed when its test reports a failure (a FAIL line or the
 cycle watchdog), not when the copy fails to build or times out.
 """
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
@@ -129,39 +131,46 @@ def run(args):
     rows = read_table(pathlib.Path(args.table))
     if not rows:
         sys.exit("mutants: the table is empty")
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
+    if not rows:
+        sys.exit("mutants: no row matches the selection")
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    survivors = []
-    killed = 0
-    for row in rows:
-        if row["test"] == "" or row["test"].startswith("waived"):
-            print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run")
-            if row["test"] == "":
-                survivors.append(row["id"])
-            continue
-        copy = build / f"mutant_{row['id']}"
-        if args.only and row["id"] not in args.only.split(","):
-            continue
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = copy / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = locate(lines, int(row["line"]) - 1, row["old"])
-        if index is None:
-            print(f"mutant {row['id']} {row['file']}:{row['line']}: line gone")
-            survivors.append(row["id"])
-            continue
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_row(row, build, args.timeout), rows))
+    survivors = [row["id"] for row, verdict in zip(rows, verdicts)
+                 if verdict not in ("killed", "waived")]
+    killed = verdicts.count("killed")
+    print(f"{killed} killed, {verdicts.count('waived')} waived, {len(survivors)} not killed")
+    sys.exit(1 if survivors else 0)
+
+
+def run_row(row, build, timeout):
+    """Applies one row to its own copy, runs its test there and returns the verdict."""
+    if row["test"] == "" or row["test"].startswith("waived"):
+        print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run", flush=True)
+        return "waived" if row["test"] else "no test"
+    copy = build / f"mutant_{row['id']}"
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
+        verdict = "line gone"
+    else:
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
-        command = ["bash", "-c", command_of(row["test"])]
         try:
-            result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                                    timeout=args.timeout, env={**__import__("os").environ,
-                                                               "WAC_ROOT": str(copy)})
+            result = subprocess.run(["bash", "-c", command_of(row["test"])], cwd=copy,
+                                    capture_output=True, text=True, timeout=timeout,
+                                    env={**os.environ, "WAC_ROOT": str(copy)})
             output = result.stdout + result.stderr
-            setup_failure = re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M)
-            if setup_failure:
+            if re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M):
                 verdict = "no build"
             elif re.search(r"^FAIL ", output, re.M):
                 verdict = "killed"
@@ -169,14 +178,9 @@ def run(args):
                 verdict = "survived"
         except subprocess.TimeoutExpired:
             verdict = "timed out"
-        print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}")
-        if verdict == "killed":
-            killed += 1
-        else:
-            survivors.append(row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-    print(f"{killed} killed, {len(survivors)} not killed")
-    sys.exit(1 if survivors else 0)
+    print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}", flush=True)
+    shutil.rmtree(copy, ignore_errors=True)
+    return verdict
 
 
 def main():
@@ -194,6 +198,8 @@ def main():
     running.add_argument("--build", required=True)
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--only", default="", help="comma-separated row ids")
+    running.add_argument("--units", default="", help="comma-separated units")
+    running.add_argument("--jobs", type=int, default=1, help="rows run at once")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
