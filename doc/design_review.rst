@@ -4,7 +4,8 @@ Design review
 The plan was broken on purpose before the RTL was written. Reviewers who had
 only the requirements and the plan walked concrete cases through it and
 reported faults they could show. A second reading later added the rows
-marked R2. Every row below held for the plan, and the fix is now part of the
+marked R2, and a review of the back end's specification added the rows
+marked R3. Every row below held for the plan, and the fix is now part of the
 specification. The last column names the test or run that covers the row,
 and says so where it does not exist yet.
 
@@ -23,15 +24,16 @@ and says so where it does not exist yet.
        is compared against N's tracks. The selector store overlaps the same
        way.
      - high
-     - Three buffers by sequence number mod 3 for the kept list, and a free
+     - Three buffers by hit-store buffer number for the kept list, and a free
        list of result buffers at the output.
-     - ``back_to_back_caps`` for the output. The kept list is not built yet.
+     - ``back_to_back_caps``, ``tracks_32_on_time``, ``dedupe_back_to_back``
+       and ``fit_back_to_back`` (unit).
    * - 2
      - Duplicate removal compares each candidate with 32 kept entries in one
        cycle, which a regfile with one or two read ports cannot serve.
      - high
      - Compare fields in flops, only the fit payload in a regfile.
-     - Not built yet (duplicate removal).
+     - ``dedupe_*`` (unit), ``dedupe_shared_hits``.
    * - 3
      - Seed pairs run one after another. At 64 layer-5 hits P0 alone uses the
        whole budget and the fallback pairs never run.
@@ -114,7 +116,9 @@ and says so where it does not exist yet.
      - Planned: pick the seed's cot(theta) points before r-phi and drop hits
        outside the layer's z window at r-phi entry. Written into the test
        plan.
-     - Not built yet (needs the r-z constants at r-phi entry).
+     - Not built. Meanwhile the r-z stage drops a hit that leaves no live
+       lane and keeps the candidate when it still meets its threshold
+       (``rz_noise_fits_phi_not_z``).
    * - R2-3
      - Three seed pairs find every clean track three times, so 64 candidates
        cover only about 21 tracks, and 32 cannot be fitted.
@@ -130,8 +134,8 @@ and says so where it does not exist yet.
        road too, and yield to the left neighbor when it can report the
        track, so of two sectors that both see a fitting layer-5 hit the left
        one keeps it.
-     - ``no_track_in_two_sectors`` and ``rphi_ownership`` (unit). No directed
-       test places the two layer-5 hits yet.
+     - ``no_track_in_two_sectors``, ``boundary_layer5_both_sides`` and
+       ``rphi_ownership`` (unit).
    * - R2-5
      - Enable comes while link 0 has already ended event N and link 1 has
        not. Link 0 is then ignored for event N + 1, which is released with a
@@ -140,3 +144,37 @@ and says so where it does not exist yet.
      - Arming waits until every link has sent a TLAST, and the tags seen
        until then are never framed.
      - ``enable_first_event_whole``.
+   * - R3-1
+     - The r-z lanes are points 2.4 / 31 apart in cot(theta), which moves z0
+       by 58 mm between layers 0 and 5 from one point to the next, against
+       32 mm segments. A clean track with z0 = -2.44 mm and cot(theta) =
+       0.9357 loses its layer-3 and layer-4 hits in r-z and falls below its
+       hit threshold. About 3 % of clean tracks were lost in a model of the
+       rule.
+     - high
+     - A z tolerance per layer widens every z extent, as the phi tolerance
+       does in r-phi (17, 12, 7, 3, 10 and 17 mm for the reference tables).
+     - ``rz_edge_min_equals_max``, ``efficiency_smoke``. The analytic
+       turn-on does not include the r-z view yet.
+   * - R3-2
+     - If the first 32 seed steps give no candidate and the last 32 give
+       64, the last candidate leaves the FIFO for r-z about s + 232, and r-z
+       and duplicate removal must finish within 20 cycles of S_FIT.
+     - high
+     - r-z takes 11 cycles and duplicate removal 2, so the last candidate is
+       in the kept list by s + 245. The budget rows are in the design note.
+     - ``back_to_back_caps`` and ``random_caps_back_end`` print the margin at
+       S_FIT. No test builds the exact worst case.
+   * - R3-3
+     - The memory table left out table 5 (34 kbit per bank) and the
+       kept-list payload (22 kbit), both over the 4,096-bit limit for flops.
+     - medium
+     - Both are in RAM macros and in the memory table.
+     - ``make synth`` macro count.
+   * - R3-4
+     - With a table 4 whose compatible points are not contiguous, a wide
+       pick can hold no live lane, and a candidate with a threshold of two
+       or less would leave with no live r-z lane.
+     - low
+     - Such a candidate is dropped like one with no compatible point.
+     - The reference model and the r-z assertion on the reported lane.

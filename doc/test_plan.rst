@@ -22,9 +22,10 @@ Top-level tests
    * - ``edge_min_equals_max``
      - an edge exactly on min = max keeps the lane, one unit more loses it
    * - ``two_hits_one_layer``
-     - two compatible hits in one layer of a road (known failure)
+     - two compatible hits in one layer of a road, kept by the second
+       hypothesis
    * - ``window_straddle``, ``crowded_bin``
-     - the four-read road rule (``window_straddle`` is a known failure)
+     - the four-read road rule
    * - ``caps_overflow_then_clean``
      - cluster and seed caps, then a clean event
    * - ``back_to_back_caps``
@@ -47,19 +48,62 @@ Top-level tests
        through the reference model
    * - ``efficiency_smoke``
      - efficiency for a few hundred single tracks above 3 GeV
+   * - ``rz_edge_min_equals_max``
+     - a z edge exactly on min = max keeps the r-z lane, one unit more drops
+       the hit
+   * - ``rz_z0_window_inside``, ``rz_z0_window_outside``
+     - z0 just inside and just outside the luminous window
+   * - ``rz_noise_fits_phi_not_z``
+     - a noise hit that fits in phi and not in z is dropped in r-z and the
+       track is kept
+   * - ``caps_overflow_then_clean_rz``
+     - the cluster and seed caps, then clean events, through both views
+   * - ``random_caps_back_end``
+     - random events at the caps with stalls, back to back, margins at S_FIT
+       and release
+   * - ``dedupe_shared_hits``
+     - two tracks sharing exactly N_SHARED hits are kept once, with N_SHARED
+       + 1 both are kept
+   * - ``select_on_threshold``, ``select_nine_in_class``,
+       ``select_both_charges``
+     - class limits exactly on a threshold, the ninth track of a class, both
+       charges and the output order
+   * - ``tracks_32_on_time``
+     - back-to-back events of 32 tracks each through the kept list, the
+       fitter and the selector, all on time
+   * - ``fit_noise_chi2``
+     - a moved cluster raises the chi-square of the same track
+   * - ``bank_switch_thresholds_mid_event``
+     - a bank switch in mid-event that changes the selector limits, and the
+       table 5 access rule
+   * - ``reset_first_cycle``
+     - reset under full traffic, a link word and an APB access in the first
+       cycle out of reset
+   * - ``high_pt_class_six_of_six``
+     - a half width that splits the grid: tracks with one layer missing are
+       found above the split and not below it
+   * - ``boundary_layer5_both_sides``
+     - a track with a fitting layer-5 hit on each side of the left boundary
+       is reported once, by the left sector
+   * - ``fit_accuracy``, ``fit_check``
+     - 1,173 fitted tracks over every mask and region against a
+       double-precision least-squares fit (``tools/wac_fit_check.py``)
 
-The seed generator and the r-phi pipeline also have their own testbenches in
-``dv/unit``, with an independent expected-value computation each.
+Every test ends by reading all counters over APB and comparing them with the
+model. The scoreboard also recomputes minmax >= 0 in the reported lanes of
+both views for every track and checks that no two tracks of an event share
+N_SHARED hits.
+
+The seed generator and the r-phi pipeline have their own testbenches in
+``dv/unit``, with an independent expected-value computation each. Duplicate
+removal and the fitter have testbenches of their own that use the reference
+model's functions.
 
 Planned cases
 -------------
 
 - Efficiency over 10,000 tracks with noise, with all layers hit and with one
   layer missing, and the measured turn-on against ``make tables``.
-- A noise hit that fits a road in phi but not in z, once the r-z stage and
-  the z window at r-phi entry exist.
-- A directed case with a fitting layer-5 hit on each side of a sector
-  boundary.
-- Back-to-back events with 32 tracks each through the kept list, the fitter
-  and the selector.
-- Fitter accuracy against a double-precision least-squares fit.
+- A noise hit that fits a road in phi but not in z, once the z window at
+  r-phi entry exists.
+- The worst case of the candidate drain before S_FIT.
