@@ -183,7 +183,7 @@ module wac_config
       TblSeed:  tbl_size = tbl_addr_t'(SeedWords);
       TblRz:    tbl_size = tbl_addr_t'(RzWords);
       TblFit:   tbl_size = tbl_addr_t'(FitWords);
-      TblChi2:  tbl_size = tbl_addr_t'(AuxWords);
+      TblAux:   tbl_size = tbl_addr_t'(AuxWords);
       TblNbr:   tbl_size = tbl_addr_t'(NbrWords);
       default:  tbl_size = '0;
     endcase

@@ -62,7 +62,7 @@ module wac_config_tables
   assign rphi_we  = (table_i == TblRphi) ? RphiWords'(1) << addr_i : '0;
   assign seedc_we = (table_i == TblSeed) ? SeedWords'(1) << addr_i : '0;
   assign rz_we    = (table_i == TblRz) ? RzWords'(1) << addr_i : '0;
-  assign aux_we   = (table_i == TblChi2) ? AuxWords'(1) << addr_i : '0;
+  assign aux_we   = (table_i == TblAux) ? AuxWords'(1) << addr_i : '0;
   assign nbr_we   = (table_i == TblNbr) ? NbrWords'(1) << addr_i : '0;
 
   // ==========================================================================
@@ -224,7 +224,7 @@ module wac_config_tables
       TblRphi: word = 32'(unsigned'(rphi_q[bank_i][layer_sel][grid_sel]));
       TblSeed: word = 32'(unsigned'(seedc_q[bank_i][pair_sel][grid_sel]));
       TblRz: word = 32'(unsigned'(rz_q[bank_i][layer_sel][grid_sel]));
-      TblChi2: word = aux_view[addr_i[6:0]];
+      TblAux: word = aux_view[addr_i[6:0]];
       TblNbr: word = 32'(nbr_q[bank_i][addr_i[6:0]]);
       default: word = '0;
     endcase

@@ -156,7 +156,7 @@ package wac_pkg;
     TblSeed  = 4'd3,
     TblRz    = 4'd4,
     TblFit   = 4'd5,
-    TblChi2  = 4'd6,
+    TblAux   = 4'd6,
     TblNbr   = 4'd7
   } table_e;
 

@@ -23,7 +23,7 @@ class wac_tables;
         int'(TblSeed):  if (i < SeedWords) seed[i] = words[i];
         int'(TblRz):    if (i < RzWords) rz[i] = words[i];
         int'(TblFit):   if (i < FitWords && (i / 6 + 1) * 6 <= words.size()) fit[i] = words[i];
-        int'(TblChi2):  if (i < AuxWords) aux[i] = words[i];
+        int'(TblAux):  if (i < AuxWords) aux[i] = words[i];
         int'(TblNbr):   if (i < NbrWords) nbr[i] = words[i];
         default:  ;
       endcase

@@ -59,7 +59,7 @@ package tb_fit_pkg;
     function bit load_reference(int bank, string dir);
       return load_file(bank, TblRphi, {dir, "/rphi.hex"}) &&
           load_file(bank, TblRz, {dir, "/rz.hex"}) && load_file(bank, TblFit, {dir, "/fit.hex"}) &&
-          load_file(bank, TblChi2, {dir, "/aux.hex"});
+          load_file(bank, TblAux, {dir, "/aux.hex"});
     endfunction
 
     // Full-range constants and shifts from 0 to 31, so that every clamp is reached
@@ -86,7 +86,7 @@ package tb_fit_pkg;
         5'(rand_range(0, 31))
       };
       if (rand32() % 2 == 0) words[AuxShift] = {3'd0, 5'd0, 3'd0, 5'd31, 3'd0, 5'd0, 3'd0, 5'd31};
-      tables[bank].load(TblChi2, words);
+      tables[bank].load(TblAux, words);
     endfunction
 
     function void lane_ports(output const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi,
