@@ -10,7 +10,7 @@ TOP       := wac_top
 RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
-        mutants mutants-ci synth synth-unit pnr coverage formal model clean
+        mutants mutants-ci synth synth-unit pnr coverage formal clean
 
 all: lint elab test
 
@@ -76,7 +76,7 @@ synth-unit:
 pnr:
 	bash syn/run_flow.sh route $(BUILD)/flow
 
-coverage formal model:
+coverage formal:
 	@echo "make $@: not built yet" >&2
 	@exit 1
 

@@ -204,5 +204,5 @@ it is estimated at 50 to 55 minutes.
   (`wac_rphi_cot`) has no mutant row.
 - CI on 2 cores is estimated at 90 to 95 minutes, most of it in
   `make mutants-ci`, against an aim of 30.
-- `make coverage`, `make formal` and `make model` are not built and fail.
-  Every unit now runs at the top level, so they are due.
+- `make coverage` and `make formal` are not built and fail. Every unit now
+  runs at the top level, so they are due.
