@@ -407,9 +407,20 @@ waiting, and a beat does not change while it waits.
 Results are kept in eight result buffers taken from a free list when an
 event writes its first track, flag or class counts. Every event writes its
 class counts once its tracks are selected, so every accepted event takes a
-buffer. A buffer is freed when its event's
-last beat is taken or when its event is lost without being presented. An
-event that finds no free buffer is lost at its slot.
+buffer. A buffer is freed when its event's last beat is taken or when its
+event is lost without being presented.
+
+Eight buffers are enough for every legal input. Internal starts are at
+least 64 cycles apart and a start is at most 8 cycles after its t0, so eight
+accepted events span at least 440 cycles of t0. At most seven events lie
+between their t0 and their slot while one more is held on the output by a
+low TREADY. A later
+slot finds the output busy, so that event is lost unpresented and its buffer
+is freed at once. The rule for an event that finds no free buffer (it is
+lost at its slot) therefore cannot be reached with legal input. The output
+scheduler keeps it so that a broken input contract still ends in a counted
+loss, and its cover point ``LostNoBuffer`` is never hit. The test
+``result_buffers_full`` holds all eight buffers.
 
 Register map
 ------------

@@ -17,6 +17,7 @@ class wac_scoreboard;
   beat_t taken_tracks[$];  // track beats of the current event taken so far
 
   int free_buffers = NumResultBufs;
+  int peak_buffers;  // most result buffers in use at once
   int events_refused;
   longint unsigned counter_offset[NumCounters];
 
@@ -71,6 +72,7 @@ class wac_scoreboard;
       if (free_buffers > 0) begin
         free_buffers--;
         next.result_buffer = NumResultBufs - 1 - free_buffers;
+        peak_buffers = max_int(peak_buffers, NumResultBufs - free_buffers);
       end else begin
         next.result_buffer = -2;
       end
@@ -296,5 +298,7 @@ class wac_scoreboard;
     if (fit_dump != 0) $fflush(fit_dump);
     $display("wac_scoreboard: %0d events checked, %0d lost, %0d refused a result buffer, %0d errors",
              events_checked, events_lost, events_refused, errors);
+    $display("wac_scoreboard: at most %0d of %0d result buffers in use", peak_buffers,
+             NumResultBufs);
   endfunction
 endclass

@@ -1,10 +1,10 @@
 package wac_tb_pkg;
+  timeunit 1ns;
+  timeprecision 100fs;
+
   import wac_pkg::*;
   import wac_model_pkg::*;
   import wac_detector_pkg::*;
-
-  timeunit 1ns;
-  timeprecision 100fs;
 
   localparam realtime SettleTime = 0.1ns;  // after the falling edge, before sampling
 
@@ -695,10 +695,13 @@ package wac_tb_pkg;
     int               errors;
     string            first_error;
     bit               in_reset;
+    longint           reset_assert = -1;   // first cycle with the pin low
     longint           reset_release = -1;
     longint           out_of_reset = -1;
     longint           tready_up = -1;
     longint           pready_up = -1;
+    int               reset_link_offers;   // link words presented to the logic in reset
+    int               reset_apb_offers;    // APB access cycles presented to the logic in reset
 
     wac_sent_event    sent[$];
     longint           last_word_of_tag[int];
@@ -755,15 +758,28 @@ package wac_tb_pkg;
 
     function void sample();
       wac_apb_op op;
+      bit        held = !vif.rst_ni || (in_reset && cycle < reset_release + 2);
 
-      if (!vif.rst_ni) begin
-        if (vif.link_tready != '0) error("link TREADY high in reset");
-        if (vif.pready) error("PREADY high in reset");
+      // RESET MONITOR
+      // The logic stays in reset for two cycles after the pin rises, and
+      // every port must stay closed until then.
+      if (held) begin
+        if (vif.link_tready != '0)
+          error($sformatf("link TREADY 0x%02h in reset", vif.link_tready));
+        if (vif.psel && vif.penable && vif.pready)
+          error($sformatf("APB access completed in reset, PSLVERR %0b", vif.pslverr));
+        else if (vif.pready) error("PREADY high in reset");
         if (vif.out_tvalid) error("output TVALID high in reset");
-      end else if (in_reset) begin
-        if (cycle < reset_release + 2 && ((vif.link_tvalid & vif.link_tready) != '0 ||
-                                          (vif.psel && vif.penable && vif.pready)))
-          error("transfer accepted before the logic left reset");
+        reset_link_offers += $countones(vif.link_tvalid);
+        reset_apb_offers += int'(vif.psel && vif.penable);
+      end else if (reset_assert >= 0 && vif.out_tvalid &&
+                   (in_reset || cycle < out_of_reset + Latency)) begin
+        // no event taken since the reset can be due yet
+        error($sformatf("output beat %032h %0d cycles after reset, before any new event is due",
+                        vif.out_tdata, cycle - reset_assert));
+      end
+
+      if (!held && in_reset) begin
         if (vif.link_tready == '1 && tready_up < 0) tready_up = cycle;
         if (vif.pready && pready_up < 0) pready_up = cycle;
         if (tready_up >= 0 && pready_up >= 0) begin
@@ -776,7 +792,7 @@ package wac_tb_pkg;
           error("TREADY or PREADY still low after reset release");
           in_reset = 0;
         end
-      end else begin
+      end else if (!held) begin
         if (vif.link_tready != '1) error("link TREADY low out of reset");
         if (!vif.pready) error("PREADY low out of reset");
       end
@@ -817,21 +833,33 @@ package wac_tb_pkg;
     // ------------------------------------------------------------------------
     // RESET
     // ------------------------------------------------------------------------
-    task reset(int cycles);
-      // assert and release away from the clock edges
+    // The pin changes away from the clock edges. Traffic queued after the
+    // assertion is presented while the logic is in reset.
+    task assert_reset();
       #(0.3ns);
       vif.rst_ni = 0;
       in_reset = 1;
+      reset_assert = cycle + 1;
       tready_up = -1;
       pready_up = -1;
+      reset_link_offers = 0;
+      reset_apb_offers = 0;
       foreach (links[link]) links[link].flush();
       apb.flush();
       rx.reset();
-      wait_cycles(cycles);
+    endtask
+
+    task release_reset();
       #(0.5ns);
       vif.rst_ni = 1;
       reset_release = cycle;  // first rising clock edge that sees the pin high
       while (in_reset) tick();
+    endtask
+
+    task reset(int cycles);
+      assert_reset();
+      wait_cycles(cycles);
+      release_reset();
     endtask
 
     // fresh model and scoreboard, for a reset in mid-traffic

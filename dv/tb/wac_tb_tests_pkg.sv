@@ -1175,14 +1175,7 @@ package wac_tb_tests_pkg;
       env.wait_cycles(20);
 
       // reset in mid-traffic, with a word and a read waiting at release
-      #(0.3ns);
-      vif.rst_ni = 0;
-      env.in_reset = 1;
-      env.tready_up = -1;
-      env.pready_up = -1;
-      foreach (env.links[link]) env.links[link].flush();
-      env.apb.flush();
-      env.rx.reset();
+      env.assert_reset();
       env.restart_model();
       active_bank = 0;
       env.wait_cycles(3);
@@ -1196,10 +1189,10 @@ package wac_tb_tests_pkg;
       end
       id_read = env.post(0, RegId);
       env.wait_cycles(3);
-      #(0.5ns);
-      vif.rst_ni = 1;
-      env.reset_release = env.cycle;
-      while (env.in_reset) env.tick();
+      env.release_reset();
+      check(env.reset_link_offers > 0 && env.reset_apb_offers > 0,
+            $sformatf("stimulus: %0d link words and %0d APB access cycles presented in reset",
+                      env.reset_link_offers, env.reset_apb_offers));
 
       check(id_read.done && id_read.cycle == env.out_of_reset,
             $sformatf("APB access waiting at release completed in cycle %0d, out of reset in %0d",
@@ -2360,7 +2353,7 @@ package wac_tb_tests_pkg;
 
       for (int i = 1; i < env.sent.size(); i++) begin
         wac_rx_event rx_event = header_of(env.sent[i]);
-        bit          level_side[4][2] = '{default: '{default: 0}};
+        bit          level_side[4][2] = '{default: 0};
         if (rx_event == null) continue;
         check_selection(rx_event, env.tables[active_bank]);
         foreach (rx_event.beats[k]) begin
@@ -2778,14 +2771,7 @@ package wac_tb_tests_pkg;
       check(vif.out_tvalid && !env.links_idle() && !env.apb.idle(),
             "stimulus: output, links or APB idle at the reset");
 
-      #(0.3ns);
-      vif.rst_ni = 0;
-      env.in_reset = 1;
-      env.tready_up = -1;
-      env.pready_up = -1;
-      foreach (env.links[link]) env.links[link].flush();
-      env.apb.flush();
-      env.rx.reset();
+      env.assert_reset();
       env.restart_model();
       active_bank = 0;
       switch_cycles.delete();
@@ -2802,10 +2788,10 @@ package wac_tb_tests_pkg;
       env.wait_cycles(4);
       check(vif.psel && vif.penable && (vif.link_tvalid == '1),
             "stimulus: APB access or link words not presented in reset");
-      #(0.5ns);
-      vif.rst_ni = 1;
-      env.reset_release = env.cycle;
-      while (env.in_reset) env.tick();
+      env.release_reset();
+      check(env.reset_link_offers > 0 && env.reset_apb_offers > 0,
+            $sformatf("stimulus: %0d link words and %0d APB access cycles presented in reset",
+                      env.reset_link_offers, env.reset_apb_offers));
 
       check(id_read.done && id_read.cycle == env.out_of_reset,
             $sformatf("APB access waiting at release completed in cycle %0d, out of reset in %0d",
@@ -3304,6 +3290,7 @@ package wac_tb_tests_pkg;
 
   `include "wac_tb_tests_entry.svh"
   `include "wac_tb_tests_mutants.svh"
+  `include "wac_tb_tests_stress.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -3467,6 +3454,7 @@ package wac_tb_tests_pkg;
       default: begin
         wac_test test = wac_make_entry_test(name, vif, seed);
         if (test == null) test = wac_make_mutant_test(name, vif, seed);
+        if (test == null) test = wac_make_stress_test(name, vif, seed);
         return test;
       end
     endcase
