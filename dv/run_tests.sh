@@ -9,10 +9,11 @@ tables="$build/tables"
 list="$root/dv/tests/tests.list"
 only="${ONLY:-}"  # optional space-separated test names
 counters="${COUNTERS:-1}"  # 0 builds without the scoreboard's counter comparison
+coverage="${COVERAGE:-1}"  # 0 builds without line and cover-point coverage
 known="$root/dv/tests/known_failures.txt"
 jobs="${JOBS:-8}"
-mkdir -p "$build/logs"
-rm -f "$build/logs/"*.log
+mkdir -p "$build/logs" "$build/coverage"
+rm -f "$build/logs/"*.log "$build/coverage/"*.dat
 selected="$build/selected.list"
 grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   awk -v only=" $only " 'only == "  " || index(only, " " $1 " ")' > "$selected"
@@ -39,7 +40,11 @@ defines=()
 [ "$counters" = 0 ] || defines+=(+define+WAC_CHECK_COUNTERS)
 echo "counter check: $([ "$counters" = 0 ] && echo off || echo on)"
 
-if ! verilator --binary --timing --assert -j "$jobs" "${defines[@]}" \
+# Every test writes its own coverage file, which make coverage merges.
+cover=()
+[ "$coverage" = 0 ] || cover+=(--coverage-line --coverage-user)
+
+if ! verilator --binary --timing --assert -j "$jobs" "${defines[@]}" "${cover[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
     --top-module wac_tb_top -Mdir "$build/obj" -o wac_tb \
     -f "$root/rtl/wac.f" -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f" \
@@ -57,7 +62,8 @@ run_one() {
   local name="$1" seed="$2"
   shift 2
   timeout 900 "$build/obj/wac_tb" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +TABLES="$tables" "${@//@BUILD@/$build}" > "$build/logs/$name.log" 2>&1
+    +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
+    +TABLES="$tables" "${@//@BUILD@/$build}" > "$build/logs/$name.log" 2>&1
 }
 export -f run_one
 export build tables

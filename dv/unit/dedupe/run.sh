@@ -4,9 +4,12 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
 build="${1:-$WAC_ROOT/build/unit/dedupe}"
-mkdir -p "$build"
+mkdir -p "$build/coverage"
+rm -f "$build/coverage/"*.dat
+cover=()
+[[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_dedupe -Mdir "$build/obj" \
     -o tb_dedupe -f "$here/dedupe.f" >"$build/build.log" 2>&1; then
   echo "FAIL dedupe_build: Verilator build failed (see $build/build.log)"
@@ -18,6 +21,7 @@ while read -r name seed; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$build/$name.log"
   timeout 600 "$build/obj/tb_dedupe" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$build/coverage/$name.dat" \
     +TEST="$name" +SEED="$seed" >"$log" 2>&1
   result="$(grep -E "^(PASS|FAIL) dedupe_$name" "$log" | tail -n 1)"
   if [[ -z "$result" ]]; then

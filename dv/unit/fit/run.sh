@@ -4,14 +4,17 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
 build="${1:-$WAC_ROOT/build/unit/fit}"
-mkdir -p "$build"
+mkdir -p "$build/coverage"
+rm -f "$build/coverage/"*.dat
+cover=()
+[[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
 if ! python3 "$WAC_ROOT/tools/wac_tables.py" --out "$build/tables" >"$build/tables.log" 2>&1; then
   echo "FAIL fit_tables: table generator failed (see $build/tables.log)"
   exit 1
 fi
 
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_fit -Mdir "$build/obj" \
     -o tb_fit -f "$here/fit.f" >"$build/build.log" 2>&1; then
   echo "FAIL fit_build: Verilator build failed (see $build/build.log)"
@@ -23,6 +26,7 @@ while read -r name seed; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$build/$name.log"
   timeout 600 "$build/obj/tb_fit" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$build/coverage/$name.dat" \
     +TEST="$name" +SEED="$seed" +TABLES="$build/tables" >"$log" 2>&1
   result="$(grep -E "^(PASS|FAIL) fit_$name" "$log" | tail -n 1)"
   if [[ -z "$result" ]]; then

@@ -98,18 +98,6 @@ package rphi_ref_pkg;
     return p;
   endfunction
 
-  function automatic void load_tables();
-    for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      params[bank] = default_params();
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int grid = 0; grid < NumGrid; grid++) begin
-          rphi[bank][layer][grid] = const_t'(track_bend(layer, real'(grid)));
-          rz[bank][layer][grid]   = const_t'(rz_const(layer, grid));
-        end
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // STORE BUILDING
   // ==========================================================================
@@ -174,52 +162,6 @@ package rphi_ref_pkg;
     add_hit_z(layer, centre - half_width, centre + half_width, z_lo, z_hi, src);
   endfunction
 
-  // Lays the pending hits out as the hit store does: home hits sorted by
-  // lead from address 8, left hits below, right hits after the home hits.
-  // Overlap lists keep the eight hits nearest the boundary.
-  function automatic void write_store(int buffer);
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      raw_hit_t home [$];
-      raw_hit_t left [$];
-      raw_hit_t right[$];
-      int       addr;
-
-      foreach (pending[layer][i]) begin
-        case (pending[layer][i].src)
-          SrcLeft:  left.push_back(pending[layer][i]);
-          SrcRight: right.push_back(pending[layer][i]);
-          default:  home.push_back(pending[layer][i]);
-        endcase
-      end
-      home.sort() with (item.lead);
-      left.rsort() with (item.lead);
-      right.sort() with (item.lead);
-      while (home.size() > MaxHome) void'(home.pop_back());
-      run[buffer][layer]           = '0;
-      run[buffer][layer].cut_left  = pending_cut_left[layer];
-      run[buffer][layer].cut_right = pending_cut_right[layer];
-      if (left.size() > MaxNbr) begin
-        run[buffer][layer].cut_left = 1'b1;
-        while (left.size() > MaxNbr) void'(left.pop_back());
-      end
-      if (right.size() > MaxNbr) begin
-        run[buffer][layer].cut_right = 1'b1;
-        while (right.size() > MaxNbr) void'(right.pop_back());
-      end
-
-      for (int i = 0; i < RunMax; i++) begin
-        store[buffer][layer][i] = '0;
-      end
-      foreach (left[j]) store[buffer][layer][HomeBase-1-j] = to_hit(left[j]);
-      foreach (home[i]) store[buffer][layer][HomeBase+i] = to_hit(home[i]);
-      addr = HomeBase + home.size();
-      foreach (right[j]) store[buffer][layer][addr+j] = to_hit(right[j]);
-      run[buffer][layer].start    = hit_addr_t'(HomeBase - left.size());
-      run[buffer][layer].home_end = hit_addr_t'(addr);
-      run[buffer][layer].stop     = hit_addr_t'(addr + right.size());
-    end
-  endfunction
-
   function automatic hit_t to_hit(raw_hit_t raw);
     hit_t hit;
     hit       = '0;
@@ -229,16 +171,6 @@ package rphi_ref_pkg;
     hit.z_hi  = z_t'(raw.z_hi);
     hit.src   = raw.src;
     return hit;
-  endfunction
-
-  // Address of the hit of a layer with this lead, or -1.
-  function automatic int find_hit(int buffer, int layer, int lead);
-    for (
-        int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
-    ) begin
-      if (int'(store[buffer][layer][addr].lead) == lead) return addr;
-    end
-    return -1;
   endfunction
 
   function automatic seed_t make_seed(int seq, int buffer, int bank, pair_e pair, int inner_addr,
@@ -313,64 +245,6 @@ package rphi_ref_pkg;
     return int'($signed(value));
   endfunction
 
-  // Lane pick in z0 from the seed's two hits and the bank's luminous window,
-  // as r-z picks its lanes.
-  function automatic void cot_pick(seed_t seed, output int base, output int points,
-                                   output int lo[NumLanes], output int hi[NumLanes],
-                                   output bit live[NumLanes]);
-    params_t p;
-    int      bank;
-    int      inner;
-    int      anchor;
-    int      lo_at[NumGrid];
-    int      hi_at[NumGrid];
-    bit      compatible[NumGrid];
-    int      first;
-    int      last;
-
-    bank   = int'(seed.bank);
-    p      = params[bank];
-    inner  = (seed.pair == PairP1) ? 1 : 0;
-    anchor = (seed.pair == PairP2) ? 4 : 5;
-    first  = -1;
-    last   = -1;
-    points = 0;
-    for (int t = 0; t < NumGrid; t++) begin
-      lo_at[t] = max(z_of(p.z0_min), max(z_of(seed.inner.z_lo) - cot_const(bank, inner, t),
-                                         z_of(seed.anchor.z_lo) - cot_const(bank, anchor, t)));
-      hi_at[t] = min(z_of(p.z0_max), min(z_of(seed.inner.z_hi) - cot_const(bank, inner, t),
-                                         z_of(seed.anchor.z_hi) - cot_const(bank, anchor, t)));
-      compatible[t] = hi_at[t] - lo_at[t] >= 0;
-      if (compatible[t]) begin
-        if (first < 0) first = t;
-        last = t;
-        points++;
-      end
-    end
-
-    base = 0;
-    if (first >= 0) begin
-      base = (last - first + 1 <= NumLanes) ? min(first, NumGrid - NumLanes)
-           : first + ((last - first + 1 - NumLanes) >> 1);
-    end
-    for (int k = 0; k < NumLanes; k++) begin
-      lo[k]   = lo_at[base+k];
-      hi[k]   = hi_at[base+k];
-      live[k] = (first >= 0) && compatible[base+k];
-    end
-  endfunction
-
-  function automatic int idx(int buffer, int layer, int bin);
-    int count;
-    count = 0;
-    for (
-        int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
-    ) begin
-      if ((int'(store[buffer][layer][addr].lead) >> BinShift) < bin) count++;
-    end
-    return int'(run[buffer][layer].start) + count;
-  endfunction
-
   function automatic int live_count(model_hyp_t hyp);
     int count;
     count = 0;
@@ -410,285 +284,6 @@ package rphi_ref_pkg;
     return (side == SrcLeft) ? (addr < HomeBase + 8) : (addr >= home_end - 8);
   endfunction
 
-  function automatic outcome_t model_seed(seed_t seed);
-    outcome_t   out;
-    model_hyp_t hyp;
-    model_hyp_t hyps       [        $];
-    params_t    p;
-    int         bank;
-    int         buffer;
-    int         inner;
-    int         anchor;
-    int         hit_a      [NumLayers];
-    int         hit_b      [NumLayers];
-    int         win_lo     [NumLayers];
-    int         win_hi     [NumLayers];
-    int         cot_lo     [NumLanes];
-    int         cot_hi     [NumLanes];
-    bit         from_left;
-    bit         from_right;
-    bit         any_live;
-
-    out        = '{default: 0};
-    bank       = int'(seed.bank);
-    buffer     = int'(seed.buffer);
-    p          = params[bank];
-    inner      = (seed.pair == PairP1) ? 1 : 0;
-    anchor     = (seed.pair == PairP2) ? 4 : 5;
-    any_live   = 0;
-    from_left  = 0;
-    from_right = 0;
-    foreach (out.hit_a[layer]) begin
-      out.hit_a[layer] = -1;
-      out.hit_b[layer] = -1;
-    end
-
-    // seed lanes
-    for (int k = 0; k < NumLanes; k++) begin
-      int grid;
-      int si;
-      int sa;
-      grid        = int'(seed.base) + k;
-      si          = lane_const(bank, inner, grid);
-      sa          = lane_const(bank, anchor, grid);
-      hyp.mx[k]   = max(int'(seed.inner.lead) - si, int'(seed.anchor.lead) - sa);
-      hyp.mn[k]   = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
-      hyp.live[k] = (hyp.mn[k] - hyp.mx[k]) >= 0;
-      any_live |= hyp.live[k];
-    end
-
-    // cot(theta) lanes
-    if (z_windows) begin
-      bit any_cot;
-      cot_pick(seed, out.cot_base, out.cot_points, cot_lo, cot_hi, out.cot_live);
-      any_cot = 0;
-      foreach (out.cot_live[k]) any_cot |= out.cot_live[k];
-      out.no_cot = !any_cot;
-    end
-    if (!any_live) return out;
-
-    // road windows, in phi and in z
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      hit_a[layer] = -1;
-      hit_b[layer] = -1;
-      // the anchor layer is read only when it is layer 5, for ownership
-      if (layer == inner || (layer == anchor && layer != 5)) continue;
-
-      win_lo[layer] = 1 << 30;
-      win_hi[layer] = -(1 << 30);
-      for (int k = 0; k < NumLanes; k++) begin
-        if (!hyp.live[k]) continue;
-        win_lo[layer] =
-            min(win_lo[layer], hyp.mx[k] + lane_const(bank, layer, int'(seed.base) + k));
-        win_hi[layer] =
-            max(win_hi[layer], hyp.mn[k] + lane_const(bank, layer, int'(seed.base) + k));
-      end
-      out.road[layer]   = 1;
-      out.lookup[layer] = clip16(win_lo[layer] - int'(p.max_width[layer]));
-
-      out.zwin_lo[layer] = 1 << 30;
-      out.zwin_hi[layer] = -(1 << 30);
-      for (int k = 0; k < NumLanes; k++) begin
-        if (!out.cot_live[k]) continue;
-        out.zwin_lo[layer] = min(out.zwin_lo[layer],
-                                 cot_lo[k] + cot_const(bank, layer, out.cot_base + k));
-        out.zwin_hi[layer] = max(out.zwin_hi[layer],
-                                 cot_hi[k] + cot_const(bank, layer, out.cot_base + k));
-      end
-    end
-    if (out.no_cot) return out;
-
-    // road reads
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      int first;
-      if (!out.road[layer]) continue;
-      first = idx(buffer, layer, out.lookup[layer] >> BinShift);
-      for (int addr = first; addr < first + num_reads; addr++) begin
-        hit_t hit;
-        bit   in_z;
-        if (addr >= int'(run[buffer][layer].stop)) continue;
-        hit = store[buffer][layer][addr];
-        if (int'(hit.lead) > win_hi[layer] || int'(hit.trail) < win_lo[layer]) continue;
-        out.overlap[layer]++;
-        if (layer == 5 && hit.src == SrcLeft) from_left = 1;
-        if (layer == 5 && hit.src == SrcRight) from_right = 1;
-        in_z = z_of(hit.z_hi) >= out.zwin_lo[layer] && z_of(hit.z_lo) <= out.zwin_hi[layer];
-        if (z_windows && !in_z) continue;
-        if (out.usable[layer] == 0) hit_a[layer] = addr;
-        if (out.usable[layer] == 1) hit_b[layer] = addr;
-        out.usable[layer]++;
-      end
-      if (out.usable[layer] >= 3) out.third++;
-      out.hit_a[layer] = hit_a[layer];
-      out.hit_b[layer] = hit_b[layer];
-    end
-
-    // layer stages
-    foreach (hyp.mask[layer]) begin
-      hyp.mask[layer] = (layer == inner) || (layer == anchor);
-      hyp.addr[layer] = (layer == inner) ? int'(seed.inner_addr)
-                      : (layer == anchor) ? int'(seed.anchor_addr) : 0;
-    end
-    hyp.taken  = -1;
-    hyp.parent = 0;
-    hyps.push_back(hyp);
-
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      model_hyp_t children[$];
-      model_hyp_t ranked  [$];
-      int         taken   [2];
-
-      if (layer == inner || layer == anchor) continue;
-      taken[0] = hit_a[layer];
-      taken[1] = hit_b[layer];
-      foreach (hyps[p]) begin
-        model_hyp_t skip;
-        skip        = hyps[p];
-        skip.taken  = -1;
-        skip.parent = p;
-        children.push_back(skip);
-        foreach (taken[h]) begin
-          model_hyp_t child;
-          hit_t       hit;
-          bit         alive;
-          if (taken[h] < 0) continue;
-          hit   = store[buffer][layer][taken[h]];
-          child = hyps[p];
-          alive = 0;
-          for (int k = 0; k < NumLanes; k++) begin
-            int s;
-            s             = lane_const(bank, layer, int'(seed.base) + k);
-            child.mx[k]   = max(hyps[p].mx[k], int'(hit.lead) - s);
-            child.mn[k]   = min(hyps[p].mn[k], int'(hit.trail) - s);
-            child.live[k] = hyps[p].live[k] && (child.mn[k] - child.mx[k] >= 0);
-            alive |= child.live[k];
-          end
-          if (!alive) continue;
-          child.mask[layer] = 1;
-          child.addr[layer] = taken[h];
-          child.taken       = taken[h];
-          child.parent      = p;
-          children.push_back(child);
-        end
-      end
-
-      // selection sort by the ranking, then the best few are kept
-      while (children.size() > 0) begin
-        int best;
-        best = 0;
-        for (int i = 1; i < children.size(); i++) begin
-          if (ranks_before(children[i], children[best])) best = i;
-        end
-        ranked.push_back(children[best]);
-        children.delete(best);
-      end
-      hyps.delete();
-      foreach (ranked[i]) begin
-        if (i < num_hyp) hyps.push_back(ranked[i]);
-      end
-      out.drops_at[layer] = ranked.size() - hyps.size();
-      out.drops += out.drops_at[layer];
-    end
-
-    // acceptance: the first qualifying hypothesis, best first
-    begin
-      int best_k;
-      int half;
-
-      half   = int'(p.pt_half_width);
-      best_k = -1;
-      foreach (hyps[i]) begin
-        int nhits;
-        nhits = hit_count(hyps[i]);
-        for (int k = 0; k < NumLanes; k++) begin
-          int grid;
-          int threshold;
-          grid = int'(seed.base) + k;
-          threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
-          if (!hyps[i].live[k] || nhits < threshold) continue;
-          if (best_k < 0 || (hyps[i].mn[k] - hyps[i].mx[k]) > (hyps[i].mn[best_k] - hyps[i].mx[best_k]))
-            best_k = k;
-        end
-        if (best_k >= 0) begin
-          hyp = hyps[i];
-          break;
-        end
-      end
-      if (best_k < 0) return out;
-
-      out.cand        = '0;
-      out.cand.seq    = seed.seq;
-      out.cand.buffer = seed.buffer;
-      out.cand.bank   = seed.bank;
-      out.cand.pair   = seed.pair;
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        hit_t hit;
-        if (!hyp.mask[layer]) continue;
-        hit = (layer == inner) ? seed.inner
-            : (layer == anchor) ? seed.anchor : store[buffer][layer][hyp.addr[layer]];
-        out.cand.mask[layer] = 1'b1;
-        out.cand.addr[layer] = hit_addr_t'(hyp.addr[layer]);
-        out.cand.point[layer].centre = phi_t'((int'(hit.lead) + int'(hit.trail)) >> 1);
-        out.cand.point[layer].z_lo = hit.z_lo;
-        out.cand.point[layer].z_hi = hit.z_hi;
-      end
-      out.cand.lane     = grid_t'(int'(seed.base) + best_k);
-      out.cand.phi0_max = phi0_t'(hyp.mx[best_k]);
-      out.cand.phi0_min = phi0_t'(hyp.mn[best_k]);
-      out.cand.base     = seed.base;
-      for (int k = 0; k < NumLanes; k++) out.cand.live[k] = hyp.live[k];
-    end
-
-    // fallback pairs that P0 covers
-    if (p.pair_enable[0]) begin
-      if (seed.pair == PairP1 && hyp.mask[0]) begin
-        out.redundant = 1;
-        return out;
-      end
-      if (seed.pair == PairP2 && hyp.mask[5] && hyp.addr[5] >= HomeBase
-          && hyp.addr[5] < int'(run[buffer][5].home_end)) begin
-        out.redundant = 1;
-        return out;
-      end
-    end
-
-    // ownership: P2 yields to either neighbor, P0 and P1 to the left one
-    begin
-      bit   reach[2];
-      bit   cut  [2];
-      bit   seen [2];
-      src_e side [2];
-      side[0]  = SrcLeft;
-      side[1]  = SrcRight;
-      reach[0] = win_lo[5] < int'(p.home_lo);
-      reach[1] = (seed.pair == PairP2) && win_hi[5] >= int'(p.home_hi);
-      cut[0]   = run[buffer][5].cut_left;
-      cut[1]   = run[buffer][5].cut_right;
-      seen[0]  = from_left;
-      seen[1]  = from_right;
-      for (int s = 0; s < 2; s++) begin
-        bit inner_reach;
-        if (!reach[s]) continue;
-        inner_reach = 0;
-        for (int layer = 0; layer < 2; layer++) begin
-          hit_t hit;
-          if (!hyp.mask[layer]) continue;
-          hit = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
-          inner_reach |= hit_reaches(
-              hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end), side[s]
-          );
-        end
-        if (!((!cut[s] && !seen[s]) || !inner_reach)) begin
-          out.xsec_drop = 1;
-          return out;
-        end
-      end
-    end
-
-    out.has_cand = 1;
-    return out;
-  endfunction
-
   function automatic int max(int a, int b);
     return (a > b) ? a : b;
   endfunction
@@ -697,33 +292,470 @@ package rphi_ref_pkg;
     return (a < b) ? a : b;
   endfunction
 
-  // Seed lanes only, for tests that place hits against them.
+  // ==========================================================================
+  // LONG FUNCTIONS
+  // ==========================================================================
+  // Package functions are inlined at every call, with their loops unrolled
+  // there, so the long ones are static methods of a class, compiled once.
+  class ref_model;
+    static function automatic void load_tables();
+      for (int bank = 0; bank < NumBanksCfg; bank++) begin
+        params[bank] = default_params();
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          for (int grid = 0; grid < NumGrid; grid++) begin
+            rphi[bank][layer][grid] = const_t'(track_bend(layer, real'(grid)));
+            rz[bank][layer][grid]   = const_t'(rz_const(layer, grid));
+          end
+        end
+      end
+    endfunction
+
+    // Lays the pending hits out as the hit store does: home hits sorted by
+    // lead from address 8, left hits below, right hits after the home hits.
+    // Overlap lists keep the eight hits nearest the boundary.
+    static function automatic void write_store(int buffer);
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        raw_hit_t home [$];
+        raw_hit_t left [$];
+        raw_hit_t right[$];
+        int       addr;
+
+        foreach (pending[layer][i]) begin
+          case (pending[layer][i].src)
+            SrcLeft:  left.push_back(pending[layer][i]);
+            SrcRight: right.push_back(pending[layer][i]);
+            default:  home.push_back(pending[layer][i]);
+          endcase
+        end
+        home.sort() with (item.lead);
+        left.rsort() with (item.lead);
+        right.sort() with (item.lead);
+        while (home.size() > MaxHome) void'(home.pop_back());
+        run[buffer][layer]           = '0;
+        run[buffer][layer].cut_left  = pending_cut_left[layer];
+        run[buffer][layer].cut_right = pending_cut_right[layer];
+        if (left.size() > MaxNbr) begin
+          run[buffer][layer].cut_left = 1'b1;
+          while (left.size() > MaxNbr) void'(left.pop_back());
+        end
+        if (right.size() > MaxNbr) begin
+          run[buffer][layer].cut_right = 1'b1;
+          while (right.size() > MaxNbr) void'(right.pop_back());
+        end
+
+        for (int i = 0; i < RunMax; i++) begin
+          store[buffer][layer][i] = '0;
+        end
+        foreach (left[j]) store[buffer][layer][HomeBase-1-j] = to_hit(left[j]);
+        foreach (home[i]) store[buffer][layer][HomeBase+i] = to_hit(home[i]);
+        addr = HomeBase + home.size();
+        foreach (right[j]) store[buffer][layer][addr+j] = to_hit(right[j]);
+        run[buffer][layer].start    = hit_addr_t'(HomeBase - left.size());
+        run[buffer][layer].home_end = hit_addr_t'(addr);
+        run[buffer][layer].stop     = hit_addr_t'(addr + right.size());
+      end
+    endfunction
+
+    // Address of the hit of a layer with this lead, or -1.
+    static function automatic int find_hit(int buffer, int layer, int lead);
+      for (
+          int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
+      ) begin
+        if (int'(store[buffer][layer][addr].lead) == lead) return addr;
+      end
+      return -1;
+    endfunction
+
+    // Lane pick in z0 from the seed's two hits and the bank's luminous window,
+    // as r-z picks its lanes.
+    static function automatic void cot_pick(seed_t seed, output int base, output int points,
+                                            output int lo[NumLanes], output int hi[NumLanes],
+                                            output bit live[NumLanes]);
+      params_t p;
+      int      bank;
+      int      inner;
+      int      anchor;
+      int      lo_at[NumGrid];
+      int      hi_at[NumGrid];
+      bit      compatible[NumGrid];
+      int      first;
+      int      last;
+
+      bank   = int'(seed.bank);
+      p      = params[bank];
+      inner  = (seed.pair == PairP1) ? 1 : 0;
+      anchor = (seed.pair == PairP2) ? 4 : 5;
+      first  = -1;
+      last   = -1;
+      points = 0;
+      for (int t = 0; t < NumGrid; t++) begin
+        lo_at[t] = max(z_of(p.z0_min), max(z_of(seed.inner.z_lo) - cot_const(bank, inner, t),
+                                           z_of(seed.anchor.z_lo) - cot_const(bank, anchor, t)));
+        hi_at[t] = min(z_of(p.z0_max), min(z_of(seed.inner.z_hi) - cot_const(bank, inner, t),
+                                           z_of(seed.anchor.z_hi) - cot_const(bank, anchor, t)));
+        compatible[t] = hi_at[t] - lo_at[t] >= 0;
+        if (compatible[t]) begin
+          if (first < 0) first = t;
+          last = t;
+          points++;
+        end
+      end
+
+      base = 0;
+      if (first >= 0) begin
+        base = (last - first + 1 <= NumLanes) ? min(first, NumGrid - NumLanes)
+             : first + ((last - first + 1 - NumLanes) >> 1);
+      end
+      for (int k = 0; k < NumLanes; k++) begin
+        lo[k]   = lo_at[base+k];
+        hi[k]   = hi_at[base+k];
+        live[k] = (first >= 0) && compatible[base+k];
+      end
+    endfunction
+
+    static function automatic int idx(int buffer, int layer, int bin);
+      int count;
+      count = 0;
+      for (
+          int addr = int'(run[buffer][layer].start); addr < int'(run[buffer][layer].stop); addr++
+      ) begin
+        if ((int'(store[buffer][layer][addr].lead) >> BinShift) < bin) count++;
+      end
+      return int'(run[buffer][layer].start) + count;
+    endfunction
+
+    static function automatic outcome_t model_seed(seed_t seed);
+      outcome_t   out;
+      model_hyp_t hyp;
+      model_hyp_t hyps       [        $];
+      params_t    p;
+      int         bank;
+      int         buffer;
+      int         inner;
+      int         anchor;
+      int         hit_a      [NumLayers];
+      int         hit_b      [NumLayers];
+      int         win_lo     [NumLayers];
+      int         win_hi     [NumLayers];
+      int         cot_lo     [NumLanes];
+      int         cot_hi     [NumLanes];
+      bit         from_left;
+      bit         from_right;
+      bit         any_live;
+
+      out        = '{default: 0};
+      bank       = int'(seed.bank);
+      buffer     = int'(seed.buffer);
+      p          = params[bank];
+      inner      = (seed.pair == PairP1) ? 1 : 0;
+      anchor     = (seed.pair == PairP2) ? 4 : 5;
+      any_live   = 0;
+      from_left  = 0;
+      from_right = 0;
+      foreach (out.hit_a[layer]) begin
+        out.hit_a[layer] = -1;
+        out.hit_b[layer] = -1;
+      end
+
+      // seed lanes
+      for (int k = 0; k < NumLanes; k++) begin
+        int grid;
+        int si;
+        int sa;
+        grid        = int'(seed.base) + k;
+        si          = lane_const(bank, inner, grid);
+        sa          = lane_const(bank, anchor, grid);
+        hyp.mx[k]   = max(int'(seed.inner.lead) - si, int'(seed.anchor.lead) - sa);
+        hyp.mn[k]   = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
+        hyp.live[k] = (hyp.mn[k] - hyp.mx[k]) >= 0;
+        any_live |= hyp.live[k];
+      end
+
+      // cot(theta) lanes
+      if (z_windows) begin
+        bit any_cot;
+        cot_pick(seed, out.cot_base, out.cot_points, cot_lo, cot_hi, out.cot_live);
+        any_cot = 0;
+        foreach (out.cot_live[k]) any_cot |= out.cot_live[k];
+        out.no_cot = !any_cot;
+      end
+      if (!any_live) return out;
+
+      // road windows, in phi and in z
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        hit_a[layer] = -1;
+        hit_b[layer] = -1;
+        // the anchor layer is read only when it is layer 5, for ownership
+        if (layer == inner || (layer == anchor && layer != 5)) continue;
+
+        win_lo[layer] = 1 << 30;
+        win_hi[layer] = -(1 << 30);
+        for (int k = 0; k < NumLanes; k++) begin
+          if (!hyp.live[k]) continue;
+          win_lo[layer] =
+              min(win_lo[layer], hyp.mx[k] + lane_const(bank, layer, int'(seed.base) + k));
+          win_hi[layer] =
+              max(win_hi[layer], hyp.mn[k] + lane_const(bank, layer, int'(seed.base) + k));
+        end
+        out.road[layer]   = 1;
+        out.lookup[layer] = clip16(win_lo[layer] - int'(p.max_width[layer]));
+
+        out.zwin_lo[layer] = 1 << 30;
+        out.zwin_hi[layer] = -(1 << 30);
+        for (int k = 0; k < NumLanes; k++) begin
+          if (!out.cot_live[k]) continue;
+          out.zwin_lo[layer] = min(out.zwin_lo[layer],
+                                   cot_lo[k] + cot_const(bank, layer, out.cot_base + k));
+          out.zwin_hi[layer] = max(out.zwin_hi[layer],
+                                   cot_hi[k] + cot_const(bank, layer, out.cot_base + k));
+        end
+      end
+      if (out.no_cot) return out;
+
+      // road reads
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int first;
+        if (!out.road[layer]) continue;
+        first = idx(buffer, layer, out.lookup[layer] >> BinShift);
+        for (int addr = first; addr < first + num_reads; addr++) begin
+          hit_t hit;
+          bit   in_z;
+          if (addr >= int'(run[buffer][layer].stop)) continue;
+          hit = store[buffer][layer][addr];
+          if (int'(hit.lead) > win_hi[layer] || int'(hit.trail) < win_lo[layer]) continue;
+          out.overlap[layer]++;
+          if (layer == 5 && hit.src == SrcLeft) from_left = 1;
+          if (layer == 5 && hit.src == SrcRight) from_right = 1;
+          in_z = z_of(hit.z_hi) >= out.zwin_lo[layer] && z_of(hit.z_lo) <= out.zwin_hi[layer];
+          if (z_windows && !in_z) continue;
+          if (out.usable[layer] == 0) hit_a[layer] = addr;
+          if (out.usable[layer] == 1) hit_b[layer] = addr;
+          out.usable[layer]++;
+        end
+        if (out.usable[layer] >= 3) out.third++;
+        out.hit_a[layer] = hit_a[layer];
+        out.hit_b[layer] = hit_b[layer];
+      end
+
+      // layer stages
+      foreach (hyp.mask[layer]) begin
+        hyp.mask[layer] = (layer == inner) || (layer == anchor);
+        hyp.addr[layer] = (layer == inner) ? int'(seed.inner_addr)
+                        : (layer == anchor) ? int'(seed.anchor_addr) : 0;
+      end
+      hyp.taken  = -1;
+      hyp.parent = 0;
+      hyps.push_back(hyp);
+
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        model_hyp_t children[$];
+        model_hyp_t ranked  [$];
+        int         taken   [2];
+
+        if (layer == inner || layer == anchor) continue;
+        taken[0] = hit_a[layer];
+        taken[1] = hit_b[layer];
+        foreach (hyps[p]) begin
+          model_hyp_t skip;
+          skip        = hyps[p];
+          skip.taken  = -1;
+          skip.parent = p;
+          children.push_back(skip);
+          foreach (taken[h]) begin
+            model_hyp_t child;
+            hit_t       hit;
+            bit         alive;
+            if (taken[h] < 0) continue;
+            hit   = store[buffer][layer][taken[h]];
+            child = hyps[p];
+            alive = 0;
+            for (int k = 0; k < NumLanes; k++) begin
+              int s;
+              s             = lane_const(bank, layer, int'(seed.base) + k);
+              child.mx[k]   = max(hyps[p].mx[k], int'(hit.lead) - s);
+              child.mn[k]   = min(hyps[p].mn[k], int'(hit.trail) - s);
+              child.live[k] = hyps[p].live[k] && (child.mn[k] - child.mx[k] >= 0);
+              alive |= child.live[k];
+            end
+            if (!alive) continue;
+            child.mask[layer] = 1;
+            child.addr[layer] = taken[h];
+            child.taken       = taken[h];
+            child.parent      = p;
+            children.push_back(child);
+          end
+        end
+
+        // selection sort by the ranking, then the best few are kept
+        while (children.size() > 0) begin
+          int best;
+          best = 0;
+          for (int i = 1; i < children.size(); i++) begin
+            if (ranks_before(children[i], children[best])) best = i;
+          end
+          ranked.push_back(children[best]);
+          children.delete(best);
+        end
+        hyps.delete();
+        foreach (ranked[i]) begin
+          if (i < num_hyp) hyps.push_back(ranked[i]);
+        end
+        out.drops_at[layer] = ranked.size() - hyps.size();
+        out.drops += out.drops_at[layer];
+      end
+
+      // acceptance: the first qualifying hypothesis, best first
+      begin
+        int best_k;
+        int half;
+
+        half   = int'(p.pt_half_width);
+        best_k = -1;
+        foreach (hyps[i]) begin
+          int nhits;
+          nhits = hit_count(hyps[i]);
+          for (int k = 0; k < NumLanes; k++) begin
+            int grid;
+            int threshold;
+            grid = int'(seed.base) + k;
+            threshold = (grid >= 16 - half && grid <= 15 + half) ? int'(p.nhit_high) : int'(p.nhit_low);
+            if (!hyps[i].live[k] || nhits < threshold) continue;
+            if (best_k < 0 || (hyps[i].mn[k] - hyps[i].mx[k]) > (hyps[i].mn[best_k] - hyps[i].mx[best_k]))
+              best_k = k;
+          end
+          if (best_k >= 0) begin
+            hyp = hyps[i];
+            break;
+          end
+        end
+        if (best_k < 0) return out;
+
+        out.cand        = '0;
+        out.cand.seq    = seed.seq;
+        out.cand.buffer = seed.buffer;
+        out.cand.bank   = seed.bank;
+        out.cand.pair   = seed.pair;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          hit_t hit;
+          if (!hyp.mask[layer]) continue;
+          hit = (layer == inner) ? seed.inner
+              : (layer == anchor) ? seed.anchor : store[buffer][layer][hyp.addr[layer]];
+          out.cand.mask[layer] = 1'b1;
+          out.cand.addr[layer] = hit_addr_t'(hyp.addr[layer]);
+          out.cand.point[layer].centre = phi_t'((int'(hit.lead) + int'(hit.trail)) >> 1);
+          out.cand.point[layer].z_lo = hit.z_lo;
+          out.cand.point[layer].z_hi = hit.z_hi;
+        end
+        out.cand.lane     = grid_t'(int'(seed.base) + best_k);
+        out.cand.phi0_max = phi0_t'(hyp.mx[best_k]);
+        out.cand.phi0_min = phi0_t'(hyp.mn[best_k]);
+        out.cand.base     = seed.base;
+        for (int k = 0; k < NumLanes; k++) out.cand.live[k] = hyp.live[k];
+      end
+
+      // fallback pairs that P0 covers
+      if (p.pair_enable[0]) begin
+        if (seed.pair == PairP1 && hyp.mask[0]) begin
+          out.redundant = 1;
+          return out;
+        end
+        if (seed.pair == PairP2 && hyp.mask[5] && hyp.addr[5] >= HomeBase
+            && hyp.addr[5] < int'(run[buffer][5].home_end)) begin
+          out.redundant = 1;
+          return out;
+        end
+      end
+
+      // ownership: P2 yields to either neighbor, P0 and P1 to the left one
+      begin
+        bit   reach[2];
+        bit   cut  [2];
+        bit   seen [2];
+        src_e side [2];
+        side[0]  = SrcLeft;
+        side[1]  = SrcRight;
+        reach[0] = win_lo[5] < int'(p.home_lo);
+        reach[1] = (seed.pair == PairP2) && win_hi[5] >= int'(p.home_hi);
+        cut[0]   = run[buffer][5].cut_left;
+        cut[1]   = run[buffer][5].cut_right;
+        seen[0]  = from_left;
+        seen[1]  = from_right;
+        for (int s = 0; s < 2; s++) begin
+          bit inner_reach;
+          if (!reach[s]) continue;
+          inner_reach = 0;
+          for (int layer = 0; layer < 2; layer++) begin
+            hit_t hit;
+            if (!hyp.mask[layer]) continue;
+            hit = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
+            inner_reach |= hit_reaches(
+                hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end), side[s]
+            );
+          end
+          if (!((!cut[s] && !seen[s]) || !inner_reach)) begin
+            out.xsec_drop = 1;
+            return out;
+          end
+        end
+      end
+
+      out.has_cand = 1;
+      return out;
+    endfunction
+
+    // Seed lanes only, for tests that place hits against them.
+    static function automatic void seed_bounds(seed_t seed, output int mx[NumLanes],
+                                               output int mn[NumLanes]);
+      int bank;
+      int inner;
+      int anchor;
+      bank   = int'(seed.bank);
+      inner  = (seed.pair == PairP1) ? 1 : 0;
+      anchor = (seed.pair == PairP2) ? 4 : 5;
+      for (int k = 0; k < NumLanes; k++) begin
+        int grid;
+        grid = int'(seed.base) + k;
+        mx[k] = max(
+            int'(seed.inner.lead) - lane_const(
+                bank, inner, grid
+            ),
+            int'(seed.anchor.lead) - lane_const(
+                bank, anchor, grid)
+        );
+        mn[k] = min(
+            int'(seed.inner.trail) - lane_const(
+                bank, inner, grid
+            ),
+            int'(seed.anchor.trail) - lane_const(
+                bank, anchor, grid)
+        );
+      end
+    endfunction
+  endclass
+
+  function automatic void load_tables();
+    ref_model::load_tables();
+  endfunction
+
+  function automatic void write_store(int buffer);
+    ref_model::write_store(buffer);
+  endfunction
+
+  function automatic int find_hit(int buffer, int layer, int lead);
+    return ref_model::find_hit(buffer, layer, lead);
+  endfunction
+
+  function automatic int idx(int buffer, int layer, int bin);
+    return ref_model::idx(buffer, layer, bin);
+  endfunction
+
+  function automatic outcome_t model_seed(seed_t seed);
+    return ref_model::model_seed(seed);
+  endfunction
+
   function automatic void seed_bounds(seed_t seed, output int mx[NumLanes],
                                       output int mn[NumLanes]);
-    int bank;
-    int inner;
-    int anchor;
-    bank   = int'(seed.bank);
-    inner  = (seed.pair == PairP1) ? 1 : 0;
-    anchor = (seed.pair == PairP2) ? 4 : 5;
-    for (int k = 0; k < NumLanes; k++) begin
-      int grid;
-      grid = int'(seed.base) + k;
-      mx[k] = max(
-          int'(seed.inner.lead) - lane_const(
-              bank, inner, grid
-          ),
-          int'(seed.anchor.lead) - lane_const(
-              bank, anchor, grid)
-      );
-      mn[k] = min(
-          int'(seed.inner.trail) - lane_const(
-              bank, inner, grid
-          ),
-          int'(seed.anchor.trail) - lane_const(
-              bank, anchor, grid)
-      );
-    end
+    ref_model::seed_bounds(seed, mx, mn);
   endfunction
 
 endpackage

@@ -420,7 +420,7 @@ module tb_rphi;
           count_received[CntCandDrop], count_received[CntXsecDrop], count_received[CntSeedNoCot],
           fifo_peak);
     end else begin
-      $display("FAIL rphi_%s", name);
+      $display("FAIL rphi_%s: %0d checks failed", name, test_failures);
       failures++;
     end
   endtask

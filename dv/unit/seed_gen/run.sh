@@ -4,9 +4,12 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 export WAC_ROOT="${WAC_ROOT:-$(cd "$here/../../.." && pwd)}"
 build="${1:-$WAC_ROOT/build/unit/seed_gen}"
-mkdir -p "$build"
+mkdir -p "$build/coverage"
+rm -f "$build/coverage/"*.dat
+cover=()
+[[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -j 0 --top-module tb_seed_gen -Mdir "$build/obj" \
     -o tb_seed_gen -f "$here/seed_gen.f" >"$build/build.log" 2>&1; then
   echo "FAIL seed_gen_build: Verilator build failed (see $build/build.log)"
@@ -17,7 +20,8 @@ status=0
 while read -r name seed; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$build/$name.log"
-  "$build/obj/tb_seed_gen" +verilator+rand+reset+2 +TEST="$name" +SEED="$seed" >"$log" 2>&1
+  "$build/obj/tb_seed_gen" +verilator+rand+reset+2 +TEST="$name" +SEED="$seed" \
+    +verilator+coverage+file+"$build/coverage/$name.dat" >"$log" 2>&1
   result="$(grep -E "^(PASS|FAIL) seed_gen_$name" "$log" | tail -n 1)"
   if [[ -z "$result" ]]; then
     result="FAIL seed_gen_$name: no result (see $log)"
