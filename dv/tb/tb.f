@@ -7,3 +7,4 @@ ${WAC_ROOT}/dv/tb/wac_tb_if.sv
 ${WAC_ROOT}/dv/tb/wac_tb_pkg.sv
 ${WAC_ROOT}/dv/tb/wac_tb_tests_pkg.sv
 ${WAC_ROOT}/dv/tb/wac_tb_top.sv
+-f ${WAC_ROOT}/dv/formal/formal.f

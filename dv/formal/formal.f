@@ -1,0 +1,4 @@
++incdir+${WAC_ROOT}/dv/formal
+${WAC_ROOT}/dv/formal/wac_cand_fifo_props.sv
+${WAC_ROOT}/dv/formal/wac_out_sched_props.sv
+${WAC_ROOT}/dv/formal/wac_event_timer_props.sv
