@@ -387,8 +387,8 @@ module wac_edge_former
   end
 
   // Two beats in one cycle happen only when a TLAST word does not merge. The
-  // second waits in the spill register, and the first word of the next share
-  // never emits, so one spill entry is enough.
+  // second waits in the spill register. A beat of the next share can meet it
+  // only after a switch to a shorter W_IN, and then takes its place.
   assign spill_full = spill_q.valid || spill_q.last;
 
   always_comb begin

@@ -34,4 +34,9 @@ interface wac_tb_if (
   int                             rz_fit_margin;  // smallest over the events seen
   int                             rz_fit_events;  // events with an r-z output
 
+  // internal conditions that the cover tests watch, and the counter preload
+  logic [15:0]                    cover_probe;
+  logic                           lost_preload;
+  logic [31:0]                    lost_preload_value;
+
 endinterface

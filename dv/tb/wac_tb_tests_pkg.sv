@@ -3291,6 +3291,8 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_entry.svh"
   `include "wac_tb_tests_mutants.svh"
   `include "wac_tb_tests_stress.svh"
+  `include "wac_tb_tests_efficiency.svh"
+  `include "wac_tb_tests_cover.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -3455,6 +3457,8 @@ package wac_tb_tests_pkg;
         wac_test test = wac_make_entry_test(name, vif, seed);
         if (test == null) test = wac_make_mutant_test(name, vif, seed);
         if (test == null) test = wac_make_stress_test(name, vif, seed);
+        if (test == null) test = wac_make_efficiency_test(name, vif, seed);
+        if (test == null) test = wac_make_cover_test(name, vif, seed);
         return test;
       end
     endcase

@@ -90,6 +90,45 @@ module wac_tb_top;
   end
 
   // ==========================================================================
+  // COVER PROBES
+  // ==========================================================================
+  // Packages cannot reach into the DUT, so the cover tests read these
+  // conditions through the interface. They are zero in reset, like the
+  // cover points themselves.
+  logic [15:0] cover_probe;
+
+  always_comb begin
+    cover_probe = '0;
+    cover_probe[WatchForcedInNewEvent] = u_dut.u_ingest.u_framer.forced_first != '0;
+    cover_probe[WatchUnarmedJoin] = u_dut.u_ingest.u_framer.enable_i &&
+        ((u_dut.u_ingest.u_framer.valid_i & ~u_dut.u_ingest.u_framer.pass_i &
+          u_dut.u_ingest.u_framer.any_join) != '0);
+    cover_probe[WatchSecondOpened] = u_dut.u_ingest.u_framer.second_found;
+    cover_probe[WatchReopened] = u_dut.u_ingest.u_framer.reopen;
+    cover_probe[WatchSpillSeen] = u_dut.gen_edge_former[SpillLink].u_edge_former.spill_full &&
+        u_dut.gen_edge_former[SpillLink].u_edge_former.beat_count != 0;
+    cover_probe[WatchLeftQueueFull] = u_dut.u_hit_store.gen_layer[QueueLayer].u_layer.left_full != '0;
+    cover_probe[WatchHeaderAfterLast] = u_dut.u_out_sched.header_load && u_dut.u_out_sched.out_done;
+    cover_probe[WatchThreeNewSeqs] = $countones(u_dut.u_out_sched.req_leader) >= 3;
+    cover_probe[WatchEventHeld] = u_dut.u_select.table_end_q && !u_dut.u_select.read_free;
+    cover_probe[WatchHandoverAtSummary] = u_dut.u_select.handover && u_dut.summary.valid;
+    cover_probe[WatchCounterSaturates] = u_dut.u_config.count_q[wac_pkg::CntLost] == '1;
+    cover_probe[ProbeSummary] = u_dut.summary.valid;
+    cover_probe[ProbeSeedFlag] = u_dut.seed_flag.valid;
+    cover_probe[ProbeStoreFlag] = u_dut.store_flag.valid;
+    if (u_dut.rst_n !== 1'b1) cover_probe = '0;
+  end
+
+  assign tb_if.cover_probe = cover_probe;
+
+  // The lost-event counter is preloaded near saturation, so that a test
+  // reaches it in a few events.
+  always @(posedge clk) begin
+    if (tb_if.lost_preload === 1'b1)
+      u_dut.u_config.count_q[wac_pkg::CntLost] <= tb_if.lost_preload_value;
+  end
+
+  // ==========================================================================
   // TEST
   // ==========================================================================
   initial begin
