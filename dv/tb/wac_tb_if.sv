@@ -36,7 +36,7 @@ interface wac_tb_if (
 
   // internal conditions that the cover tests watch, and the counter preload
   logic [15:0]                    cover_probe;
-  logic                           lost_preload;
+  logic                           lost_preload = 1'b0;
   logic [31:0]                    lost_preload_value;
 
 endinterface
