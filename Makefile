@@ -20,9 +20,13 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/wac_lint.vlt -f $(RTL_F) -f $(MACROS_F)
 
+# The testbench check waives multiple-always-assigns because the saturation
+# cover test preloads a counter flop from the testbench.
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F) -DSYNTHESIS
 	slang --top $(TOP) -f $(RTL_F) -f $(MACROS_F)
+	slang --top wac_tb_top --timescale 1ns/100fs -f $(RTL_F) -f $(MACROS_F) -f dv/tb/tb.f \
+	  -DWAC_CHECK_COUNTERS -Wno-multiple-always-assigns
 
 lint-format:
 	@status=0; for file in $(filter %.sv,$(RTL_SRCS)); do \
@@ -54,8 +58,9 @@ elab:
 
 # MUTANTS
 # CI runs the rows of every unit whose rows are all killed, proved or waived.
-# The top-level rows share one testbench build (see tools/mutants.py).
-MUTANT_CI_UNITS ?= edge_former,event_timer,ingest,hit,bin_index,out_sched,dedupe,fit,seed,rz,select,config
+# Every row reuses the build of the original design through ccache (see
+# tools/mutants.py).
+MUTANT_CI_UNITS ?= edge_former,event_timer,ingest,hit,bin_index,out_sched,dedupe,fit,seed,rz,select,config,rphi,ram,top
 
 mutants:
 	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
@@ -76,9 +81,17 @@ synth-unit:
 pnr:
 	bash syn/run_flow.sh route $(BUILD)/flow
 
-coverage formal:
-	@echo "make $@: not built yet" >&2
-	@exit 1
+# COVERAGE
+# Merges the coverage files that make test left, and runs make test first
+# when one is missing or older than rtl/.
+coverage:
+	@python3 dv/coverage/wac_coverage.py --fresh $(BUILD) || $(MAKE) test
+	python3 dv/coverage/wac_coverage.py $(BUILD)
+
+# FORMAL
+# Every proof in dv/formal must end in PASS, one line per proof.
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

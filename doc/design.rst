@@ -126,7 +126,10 @@ Stores
 ------
 
 We keep three event buffers wherever an event's data lives longer than 128
-cycles, indexed by sequence number mod 3. The hit store is the main one. A
+cycles. The event timer gives each accepted event the next buffer in turn
+and carries its number in the descriptor. This is not the sequence number
+mod 3, which breaks when the 8-bit sequence number wraps. The hit store is
+the main one. A
 layer's run of hits is one sorted list of at most 80 entries: eight
 left-neighbor slots below the home base, 64 home slots, and the right
 neighbor's hits appended after the last home hit. Eight banks by address let

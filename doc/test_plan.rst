@@ -49,6 +49,16 @@ Top-level tests
        through the reference model
    * - ``efficiency_smoke``
      - efficiency for a few hundred single tracks above 3 GeV
+   * - ``efficiency_all_layers``, ``efficiency_one_missing``
+     - efficiency over 10,000 single tracks above 3 GeV with all six layers
+       hit (at least 99.5 %), and over 10,000 with one layer missing, each
+       layer in turn (at least 99 %). A track is found when the output of
+       its event holds a track beat whose phi0 is within 400 phi units of
+       the true phi0
+   * - ``turn_on_measured``
+     - the fraction found in each bin of ``turn_on.csv`` from 2 to 4 GeV,
+       1,000 tracks per bin with all six layers and 1,000 with one layer
+       missing, within two standard deviations of the analytic turn-on
    * - ``rz_edge_min_equals_max``
      - a z edge exactly on min = max keeps the r-z lane, one unit more drops
        the hit
@@ -80,7 +90,9 @@ Top-level tests
        table 5 access rule
    * - ``reset_first_cycle``
      - reset under full traffic, a link word and an APB access in the first
-       cycle out of reset
+       cycle out of reset. The monitors check that no link word or APB access
+       is taken and TVALID stays low until the logic leaves reset, and that no
+       beat appears before an event taken after the reset is due
    * - ``high_pt_class_six_of_six``
      - a half width that splits the grid: tracks with one layer missing are
        found above the split and not below it
@@ -98,23 +110,461 @@ Top-level tests
      - 64 home and eight overlap clusters per layer with tracks among them;
        the fraction of true hits in a road that the eight reads miss, per
        layer, against 10^-3, with the number of roads measured
+   * - ``result_buffers_full``
+     - all eight result buffers in use, with one event held on the output (in
+       mid-event, then at its header) and seven in flight behind it, the last
+       one at the earliest start. That last event must find a buffer and be
+       released
+   * - ``cand_drain_worst_case``
+     - no candidate in the first 32 seed steps and 64 in the last 32, drained
+       through r-z and duplicate removal before S_FIT, with the margin
+   * - ``cover_header_after_last``
+     - the last beat of an event taken in the cycle before the next event's
+       slot, and the next header presented without a gap
+   * - ``cover_select_held``
+     - an empty event that reaches the selector while the 32 tracks of the
+       event before are still read out, and waits for its summary
+   * - ``cover_counter_saturates``
+     - the lost-event counter, loaded with 2^32 - 3 through the hierarchy,
+       reads 0xFFFFFFFF after three lost events
+   * - ``cover_unarmed_join``
+     - a disable and enable a few cycles after an event opens, and the
+       lagging links, now unarmed, still add their shares to that event
+   * - ``cover_link_skips_event``
+     - a link sends an unknown tag in the cycle in which link 0 opens an
+       event, so its share of that event is ended by force and a second,
+       early event opens in the same cycle
+   * - ``cover_reopen``
+     - three events opened in one cycle: one ended at once by the forced ends
+       of links 6 and 7, one in the other slot, and one in the slot that the
+       first freed
+   * - ``cover_spill``
+     - a W_IN of 8 in the second bank closes a newer event in the cycle after
+       a TLAST word of an older event that did not merge
+   * - ``window_shrink_close_order``
+     - the same with the TLAST word one cycle later, so the newer event
+       closes while a cluster of the older one is still pending (known
+       failure: the edge former's assertion ``EndOfOtherShare`` fails)
+   * - ``cover_left_queue``
+     - two left-neighbor hits of consecutive events for one bank, with a home
+       write to that bank between them
+   * - ``cover_three_new_seqs``
+     - class counts, a seed_cut report and an order error of three events
+       reach the output scheduler in one cycle
    * - ``fit_accuracy``, ``fit_check``
      - about 1,200 fitted tracks over every mask and region against a
        double-precision least-squares fit (``tools/wac_fit_check.py``)
+
+The efficiency tests and ``turn_on_measured`` put four single tracks in
+each event, with a mean of three noise clusters per layer in the home sector
+and in each neighbor. The tracks of one event are at least 1,500 phi units
+apart in phi0 and at every layer, and every crossing lies in the home sector.
+So no road of a track can take a hit of another, and a beat matches at most
+one track. An event with ``seed_cut``, ``cand_cut``, ``kept_cut`` or
+``sel_cut`` fails the stimulus, because its result would then depend on the
+other tracks. z0 is Gaussian (50 mm) inside the luminous region, and
+cot(theta) is uniform inside the grid and the barrel.
+
+- The efficiency tests draw 1/pT uniform from 1/100 to 1/3 per GeV, with
+  either charge, so every curvature point gets about as many tracks.
+- ``turn_on_measured`` draws pT uniform across each bin and lowers the
+  lowest selector limit of both charges to 2 GeV, so that every track the
+  finder accepts reaches the output. The analytic turn-on leaves out the r-z
+  view, so z0 stays within 100 mm and cot(theta) within 1.0.
+- A bin agrees when the measured fraction f lies within 2 sqrt(p (1 - p) / n)
+  of the analytic value, with n the tracks in the bin and p whichever of f
+  and the analytic value gives the larger variance. With all six layers the
+  analytic value is the band from ``all_six`` to ``any_five``, because a
+  hypothesis can skip a hit that kills every lane. With one layer missing it
+  is ``one_missing``.
+- The test reads ``turn_on.csv`` as ``make tables`` writes it (``+TURN_ON``,
+  by default in the ``+TABLES`` folder) and fails when the file is missing,
+  a line does not parse or no bin lies between 2 and 4 GeV.
 
 Every test ends by reading all counters over APB and comparing them with the
 model. The scoreboard also recomputes minmax >= 0 in the reported lanes of
 both views for every track and checks that no two tracks of an event share
 N_SHARED hits.
 
+The ``cover_`` tests reach cover points that have no sign at the ports. Each
+one reads the condition of its cover point through the hierarchy and fails
+when the condition was never met. Nothing expected is taken from the RTL.
+
+No input can leave an event without a result buffer (see the interface
+note, "Output"), so ``result_buffers_full`` fills all eight buffers and
+checks that nothing is refused. The model's refusal rule is not exercised.
+
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
 removal and the fitter have testbenches of their own that use the reference
 model's functions.
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line and user coverage
+(``--coverage-line --coverage-user``), and every test writes its own
+coverage file into its build folder, ``tb/coverage/<test>.dat`` for the
+top-level tests and ``unit/<unit>/coverage/<test>.dat`` for the unit
+testbenches. ``make coverage`` merges these files with
+``dv/coverage/wac_coverage.py`` and does not run the suite again. It runs
+``make test`` first only when a file is missing or older than ``rtl/``.
+``COVERAGE=0`` builds a testbench without the coverage flags.
+
+Only the files in ``rtl/`` are counted. The macro models in ``rtl/macros``,
+the testbenches and the reference model are left out. Points are merged over
+instances and testbenches by file, line, column and kind, so a line of
+``wac_fifo`` is covered when any of its instances reaches it in any test.
+
+We use these definitions:
+
+- A line is a source line that carries at least one Verilator line or branch
+  point. Points are placed on procedural statements, on declarations with
+  an initial value and on the arms of ``?:``. A line is covered when one of
+  its points was hit.
+- A branch is one arm of a decision: the then and else arms of an ``if``,
+  with the implied else of an ``if`` that has none, every arm of an
+  ``if``-``else if`` chain, every case item including ``default``, and the
+  two arms of a ``?:``. Verilator writes these points with the comments
+  ``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and ``cond_else``.
+  Note that Verilator 5.052 records the arms of a chain and the case items as
+  line points, and the BRDA records of ``verilator_coverage --write-info``
+  leave them out, so the script counts the arms from the coverage files
+  itself.
+
+Some code carries no point and is not measured: a continuous assignment
+without ``?:``, a function declared in a package, and a generate branch
+that no instance elaborates.
+
+Points are counted from time zero, so the random state before the first
+reset can count an arm that no test reaches afterwards. Before the cover
+tests, the second-event arms of ``wac_ingest_framer`` and the spill arm of
+``wac_edge_former`` were counted only this way. We do not zero the counters at reset because Verilator
+counts a straight ``always_comb`` block and a case on a parameter only once,
+at time zero, and they would then read as missed. The cover points are
+disabled in reset and are not affected.
+
+The goal is 90 % of lines and 90 % of branches, for every unit and in total,
+and at least one hit of every cover point. Each miss has a name, and a miss
+that is listed by that name in ``dv/tests/known_failures.txt`` is reported
+without failing the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Name of the miss
+     - Fails when
+   * - lines of a unit, lines in total
+     - ``coverage_line_<unit>``, ``coverage_line_total``
+     - below 90 %
+   * - branches of a unit, branches in total
+     - ``coverage_branch_<unit>``, ``coverage_branch_total``
+     - below 90 %
+   * - cover point
+     - ``cover_<name>``
+     - not hit by any test
+   * - coverage files and exclusions
+     - none, never waived
+     - a file is missing or unreadable, a line does not parse, an exclusion
+       matches no point or has moved, or an excluded ``unreachable`` or
+       ``tool`` point is hit
+
+Units are groups of files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+   * - ``top``
+     - ``wac_top``, ``wac_rst_sync``
+   * - ``config``
+     - ``wac_config``, ``wac_config_tables``
+   * - ``ingest``
+     - ``wac_ingest*``, ``wac_event_timer``
+   * - ``edge_former``
+     - ``wac_edge_former``
+   * - ``hit_store``
+     - ``wac_hit_*``, ``wac_bin_index``, ``wac_fifo``
+   * - ``seed_gen``
+     - ``wac_seed_*``
+   * - ``rphi``
+     - ``wac_rphi*``, ``wac_cand_fifo``
+   * - ``rz``
+     - ``wac_rz*``
+   * - ``dedupe``
+     - ``wac_dedupe``
+   * - ``fit``
+     - ``wac_fit*``
+   * - ``select``
+     - ``wac_select``
+   * - ``out_sched``
+     - ``wac_out_sched``
+   * - ``ram_wrappers``
+     - ``wac_ram_1r1w``, ``wac_ram_1rw``
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with
+the file, the line range, the kind and the reason. A range can be narrowed
+to one kind of arm (``33-41:if``), which leaves the other points on those
+lines counted. A line is never excluded only because no test reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Used for
+     - Check
+   * - ``simulation``
+     - an ```ifndef SYNTHESIS`` block with assertion bookkeeping
+     - the range must start at the ```ifndef`` and end at its ```endif``
+   * - ``unreachable``
+     - an arm that the design cannot take, backed by an assertion
+     - fails when a point in the range is hit
+   * - ``tool``
+     - a point that Verilator 5.052 places but never counts
+     - fails when a point in the range is hit
+
+An entry that matches no coverage point fails as well, which catches most
+entries that an RTL edit has moved. ``wac_coverage.py --missed`` lists
+every missed line and branch.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are the ``WAC_COVER`` properties in the
+RTL. ``make coverage`` prints the hit count of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - What it shows
+   * - ``ForcedInNewEvent``
+     - ingest
+     - a link's share of an open event is ended by force because a word of a
+       newer event arrives first (the no-tlast flag)
+   * - ``UnarmedJoin``
+     - ingest
+     - a word of a link that is not armed joins an event that is already
+       open
+   * - ``SecondOpened``
+     - ingest
+     - two events are opened in one cycle
+   * - ``Reopened``
+     - ingest
+     - link 0 closes an event and a new one is opened in the same cycle
+   * - ``MergeSeen``
+     - edge_former
+     - two edges of the staggered rows of one module merge into one hit
+   * - ``SpillSeen``
+     - edge_former
+     - a new beat arrives while the spill register still holds the second
+       beat of a TLAST word that did not merge
+   * - ``LeftQueueFull``, ``RightQueueFull``
+     - hit_store
+     - a left or right neighbor queue of a bank is full
+   * - ``RightWaitsForHome``
+     - hit_store
+     - a right-neighbor hit waits until the home hits of its buffer are
+       written
+   * - ``OrderErrorSeen``
+     - hit_store
+     - an order error is reported for a layer
+   * - ``DedupeCoverForward``
+     - dedupe
+     - a candidate is compared with an entry written in the cycle before,
+       through the forwarding path
+   * - ``DedupeCoverReplace``
+     - dedupe
+     - a candidate replaces a kept duplicate that it beats
+   * - ``DedupeCoverBlocked``
+     - dedupe
+     - a candidate is dropped because a kept duplicate beats it
+   * - ``DedupeCoverCut``
+     - dedupe
+     - a candidate without a duplicate finds the kept list full
+   * - ``FitResidSat``, ``FitErrorSat``, ``FitWeightedSat``
+     - fit
+     - a residual, an error term or a weighted residual saturates at 16 bits
+   * - ``FitChi2Sat``
+     - fit
+     - the chi-square of a fitted track saturates
+   * - ``FitParamSat0``, ``FitParamSat1``
+     - fit
+     - the first or the second fitted parameter saturates at 18 bits
+   * - ``FitDeltaSat16``
+     - fit
+     - the z correction saturates at 16 bits
+   * - ``FitZ0RoundSat``
+     - fit
+     - the rounded z0 of an r-z fit saturates at 18 bits
+   * - ``FitEmptyEvent``
+     - fit
+     - the fitter passes on an event without tracks
+   * - ``FitUnfitted``
+     - fit
+     - a track leaves the fitter without fit results
+   * - ``FitFullEvent``
+     - fit
+     - an event of 32 tracks ends at slot 31
+   * - ``FitBackToBack``
+     - fit
+     - a fit starts while the previous event is still in the pipeline
+   * - ``EventHeld``
+     - select
+     - an event is complete while the readout is busy, and waits
+   * - ``HandoverAtSummary``
+     - select
+     - the next event is handed over in the cycle of the summary
+   * - ``FullReadout``
+     - select
+     - 32 tracks of one event are read out
+   * - ``ClassCut``
+     - select
+     - a class holds more than eight tracks and the cut flag is reported
+   * - ``EmptyEvent``
+     - select
+     - an event has no track in any class
+   * - ``LostAtSlot``
+     - out_sched
+     - tready is low at the release slot
+   * - ``LostBusy``
+     - out_sched
+     - an event is lost because the output is still busy
+   * - ``LostNoBuffer``
+     - out_sched
+     - an event is lost because it found no result buffer
+   * - ``FullEvent``
+     - out_sched
+     - a header is released for an event of 32 tracks
+   * - ``HeaderAfterLast``
+     - out_sched
+     - a header is loaded in the cycle in which the last beat of the event
+       before is taken
+   * - ``ThreeNewSeqs``
+     - out_sched
+     - three requests for new events arrive in one cycle
+   * - ``SummaryTakesBuffer``
+     - out_sched
+     - the summary of an event is the first request for it and takes a
+       buffer
+   * - ``TableWrite``
+     - config
+     - a table word is written over APB
+   * - ``FitStore``
+     - config
+     - the last word of a fit constant set is written and the set is stored
+   * - ``FitRead``
+     - config
+     - a fit constant is read back over APB
+   * - ``RefusedBusyWrite``
+     - config
+     - a write to the table data register of a bank in use is refused
+   * - ``CounterSaturates``
+     - config
+     - the lost-event counter saturates
+
+Formal properties
+-----------------
+
+The checkers in ``dv/formal`` hold concurrent SVA properties of three units
+and are bound to them, so the same properties are proved by SymbiYosys in
+``make formal`` and checked by Verilator in every top-level test. An
+assumption on a unit's inputs becomes an assertion in the top-level tests,
+where the neighbouring units drive those inputs. ``make formal`` prints one
+line per proof with its mode, depth and run time, and fails on any result
+other than PASS.
+
+Yosys reads the checkers with read_slang, which takes boolean properties
+over ``$past`` values and no sequence or implication operators, so every
+property is written in that form. k-induction closes at full size for the
+output scheduler, the event timer and the counts of the candidate FIFO. The
+FIFO's order property depends on the contents of its RAM, which the
+induction step leaves unconstrained and read_slang cannot name, so it is a
+bounded proof from reset at ``Depth`` 4. A cover run over the same ten
+cycles (``cand_fifo_reach.sby``) must reach a tracked entry that follows a
+wrap of the write pointer with three entries still ahead of it.
+Where the RAM is cut out, the macro outputs are free inputs of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Size
+     - Mode and depth
+   * - candidates held (RAM, read in flight and output buffer) equal pushes
+       minus pops, and the RAM never holds more than ``Depth``
+     - ``wac_cand_fifo``
+     - ``Depth`` 128, RAM cut out
+     - prove, k = 4
+   * - the output is never empty for three cycles in a row while a
+       candidate is held
+     - ``wac_cand_fifo``
+     - ``Depth`` 128, RAM cut out
+     - prove, k = 4
+   * - a tracked candidate, chosen by the solver, leaves at its place in
+       push order with its own data, so none is lost, repeated or reordered
+     - ``wac_cand_fifo``
+     - ``Depth`` 4
+     - bmc, 10 cycles
+   * - no result buffer is both free and owned, and the free, waiting and
+       presented buffers add up to eight
+     - ``wac_out_sched``
+     - full, RAM cut out
+     - prove, k = 4
+   * - a buffer is taken only from the free list and by one request, and is
+       freed only by its owner
+     - ``wac_out_sched``
+     - full, RAM cut out
+     - prove, k = 4
+   * - no two waiting buffers hold the same sequence number
+     - ``wac_out_sched``
+     - full, RAM cut out
+     - prove, k = 4
+   * - every release strobe gives either a header taken in its slot cycle or
+       exactly one lost count, and no lost count appears elsewhere
+     - ``wac_out_sched``
+     - full, RAM cut out
+     - prove, k = 4
+   * - s - t0 is at most 8 for every accepted event, and the starts of events
+       in flight are at least 64 cycles apart
+     - ``wac_event_timer``
+     - full
+     - prove, k = 3
+   * - seed and fit strobes at s + 96 and s + 252, release strobe at
+       t0 + 382, and every event in flight stays until its release strobe,
+       which is never more than 380 cycles away
+     - ``wac_event_timer``
+     - full
+     - prove, k = 3
+
+The proofs rest on these assumptions:
+
+- The candidate FIFO never holds more than ``Depth`` candidates, output
+  buffer included. It has no full output, so r-phi must keep within it.
+- Release strobes are at least two cycles apart. The timer keeps them 56
+  apart, and two is enough to tell the slots of neighbouring events apart.
+- The timer's ``time_i`` advances by one per cycle, and an event is
+  allocated only when it is neither early nor an overrun.
+
+In the FIFO proof the tracked push carries a one in bit 0 and every other
+push carries zero, which keeps the RAM words cheap to solve. Any lost,
+repeated or reordered entry still reaches the output at the tracked
+position for some choice of the tracked entry. The top-level tests check
+the same property on the real candidates. There the next push is tracked
+as soon as the previous tracked entry has left.
+
+The hit store's three event buffers and the configuration unit's bank
+switch have no formal property yet.
+
 Planned cases
 -------------
 
-- Efficiency over 10,000 tracks with noise, with all layers hit and with one
-  layer missing, and the measured turn-on against ``make tables``.
-- The worst case of the candidate drain before S_FIT.
+- An analytic turn-on of the r-z view, so that ``turn_on_measured`` can draw
+  z0 and cot(theta) over the whole luminous region and grid.

@@ -98,7 +98,7 @@ package wac_pkg;
   localparam int unsigned BankDepth = 10;  // words per bank per event buffer
   localparam int unsigned QuadReads = 4;  // consecutive hits per seed-generator read
   localparam int unsigned RoadReads = 8;  // consecutive hits per road read
-  localparam int unsigned NumBufs = 3;  // event buffers, by sequence number mod 3
+  localparam int unsigned NumBufs = 3;  // event buffers, in turn per accepted event
   localparam int unsigned BinShift = 9;
   localparam int unsigned NumBins = 1 << (PhiW - BinShift);  // 128
   localparam int unsigned BinW = PhiW - BinShift;
