@@ -1,7 +1,8 @@
 """Draws and runs one-line RTL mutants.
 
-draw: picks lines with shuf from the given units' RTL and applies the first
-operator of a fixed list that fits the line, appending rows to the table.
+draw: picks lines with shuf from the given units' RTL, or from the given
+files, and applies the first operator of a fixed list that fits the line,
+appending rows to the table.
 run:  applies each row to a copy of the repository and runs the row's test
 there. A row is killed when its test reports a failure (a FAIL line, the
 cycle watchdog or an assertion), not when the copy fails to build or times
@@ -98,7 +99,9 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     candidates = []
     for unit in args.units.split(","):
-        for path in sorted((ROOT / "rtl").glob(f"wac_{unit}*.sv")):
+        paths = [ROOT / name for name in args.files.split(",")] if args.files \
+            else sorted((ROOT / "rtl").glob(f"wac_{unit}*.sv"))
+        for path in paths:
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or not mutate(text):
                     continue
@@ -117,6 +120,10 @@ def draw(args):
                                   text=True, check=True).stdout.splitlines()
     tests = dict(item.split("=", 1) for item in args.test)
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    # A file without lines of one kind takes its whole count from the other.
+    kinds = {entry.rsplit("\t", 1)[1] for entry in shuffled}
+    if len(kinds) == 1:
+        want = {kind: args.count if kind in kinds else 0 for kind in want}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for entry in shuffled:
         unit, rel, number, kind = entry.split("\t")
@@ -139,8 +146,13 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    for row in rows:
+        if row["id"] in args.skip.split(","):
+            print(f"mutant {row['id']}: skipped in this run, not killed or proved")
+    rows = [row for row in rows if row["id"] not in args.skip.split(",")]
     if not rows:
         sys.exit("mutants: no row matches the selection")
+    began = time.monotonic()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     env = build_env(build)
@@ -156,16 +168,24 @@ def run(args):
             sys.exit("mutants: the original design does not build, see "
                      f"{build / 'original/build/mutant/build.log'}")
 
-    # Two make jobs per row, so that jobs bounds the processes of the whole run.
-    workers = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        verdicts = dict(zip((row["id"] for row in rows),
-                            pool.map(lambda row: run_row(row, build, env, args.timeout, failing), rows)))
+    # One row per job, since most of a row is Verilator on one thread. Rows
+    # take turns by testbench, so that the first build of each fills the cache
+    # before the next row of that testbench starts.
+    groups = {}
+    for row in rows:
+        kind = row["test"].partition(":")[0]
+        groups.setdefault(row["test"] if kind == "unit" else kind, []).append(row)
+    order = [group[i] for i in range(max(map(len, groups.values()))) for group in groups.values()
+             if i < len(group)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.workers or args.jobs)) as pool:
+        verdicts = dict(zip((row["id"] for row in order),
+                            pool.map(lambda row: run_row(row, build, env, args.timeout, failing), order)))
 
     passed = ("killed", "waived", "proved")
     survivors = [row["id"] for row in rows if verdicts[row["id"]] not in passed]
     counts = ", ".join(f"{sum(v == kind for v in verdicts.values())} {kind}" for kind in passed)
-    print(f"{counts}, {len(survivors)} not killed" + (f" ({', '.join(survivors)})" if survivors else ""))
+    print(f"{counts}, {len(survivors)} not killed" + (f" ({', '.join(survivors)})" if survivors else "")
+          + f", {time.monotonic() - began:.0f} s in all")
     sys.exit(1 if survivors else 0)
 
 
@@ -173,22 +193,29 @@ def build_env(build):
     """Environment of every copy. Verilator reads the sources by relative path
     and, with module inlining, DFG and file grouping off, writes the same C++
     for every module that a row leaves alone, so ccache compiles only the
-    mutated module."""
+    mutated module. Coverage is off in the copies."""
     if not shutil.which("ccache"):
         sys.exit("mutants: ccache not found")
     env = {key: value for key, value in os.environ.items() if key != "CCACHE_DISABLE"}
-    env.update({"WAC_ROOT": ".", "WAC_GOLD": str(ROOT), "JOBS": "2", "OBJCACHE": "ccache",
-                "CCACHE_DIR": str(build / "ccache"), "CCACHE_BASEDIR": str(build),
+    env.update({"WAC_ROOT": ".", "WAC_GOLD": str(ROOT), "JOBS": "1", "OBJCACHE": "ccache",
+                "COVERAGE": "0", "CCACHE_DIR": str(build / "ccache"), "CCACHE_BASEDIR": str(build),
                 "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": "2G",
                 "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"})
     return env
 
 
 def copy_tree(target):
+    """Copies the repository. The testbenches of the copy compile at -O1, which
+    takes about two thirds of the compile time of -Os. At -O0 the top-level
+    tests ran about ten times slower, which cost more than it saved.
+    X assignments are zero in the copies. With unique values Verilator numbers
+    its random temporaries across the design, so an edit in one module renames
+    members of others, the precompiled header changes and no file hits the cache."""
     shutil.rmtree(target, ignore_errors=True)
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
-    with (target / "dv/tb/tb.f").open("a") as handle:
-        handle.write("-fno-inline\n-fno-dfg\n--output-groups\n0\n")
+    for listing in [target / "dv/tb/tb.f", *sorted(target.glob("dv/unit/*/*.f"))]:
+        with listing.open("a") as handle:
+            handle.write("-fno-inline\n-fno-dfg\n--output-groups\n0\n--x-assign\n0\n-CFLAGS\n-O1\n")
 
 
 def test_results(output):
@@ -284,6 +311,8 @@ def main():
     drawing = sub.add_parser("draw")
     drawing.add_argument("--table", required=True)
     drawing.add_argument("--units", required=True)
+    drawing.add_argument("--files", default="",
+                         help="comma-separated RTL files to draw from instead of the unit's files")
     drawing.add_argument("--count", type=int, required=True)
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--test", action="append", default=[],
@@ -294,8 +323,11 @@ def main():
     running.add_argument("--timeout", type=int, default=3600, help="seconds per row")
     running.add_argument("--only", default="", help="comma-separated row ids")
     running.add_argument("--units", default="", help="comma-separated units")
+    running.add_argument("--skip", default="", help="comma-separated row ids left out of the run")
     running.add_argument("--jobs", type=int, default=2,
-                         help="processes at once: rows run in pairs of make jobs")
+                         help="processes at once: the original design builds with this many jobs, "
+                              "and as many rows run at once with one job each")
+    running.add_argument("--workers", type=int, default=0, help="rows at once, if fewer than jobs")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
