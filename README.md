@@ -67,17 +67,19 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 
 | Command | What it does |
 |---|---|
-| `make test` | generates the tables, runs the unit testbenches and the top-level tests, and the fit accuracy check |
-| `make lint` | Verilator -Wall, slang and the Verible format check |
+| `make test` | generates the tables, runs the unit testbenches and the top-level tests with line and cover-point coverage, and the fit accuracy check |
+| `make lint` | Verilator -Wall, slang on the RTL and on the testbench, and the Verible format check |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
-| `make mutants-ci` | runs the mutant rows of every unit except r-phi |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` from the files that `make test` left (`dv/coverage/`) |
+| `make formal` | the SymbiYosys proofs in `dv/formal/` |
+| `make mutants-ci` | runs the mutant rows of every unit |
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
 | `make pnr` | place and route (outside CI) |
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants-ci`.
+CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
+`make coverage`, `make formal` and `make mutants-ci`.
 
 ## Results
 
@@ -88,19 +90,21 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 |---|---|---|---|
 | release latency | exactly 384 cycles after t0 | exactly 384 for every released event of every test | `make test` (every top-level test) |
 | event rate | one per 64 cycles at the caps with random stalls | sustained, smallest margin at release 62 cycles | `make test`, `back_to_back_caps` |
-| last r-z output to S_FIT | not negative | smallest 40 cycles | `make test`, `tracks_32_on_time` |
-| efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 100 % (193 of 193 tracks, smoke size only) | `make test`, `efficiency_smoke` |
-| efficiency, one layer missing | 99 % over 10,000 tracks | not measured | |
-| analytic turn-on above 3 GeV | measured within 2 sigma per bin | analytic 1.000 in every bin (r-phi only); the measured comparison is not built | `make tables` |
+| last r-z output to S_FIT | not negative | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
+| efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.97 % (9,999 of 10,002 tracks, four tracks and a mean of three noise clusters per layer per event) | `make test`, `efficiency_all_layers` |
+| efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) | `make test`, `efficiency_one_missing` |
+| measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.58 LSB in rho and 0.54 LSB in z0 over 1,173 tracks in 19 masks and 4 regions | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.253 mm2 with macros on the earlier tree, 0.280 mm2 with the hit store, fitter and configuration reruns and r-phi not rerun (see below) | `make synth`, `make synth-unit` |
 | clock | 533 MHz (1,875 ps) at the slow corner | every unit rerun since meets it before placement; the earlier full run failed in the fitter (-112 ps) and the counters (-87 ps), both fixed since (see below) | `make synth`, `make synth-unit` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 751 to 2,034 roads per layer | `make test`, `road_reads_at_caps` |
-| RTL against the reference model | bit-exact | 50 of 50 top-level results pass, every beat and every counter compared | `make test` |
+| RTL against the reference model | bit-exact | 64 of 65 top-level results pass, every beat and every counter compared; `window_shrink_close_order` is a known failure (see Known issues) | `make test` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines and 98.8 % of branches on the tree before the cover tests; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing and strobe offsets (proved) | `make formal` |
 | unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 10 of 10, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
 
-`make lint` (Verilator -Wall, slang, Verible) and `make elab` (Yosys, no
+`make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible) and `make elab` (Yosys, no
 latch, loop, undriven or multiply driven net) pass.
 
 ### Area and timing
@@ -180,16 +184,30 @@ it is estimated at 50 to 55 minutes.
 - The reference tables set the high-pT half width to 16, so every grid point
   uses the 5-of-6 threshold. The 6-of-6 class is exercised only by
   `high_pt_class_six_of_six`, which loads a half width of 8.
-- The worst case of the candidate drain (64 candidates from the last 32 seed
-  steps) leaves 7 cycles before S_FIT by the budget in the design note, and
-  no test builds it. A candidate that arrives after its event's S_FIT is an
-  assertion failure and is lost without a count.
+- The worst case of the candidate drain leaves 7 cycles before S_FIT
+  (`cand_drain_worst_case`). A candidate that arrived after its event's S_FIT
+  would be an assertion failure and would be lost without a count.
+- `window_shrink_close_order` fails and is listed in
+  `dv/tests/known_failures.txt`. After a bank switch from a W_IN of 80 to a
+  W_IN of 8, the newer event closes while a cluster of the older one is still
+  pending in an edge former, and the edge former's assertion
+  `EndOfOtherShare` fails. The one cycle earlier case (`cover_spill`)
+  passes. Either the edge former must handle a close that overtakes an older
+  share, or the specification must keep W_IN equal in both banks while
+  events are in flight.
 - In the cycle in which arming completes, a tag pushed out of the four-entry
   record by a lower link is missed, so a higher link's word with that tag is
   dropped. This needs traffic that breaks the link contract.
-- The efficiency targets over 10,000 tracks, the one-layer-missing target and
-  the measured turn-on comparison are not run yet. The analytic turn-on does
-  not include the r-z view.
+- The efficiency targets are met at the occupancy of the efficiency tests
+  (four tracks and a mean of three noise clusters per layer). With five
+  tracks and a mean of eight noise clusters per layer, a first version of the
+  tests measured about 90.7 % with all layers hit and 88.9 % with one layer
+  missing (61 % when layer 5 was missing), with `seed_cut` set on the missed
+  events. RTL and model agree, so this is the 64-step seed budget walking
+  anchors in address order, not a fault of the RTL. The requirements give no
+  noise level.
+- The analytic turn-on does not include the r-z view, so
+  `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
   into a struct field (it zero-extends). `wac_rz` repeats the sign bits by
   hand to avoid it. Other units were checked only by their tests.
@@ -199,10 +217,18 @@ it is estimated at 50 to 55 minutes.
   pipeline, which carries the new cot(theta) pick and z windows, was not
   (its run alone had not finished), so its area and slack are the earlier
   tree's. `make pnr` has not been run.
-- The r-phi mutant rows 12, 16, 19 and 29 were not run against the current
-  r-phi pipeline, and no r-phi row runs in CI. The new cot(theta) pick
-  (`wac_rphi_cot`) has no mutant row.
-- CI on 2 cores is estimated at 90 to 95 minutes, most of it in
-  `make mutants-ci`, against an aim of 30.
-- `make coverage` and `make formal` are not built and fail. Every unit now
-  runs at the top level, so they are due.
+- `make formal` has no property yet for the hit store's event buffers and
+  road-read ownership or for the configuration unit's bank switch. A proof
+  of the hit-store buffer rule closed (k = 3) but took 7 to 8 minutes, so it
+  is not in the suite. The candidate FIFO's order proof is bounded at depth
+  10, because read_slang cannot name the RAM contents that an induction
+  needs. read_slang accepts only boolean properties with `$past`, so every
+  property is written that way.
+- The cover point `LostNoBuffer` cannot be reached with legal input (see the
+  interface note, "Output"). It is listed in `dv/tests/known_failures.txt`.
+- Branch coverage counts points from time zero. Seven arms are hit only by
+  the random state before the first reset, which puts branch coverage at
+  about 98.0 % without them.
+- The mutant copies assign zero to X (`--x-assign 0`) and compile at -O1, so
+  that ccache reuses every module that a row leaves alone. `make test` runs
+  with unique X values.
