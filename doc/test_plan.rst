@@ -209,7 +209,9 @@ top-level tests and ``unit/<unit>/coverage/<test>.dat`` for the unit
 testbenches. ``make coverage`` merges these files with
 ``dv/coverage/wac_coverage.py`` and does not run the suite again. It runs
 ``make test`` first only when a file is missing or older than ``rtl/``.
-``COVERAGE=0`` builds a testbench without the coverage flags.
+``COVERAGE=0`` builds a testbench without the coverage flags. A test listed
+in ``dv/tests/known_failures.txt`` can stop at an assertion before it writes
+its file, so its coverage is not counted, and the report names it.
 
 Only the files in ``rtl/`` are counted. The macro models in ``rtl/macros``,
 the testbenches and the reference model are left out. Points are merged over

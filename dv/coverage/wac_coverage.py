@@ -51,10 +51,19 @@ def span(text):
     return lines
 
 
+def known_failures():
+    path = ROOT / "dv/tests/known_failures.txt"
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip()} if path.exists() else set()
+
+
 def expected_files(build):
+    # A known-failing test can stop at an assertion before it writes its
+    # file, so its coverage is not counted.
     names = [line.split()[0] for line in (ROOT / "dv/tests/tests.list").read_text().splitlines()
              if line.strip() and not line.lstrip().startswith("#")]
-    files = [build / "tb/coverage" / f"{name}.dat" for name in names]
+    files = [build / "tb/coverage" / f"{name}.dat" for name in names
+             if name not in known_failures()]
     for runner in sorted((ROOT / "dv/unit").glob("*/run.sh")):
         unit = runner.parent.name
         tests = runner.parent / "tests.txt"
@@ -222,10 +231,12 @@ def main():
                     print(f"missed branch {file}:{line}:{column} {comment}")
 
     # VERDICT
-    known_path = ROOT / "dv/tests/known_failures.txt"
-    known = {line.split()[0] for line in known_path.read_text().splitlines()
-             if line.strip()} if known_path.exists() else set()
+    known = known_failures()
+    listed = {line.split()[0] for line in (ROOT / "dv/tests/tests.list").read_text().splitlines()
+              if line.strip() and not line.lstrip().startswith("#")}
     print()
+    for name in sorted(known & listed):
+        print(f"not counted: {name} (known failure)")
     for error in errors:
         print(f"FAIL coverage: {error}")
     for name, reason in misses:
