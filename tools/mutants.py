@@ -205,17 +205,19 @@ def build_env(build):
 
 
 def copy_tree(target):
-    """Copies the repository. The testbenches of the copy compile at -O1, which
+    """Copies the repository. The top-level testbench of the copy compiles at -O1, which
     takes about two thirds of the compile time of -Os. At -O0 the top-level
     tests ran about ten times slower, which cost more than it saved.
-    X assignments are zero in the copies. With unique values Verilator numbers
-    its random temporaries across the design, so an edit in one module renames
-    members of others, the precompiled header changes and no file hits the cache."""
+    X assignments are zero in the top-level copies. With unique values
+    Verilator numbers its random temporaries across the design, so an edit in
+    one module renames members of others, the precompiled header changes and
+    no file hits the cache. The unit testbenches are small enough to rebuild
+    and keep the flags of make test, because with the top-level copies' flags
+    row 40 survives in the seed generator's testbench."""
     shutil.rmtree(target, ignore_errors=True)
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
-    for listing in [target / "dv/tb/tb.f", *sorted(target.glob("dv/unit/*/*.f"))]:
-        with listing.open("a") as handle:
-            handle.write("-fno-inline\n-fno-dfg\n--output-groups\n0\n--x-assign\n0\n-CFLAGS\n-O1\n")
+    with (target / "dv/tb/tb.f").open("a") as handle:
+        handle.write("-fno-inline\n-fno-dfg\n--output-groups\n0\n--x-assign\n0\n-CFLAGS\n-O1\n")
 
 
 def test_results(output):

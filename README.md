@@ -95,73 +95,78 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 | efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) | `make test`, `efficiency_one_missing` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.58 LSB in rho and 0.54 LSB in z0 over 1,173 tracks in 19 masks and 4 regions | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.253 mm2 with macros on the earlier tree, 0.280 mm2 with the hit store, fitter and configuration reruns and r-phi not rerun (see below) | `make synth`, `make synth-unit` |
-| clock | 533 MHz (1,875 ps) at the slow corner | every unit rerun since meets it before placement; the earlier full run failed in the fitter (-112 ps) and the counters (-87 ps), both fixed since (see below) | `make synth`, `make synth-unit` |
+| area | below 0.5 mm2 | 0.301 mm2 with macros | `make synth` |
+| clock | 533 MHz (1,875 ps) at the slow corner | missed by 28 ps in the fitter before placement, every other unit meets it (see below) | `make synth` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 751 to 2,034 roads per layer | `make test`, `road_reads_at_caps` |
 | RTL against the reference model | bit-exact | 64 of 65 top-level results pass, every beat and every counter compared; `window_shrink_close_order` is a known failure (see Known issues) | `make test` |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines and 98.8 % of branches on the tree before the cover tests; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,439 of 3,452) and 98.7 % of branches (845 of 856), every unit at 95.6 % or more; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing and strobe offsets (proved) | `make formal` |
 | unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 10 of 10, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
 
-`make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible) and `make elab` (Yosys, no
-latch, loop, undriven or multiply driven net) pass.
+`make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible)
+and `make elab` (Yosys, no latch, loop, undriven or multiply driven net)
+pass.
 
 ### Area and timing
 
-The full design was synthesized once (`make synth`, about 2 h 20 min, 6 GB)
-on the tree before the eight-bank hit store, the z windows at r-phi entry and
-table 7. The units changed since were synthesized again alone with the same
-configuration and constraints (`make synth-unit UNIT=...`), where every port
-carries the constraint file's 30 % input or output delay, which makes port
-paths pessimistic. Timing is OpenSTA on the synthesized netlist at the slow
-corner, data pins only, before placement (`syn/sta_synth.tcl`). Area is the
-synthesis cell area, macros included.
+The full design was synthesized on this tree with the committed
+configuration and constraints (`make synth`, about 3 h 30 min here with
+other jobs running, 5.6 GB). Timing is OpenSTA on the synthesized netlist at
+the slow corner, data pins only, before placement (`syn/sta_synth.tcl`), and
+a path is listed under the unit of its end point. Area is the synthesis cell
+area, macros included.
 
-| Unit | Area, full run (um2) | Worst slack, full run (ps) | Rerun alone: area (um2), worst slack (ps) |
-|---|---|---|---|
-| `wac_rphi` | 112,522 (12 macros) | 658.5 | not rerun; the z windows add an estimated 1,700 flops per seed slot |
-| `wac_hit_store` | 59,678 (68 macros) | 70.6 | 84,051 (136 macros), 4.6 from an input port, 805.8 or more inside the copies |
-| `wac_config` | 24,980 (12 macros) | -86.7 (input port to counters) | 27,359, 320.8 from a port, 433.6 flop to flop; the counter increments are now registered in `wac_top` |
-| `wac_fit` | 11,767 | -112.3 (accumulation) | 11,823, 165.1 |
-| `wac_seed_gen` | 10,855 | 588.4 | not rerun |
-| `wac_rz` | 8,282 | 748.4 | not rerun |
-| `wac_dedupe` | 3,494 (4 macros) | 649.6 | not rerun |
-| `wac_ingest` | 2,664 | 43.3 | not rerun |
-| `wac_out_sched` | 2,242 (4 macros) | 576.7 | not rerun |
-| 8 x `wac_edge_former` | 14,397 | 901.9 | not rerun; table 7 adds a word select in an existing stage |
-| `wac_select` | 1,641 (2 macros) | 653.5 | not rerun |
-| total | 252,848 | -112.3 | |
+| Unit | Area (um2) | Macros | Worst slack (ps) | Worst path |
+|---|---|---|---|---|
+| `wac_rphi` | 133,606 | 12 fakeregfile_64x64 | 441.6 | cot(theta) pick, stage 5 to 6 |
+| `wac_hit_store` | 83,865 | 136 fakeregfile_64x64 | 281.9 | event timer index to the bin index |
+| `wac_config` | 27,396 | 12 fakeram7_256x32 | 523.2 | APB write data to the fit slot |
+| `wac_fit` | 11,745 | | -28.0 | `token_q` to `chi2_q` |
+| `wac_seed_gen` | 10,923 | | 669.0 | |
+| `wac_rz` | 8,282 | | 748.4 | |
+| `wac_dedupe` | 3,515 | 4 fakeregfile_128x64 | 626.8 | |
+| `wac_ingest` | 2,656 | | 129.9 | input word to the event timer |
+| `wac_out_sched` | 2,243 | 4 fakeregfile_128x64 | 576.7 | |
+| 8 x `wac_edge_former` | 14,509 | | 876.7 | |
+| `wac_select` | 1,629 | 2 fakeregfile_64x64 | 682.1 | |
+| `wac_top` (counter increments) | 389 | | 683.5 | |
+| ports | | | 334.4 | APB address to read data |
+| total | 300,756 | 170 | -28.0 (total negative slack -279 ps) | |
 
-Macros in the full run: 82 fakeregfile_64x64 (18,805 um2), 8
-fakeregfile_128x64 (2,200 um2) and 12 fakeram7_256x32 (4,128 um2). The hit
-store now has 136 fakeregfile_64x64 (31,188 um2). The full design has not
-been synthesized again since these changes.
+Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
+(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). The earlier full run, before
+the eight-bank hit store, the z windows at r-phi entry and table 7, gave
+252,848 um2 and failed in the fitter's accumulation (-112 ps) and the
+counter increments (-87 ps). Both paths were fixed and now pass.
 
-The mutant table `dv/mutants.tsv` holds 51 deliberate test bugs, each
+The mutant table `dv/mutants.tsv` holds 68 deliberate test bugs, each
 applied by `tools/mutants.py` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (`dv/equiv/`).
-Rows 18, 24 and 26 left the table because their lines are gone (the
-two-hypothesis stage and a fix to the hit store's order-error report). Every
-top-level row is built from the unchanged design's ccache, so only the
-mutated module recompiles.
+Rows 18, 24 and 26 left the table because their lines are gone. Rows 55 to
+71 were drawn with `tools/mutants.py draw --files`, two for `wac_rphi_cot.sv`
+and one for every other RTL file with logic and no row. Each row runs in a
+job of its own. The top-level rows reuse the unchanged design's build through
+ccache, so only the mutated module recompiles.
 
-`make mutants-ci` (in CI) runs the rows of every unit except r-phi. Its last
-run outside CI, on the tree before the hit-store fix, gave:
+`make mutants-ci` (in CI) runs every row except row 27. Its run on a clean
+clone (8 cores, 1,012 s, with a synthesis run beside it) gave:
 
-| Rows | Killed | Proved equivalent | Waived | Survived |
+| Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
-| the 45 rows of the CI units (then including row 24) | 38 | 5 (7, 10, 17, 44, 48) | 2 (31, 35) | 0 |
-| r-phi rows 4, 5, 27 | 2 (4, 5, by new top-level tests) | 1 (27) | 0 | 0 |
-| r-phi rows 12, 16, 19, 29 | not run against the current r-phi | | | |
+| 66 rows (every row but 27) | 54 | 10 (7, 10, 17, 44, 48, 55, 60, 62, 68, 69) | 2 (31, 35) | 1 (40, see below) |
+
+Row 40 survived in that run because the unit testbench copies were built
+with the top-level copies' flags. They now keep the flags of `make test`.
+The 27 rows of the seed generator, r-phi, duplicate removal and fitter, row
+40 among them, were run again that way (`tools/mutants.py run --units
+dedupe,fit,seed,rphi --skip 27`, 6 jobs, 579 s): 22 killed, 3 proved, 2
+waived, none survived.
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
-and a cover function, which synthesis removes. Rows 7, 10, 27 and 48 are
-proved by eqy (SAT, depth 5), rows 17 and 44 by SymbiYosys k-induction on a
-miter (depths 3 and 4). The r-phi rows stay out of `make mutants-ci` because
-an r-phi unit testbench build takes 10 to 20 minutes per mutant here. On 8
-cores `make mutants-ci` took 28 minutes with other jobs running; on 2 cores
-it is estimated at 50 to 55 minutes.
+and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
+69 are proved by eqy (SAT, depth 5), and rows 17, 44 and 55 by SymbiYosys on
+a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
 
 ## Known issues
 
@@ -211,12 +216,11 @@ it is estimated at 50 to 55 minutes.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
   into a struct field (it zero-extends). `wac_rz` repeats the sign bits by
   hand to avoid it. Other units were checked only by their tests.
-- The full design has not been synthesized again since the eight-bank hit
-  store, the z windows at r-phi entry and table 7. The hit store, the fitter
-  and the configuration unit were synthesized and timed alone; the r-phi
-  pipeline, which carries the new cot(theta) pick and z windows, was not
-  (its run alone had not finished), so its area and slack are the earlier
-  tree's. `make pnr` has not been run.
+- The clock misses 1,875 ps by 28 ps in the fitter, on a path from the beat
+  token `token_q` to `chi2_q` (total negative slack -279 ps, `make synth`).
+  This is the second full run. The first failed on two other paths, which
+  were fixed. The fitter synthesized alone on the tree before met the clock
+  with 165 ps. `make pnr` has not been run.
 - `make formal` has no property yet for the hit store's event buffers and
   road-read ownership or for the configuration unit's bank switch. A proof
   of the hit-store buffer rule closed (k = 3) but took 7 to 8 minutes, so it
@@ -229,6 +233,17 @@ it is estimated at 50 to 55 minutes.
 - Branch coverage counts points from time zero. Seven arms are hit only by
   the random state before the first reset, which puts branch coverage at
   about 98.0 % without them.
-- The mutant copies assign zero to X (`--x-assign 0`) and compile at -O1, so
-  that ccache reuses every module that a row leaves alone. `make test` runs
-  with unique X values.
+- The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
+  at -O1, so that ccache reuses every module that a row leaves alone.
+  `make test` and the unit testbench copies run with unique X values.
+- Mutant row 27's eqy proof no longer finishes against the current r-phi
+  entry stage (45,139 partitions), and a Yosys `equiv_make` flow ran 20
+  minutes without finishing. `make mutants-ci` leaves the row out
+  (`MUTANT_CI_SKIP` in the Makefile) and prints that it did. The mutation
+  (`point < 0` to `point <= 0`) only changes the lookup point at zero, where
+  both arms give zero.
+- CI was not timed on 2 cores. On 8 cores, with a synthesis run using 4 of
+  them, `make test` took 13 minutes, `make formal` 2 and `make mutants-ci`
+  17, about 32 minutes in all. From the CPU time of these runs, CI on 2 cores
+  is estimated at 65 to 75 minutes, most of it in `make mutants-ci`, against
+  an aim of 30.
