@@ -72,7 +72,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the files that `make test` left (`dv/coverage/`) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants-ci` | runs the mutant rows of every unit |
+| `make mutants-ci` | runs every mutant row except row 27 (see Known issues) |
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
