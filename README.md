@@ -110,9 +110,10 @@ pass.
 
 ### Area and timing
 
-The full design was synthesized on this tree with the committed
-configuration and constraints (`make synth`, about 3 h 30 min here with
-other jobs running, 5.6 GB). Timing is OpenSTA on the synthesized netlist at
+The full design was synthesized with the committed configuration and
+constraints (`make synth`, about 3 h 30 min here with other jobs running,
+5.6 GB), on a tree whose RTL differs from this one only in comments and the
+name of a table enum. Timing is OpenSTA on the synthesized netlist at
 the slow corner, data pins only, before placement (`syn/sta_synth.tcl`), and
 a path is listed under the unit of its end point. Area is the synthesis cell
 area, macros included.
