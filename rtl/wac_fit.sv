@@ -418,7 +418,7 @@ module wac_fit
       .mask_i       (scale_q.core.mask),
       .error_valid_i(error_q.core.fitted && (token_q[OffError] || token_q[OffError+1])),
       .scale_valid_i(scale_q.core.fitted && (token_q[OffScale] || token_q[OffScale+1])),
-      .rz_i         (token_q[OffChi2+1]),
+      .rphi_i       (token_q[OffChi2]),
       .chi2_o       (chi2)
   );
 

@@ -15,7 +15,7 @@ module wac_fit_chi2
     input  logic        [NumLayers-1:0] mask_i,         // at the scale stage
     input  logic                        error_valid_i,  // fitted track in the error stage
     input  logic                        scale_valid_i,  // fitted track in the scale stage
-    input  logic                        rz_i,           // r-z view in the final sum stage
+    input  logic                        rphi_i,         // r-phi view in the final sum stage
     output chi2_t                       chi2_o          // in the r-z cycle of the final sum
 );
 
@@ -128,7 +128,7 @@ module wac_fit_chi2
   square_t      [     NumLayers-1:0] square_q;
   square_part_t [NumSquareParts-1:0] square_part_q;
   chi2_sum_t                         chi2_sum;
-  chi2_sum_t                         chi2_sum_q;
+  chi2_sum_t                         rphi_sum_q;
 
   prod_t        [     NumLayers-1:0] square;
 
@@ -152,12 +152,13 @@ module wac_fit_chi2
     end
   end
 
-  // The r-phi sum waits one cycle and is added to the r-z sum.
-  assign chi2_sum = chi2_sum_t'(square_part_q[0]) + chi2_sum_t'(square_part_q[1])
-                  + (rz_i ? chi2_sum_q : '0);
+  // The r-phi sum is held for one cycle and added to the r-z sum. It is
+  // zeroed in every other cycle, so that no view select sits in front of the
+  // adder. The fit token reaches this stage with a high fanout.
+  assign chi2_sum = chi2_sum_t'(square_part_q[0]) + chi2_sum_t'(square_part_q[1]) + rphi_sum_q;
 
   always_ff @(posedge clk_i) begin
-    chi2_sum_q <= chi2_sum;
+    rphi_sum_q <= rphi_i ? chi2_sum : '0;
   end
 
   assign chi2_o = (chi2_sum[Chi2SumW-1:Chi2W+4] != '0) ? '1 : chi2_sum[Chi2W+3:4];
