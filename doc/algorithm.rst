@@ -136,12 +136,30 @@ anchor max(1, chunks of P0, chunks of P1) items, and item j offers the seeds
 found in chunk j of P0 and then in chunk j of P1, each in address order.
 Engine B gives each anchor max(1, chunks of P2) items in the same way.
 
-Seeding runs for 64 steps. In each step:
+An inner hit I and an anchor hit A of a pair are offered as a seed only
+when they have a compatible curvature point and a compatible cot(theta)
+point. The cot(theta) test is the one of r-phi entry (see z window at r-phi
+entry) over all 32 points, with the luminous window of the event's bank.
+A pair that fails only the cot(theta) test is not offered, takes no step,
+slot or place among the 128 seeds, and counts in counter 22 in the step in
+which its item becomes the engine's current item. Pairs of items that never
+become current are not counted. The tables that the table generator writes
+have cot(theta) constants that rise with the grid point, so the compatible
+points form one run, and an offered seed always has a live cot(theta) lane
+at r-phi entry.
 
-#. Up to two seeds are taken from engine A's current item, in offer order.
-#. The slots left are filled from engine B's current item, in offer order.
+Seeding runs for 64 steps, numbered from 0. Engine A has priority in even
+steps and engine B in odd steps. In each step:
+
+#. Up to two seeds are taken from the current item of the engine with
+   priority, in offer order.
+#. The slots left are filled from the other engine's current item, in offer
+   order.
 #. An engine whose current item has nothing left moves to its next item.
    An item with no seeds therefore costs exactly one step.
+
+With fixed priority, engine A would take both slots whenever its items hold
+two seeds, and tracks that only P2 can seed would be lost under load.
 
 The seeds taken in a step enter the r-phi pipeline in that step, the first
 in slot 0. Seed order, and therefore candidate order, is step order and then
@@ -393,6 +411,13 @@ Each candidate, in order:
   C takes the lowest slot among them.
 - A candidate with no kept duplicate takes the lowest free slot. With all 32
   slots in use it is dropped, sets ``kept_cut`` and counts in counter 15.
+
+A candidate that reaches duplicate removal in or after the cycle of its
+event's S_FIT strobe is dropped without a compare, sets ``late_cand`` and
+counts in counter 23. The event's list is already with the fitter by then.
+The budget keeps every candidate ahead of S_FIT at the caps (see the budget in
+``design.rst``), so no legal input reaches this rule at the top level, and
+the duplicate-removal unit testbench covers it.
 
 The fit order of an event is its slot order at S_FIT. The kept list has
 three buffers, by the event's hit-store buffer number. The fitter takes an

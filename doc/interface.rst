@@ -182,7 +182,11 @@ A word on link *k* with tag *T* is handled as follows, in order:
    free. If both slots are busy, the word is dropped as a late word.
 
 An event closes when all eight links have ended their shares or at
-t0 + W_IN, whichever comes first. W_IN is a parameter (at most 80), and the
+t0 + W_IN, whichever comes first, but never before or together with an older
+open event. An event whose own close comes while an older event is open
+closes in the cycle after the older event closes, and takes its words until
+then. Events therefore close in t0 order, even after a bank switch to a
+shorter W_IN. W_IN is a parameter (at most 80), and the
 window holds the cycles t0 to t0 + W_IN - 1. The close ends every share
 still open, as a forced end without a flag. Words of a closed event are late
 words. A late word taken in cycle c sets ``late_word`` in the newest accepted
@@ -272,10 +276,10 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - ``class_count``
      - eight 6-bit counts of tracks per class before the top-eight cut,
        class 0 in bits 51:46
-   * - 45:25
+   * - 45:24
      - ``flags``
      - event flags, table below
-   * - 24:0
+   * - 23:0
      - reserved
      - zero
 
@@ -333,6 +337,9 @@ Every beat is 128 bits. Bits 127:124 give its kind.
    * - 25
      - ``sel_cut``
      - a track was beyond the eighth of its class
+   * - 24
+     - ``late_cand``
+     - a candidate reached duplicate removal at or after the event's S_FIT
 
 .. list-table:: Track beat (kind 2)
    :header-rows: 1
@@ -528,7 +535,11 @@ bank that the fitter reads in every cycle of a busy event.
    * - 21
      - tracks below the lowest selector threshold
    * - 22
-     - seeds with no compatible cot(theta) point at r-phi entry
+     - seed pairs with no compatible cot(theta) point, found by the seed
+       generator or at r-phi entry
+   * - 23
+     - candidates that reached duplicate removal at or after their event's
+       S_FIT
 
 Bank switch
 -----------

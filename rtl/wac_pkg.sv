@@ -280,6 +280,7 @@ package wac_pkg;
     logic                 rz_drop;       // a candidate or a hit dropped in r-z
     logic                 kept_cut;      // a distinct track over the kept-list size
     logic                 sel_cut;       // a track beyond eight in its class
+    logic                 late_cand;     // a candidate reached duplicate removal after S_FIT
   } evt_flags_t;
 
   localparam int unsigned FlagsW = $bits(evt_flags_t);
@@ -415,8 +416,8 @@ package wac_pkg;
     logic [7:0]                 lost;         // [107:100] events lost since last header
     logic [5:0]                 ntracks;      // [99:94]
     logic [NumClasses-1:0][5:0] class_count;  // [93:46]
-    evt_flags_t                 flags;        // [45:25]
-    logic [24:0]                reserved;
+    evt_flags_t                 flags;        // [45:24]
+    logic [23:0]                reserved;
   } header_beat_t;
 
   typedef struct packed {
@@ -477,10 +478,11 @@ package wac_pkg;
     CntRzHitDrop    = 5'd19,
     CntDupDrop      = 5'd20,
     CntSelBelow     = 5'd21,
-    CntSeedNoCot    = 5'd22
+    CntSeedNoCot    = 5'd22,
+    CntLateCand     = 5'd23
   } counter_e;
 
-  localparam int unsigned NumCounters = 23;
+  localparam int unsigned NumCounters = 24;
   localparam int unsigned CntIncW = 5;
 
   typedef logic [NumCounters-1:0][CntIncW-1:0] cnt_inc_t;

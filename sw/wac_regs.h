@@ -182,6 +182,7 @@
 #define WAC_CNT_DUP_DROP       20u
 #define WAC_CNT_SEL_BELOW      21u
 #define WAC_CNT_SEED_NO_COT    22u
-#define WAC_NUM_COUNTERS       23u
+#define WAC_CNT_LATE_CAND      23u
+#define WAC_NUM_COUNTERS       24u
 
 #endif
