@@ -4,8 +4,8 @@ Design review
 The plan was broken on purpose before the RTL was written. Reviewers who had
 only the requirements and the plan walked concrete cases through it and
 reported faults they could show. A second reading later added the rows
-marked R2, and a review of the back end's specification added the rows
-marked R3. Every row below held for the plan, and the fix is now part of the
+marked R2, a review of the back end's specification added the rows marked
+R3, and a review of the feature-complete build added the rows marked R4. Every row below held for the plan, and the fix is now part of the
 specification. The last column names the test or run that covers the row,
 and says so where it does not exist yet.
 
@@ -178,3 +178,40 @@ and says so where it does not exist yet.
      - low
      - Such a candidate is dropped like one with no compatible point.
      - The reference model and the r-z assertion on the reported lane.
+   * - R4-1
+     - With 32 mm z segments over +-1,024 mm and a luminous window of
+       +-150 mm, most noise pairs have no compatible cot(theta) point, but
+       each still took an r-phi entry slot and a seed step before it was
+       dropped at entry. At five tracks and eight noise clusters per layer
+       about 9 % of tracks were lost with ``seed_cut`` set.
+     - high
+     - The seed generator tests every pair's cot(theta) points before the
+       arbiter, and a pair that fails takes no step, slot or place among the
+       128 seeds.
+     - ``efficiency_all_layers_busy``, ``efficiency_one_missing_busy`` and
+       the seed generator's unit tests of the z test at its limits.
+   * - R4-2
+     - Engine A had fixed priority. When every item of the layer-5 walk
+       held two seeds, engine B never got a slot, and a track missing layer
+       5 was lost (61 % efficiency with layer 5 missing at the busier point).
+     - high
+     - Engine A has priority in even steps and engine B in odd steps.
+     - ``p2_track_under_engine_a_load`` and the seed generator's unit test
+       of the arbitration.
+   * - R4-3
+     - A bank switch from a W_IN of 80 to a W_IN of 8 let the newer event
+       close while a cluster of the older event's share was still pending in
+       an edge former, so the end marks of one link left out of order.
+     - high
+     - Events close in t0 order. An event whose own close comes while an
+       older event is open closes in the cycle after the older one.
+     - ``window_shrink_close_order``.
+   * - R4-4
+     - A candidate that reached duplicate removal after its event's S_FIT
+       was an assertion failure in simulation and was lost without a count
+       in the chip.
+     - medium
+     - It is dropped, counted in counter 23 and flagged ``late_cand``. The
+       budget keeps every candidate ahead of S_FIT with legal input.
+     - ``cand_drain_worst_case`` (margin at S_FIT) and the duplicate-removal
+       unit tests of the rule.
