@@ -35,7 +35,7 @@ if ! { python3 "$root/tools/wac_tables.py" --out "$tables" &&
   exit 1
 fi
 
-# The scoreboard compares COUNT[0..21] at the end of every test.
+# The scoreboard compares COUNT[0..23] at the end of every test.
 defines=()
 [ "$counters" = 0 ] || defines+=(+define+WAC_CHECK_COUNTERS)
 echo "counter check: $([ "$counters" = 0 ] && echo off || echo on)"

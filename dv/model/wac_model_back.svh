@@ -61,6 +61,7 @@ class wac_track;
   int z0_min;  // mn of the best r-z lane
   int slot;
   int order;  // fit order
+  bit late;  // reached duplicate removal at or after S_FIT
 
   // fit
   int region;
@@ -278,9 +279,17 @@ class wac_back;
     return kept.width() <= cand.width();
   endfunction
 
-  // Returns the slot taken, -1 when the candidate is dropped.
+  // Returns the slot taken, -1 when the candidate is dropped. Only a unit
+  // testbench marks a candidate late, because the model has no cycles and
+  // legal input keeps every candidate ahead of S_FIT at the top level.
   function int dedupe(wac_track cand);
     int rivals[$];
+
+    if (cand.late) begin
+      flags[FlagLateCand] = 1'b1;
+      count(CntLateCand);
+      return -1;
+    end
 
     for (int slot = 0; slot < MaxTracks; slot++)
       if (slots[slot] != null && duplicates(cand, slots[slot])) rivals.push_back(slot);

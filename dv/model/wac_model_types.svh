@@ -1,26 +1,27 @@
 // ============================================================================
 // HEADER FIELDS
 // ============================================================================
-localparam int HeaderFlagsLsb = 25;  // flags occupy header bits 45:25
-localparam int NumFlags = 21;
+localparam int HeaderFlagsLsb = 24;  // flags occupy header bits 45:24
+localparam int NumFlags = 22;
 
-// flag bits, counted from header bit 25
-localparam int FlagTrunc0 = 15;  // trunc[5:0] in 20:15
-localparam int FlagNbrTrunc = 14;
-localparam int FlagLateWord = 13;
-localparam int FlagOrderErr = 12;
-localparam int FlagEarlyPrev = 11;
-localparam int FlagOverrunPrev = 10;
-localparam int FlagNoTlast = 9;
-localparam int FlagSeedCut = 8;
-localparam int FlagSeedWide = 7;
-localparam int FlagThirdHit = 6;
-localparam int FlagCandCut = 5;
-localparam int FlagHypDrop = 4;
-localparam int FlagXsecDrop = 3;
-localparam int FlagRzDrop = 2;
-localparam int FlagKeptCut = 1;
-localparam int FlagSelCut = 0;
+// flag bits, counted from header bit 24
+localparam int FlagTrunc0 = 16;  // trunc[5:0] in 21:16
+localparam int FlagNbrTrunc = 15;
+localparam int FlagLateWord = 14;
+localparam int FlagOrderErr = 13;
+localparam int FlagEarlyPrev = 12;
+localparam int FlagOverrunPrev = 11;
+localparam int FlagNoTlast = 10;
+localparam int FlagSeedCut = 9;
+localparam int FlagSeedWide = 8;
+localparam int FlagThirdHit = 7;
+localparam int FlagCandCut = 6;
+localparam int FlagHypDrop = 5;
+localparam int FlagXsecDrop = 4;
+localparam int FlagRzDrop = 3;
+localparam int FlagKeptCut = 2;
+localparam int FlagSelCut = 1;
+localparam int FlagLateCand = 0;
 
 localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
 
@@ -118,7 +119,7 @@ class wac_result;
   wac_track_info tracks[$];
   int num_seeds;
   int num_cands;  // candidates past redundancy, ownership and the cap
-  model_flags_t flags;  // header flags, bit 0 is header bit 25
+  model_flags_t flags;  // header flags, bit 0 is header bit 24
   int class_count[NumClasses];
 endclass
 

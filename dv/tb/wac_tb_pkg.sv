@@ -537,8 +537,8 @@ package wac_tb_pkg;
       return int'(header[107:100]);
     endfunction
 
-    function bit [20:0] flags();
-      return header[45:25];
+    function bit [21:0] flags();
+      return header[45:24];
     endfunction
 
     function int class_count(int cls);

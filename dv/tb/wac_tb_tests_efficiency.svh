@@ -22,7 +22,7 @@
     localparam real Reach = 0.16;  // rad past the sector edges for phi0, enough down to 2 GeV
     localparam real NoisePerLayer = 3.0;
     localparam int  TracksPerEvent = 4;
-    localparam bit [20:0] CutFlags = 21'h123;  // seed_cut, cand_cut, kept_cut and sel_cut
+    localparam bit [21:0] CutFlags = 22'h246;  // seed_cut, cand_cut, kept_cut and sel_cut
 
     real          cot_limit = CotMax;
     real          z0_limit = Z0MaxMm;
@@ -151,7 +151,7 @@
                                      track.truth.z0_mm, track.truth.cot_theta);
       $display("INFO %s: missed tag 0x%02h %s, missing %0d, %0d tracks out, flags 0x%06h", name,
                track.record.ev.tag, truth, track.missing, track_count(rx_event),
-               (rx_event == null) ? 21'h0 : rx_event.flags());
+               (rx_event == null) ? 22'h0 : rx_event.flags());
     endfunction
 
     // A cut flag would make a track's result depend on the other tracks of

@@ -1,7 +1,7 @@
   // ==========================================================================
   // LATE WORDS AND ORDER ERRORS
   // ==========================================================================
-  localparam int FlagBitOrderErr = 12;
+  localparam int FlagBitOrderErr = 13;
 
   // One word on a link as a share of its own, taken from the given cycle on.
   function automatic void push_word(wac_env env, int link, bit [63:0] word, longint earliest);

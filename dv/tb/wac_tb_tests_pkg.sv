@@ -5,17 +5,18 @@ package wac_tb_tests_pkg;
   import wac_tb_pkg::*;
 
   localparam real PhiUnitsPerRad = 65536.0;
-  localparam int  FlagBitSelCut   = 0;    // header flag bits, counted from bit 25
-  localparam int  FlagBitKeptCut  = 1;
-  localparam int  FlagBitRzDrop   = 2;
-  localparam int  FlagBitXsecDrop = 3;
-  localparam int  FlagBitThirdHit = 6;
-  localparam int  FlagBitSeedCut  = 8;
-  localparam int  FlagBitNoTlast  = 9;
-  localparam int  FlagBitOverrun  = 10;
-  localparam int  FlagBitEarly    = 11;
-  localparam int  FlagBitLateWord = 13;
-  localparam int  FlagBitTrunc0   = 15;
+  localparam int  FlagBitLateCand = 0;    // header flag bits, counted from bit 24
+  localparam int  FlagBitSelCut   = 1;
+  localparam int  FlagBitKeptCut  = 2;
+  localparam int  FlagBitRzDrop   = 3;
+  localparam int  FlagBitXsecDrop = 4;
+  localparam int  FlagBitThirdHit = 7;
+  localparam int  FlagBitSeedCut  = 9;
+  localparam int  FlagBitNoTlast  = 10;
+  localparam int  FlagBitOverrun  = 11;
+  localparam int  FlagBitEarly    = 12;
+  localparam int  FlagBitLateWord = 14;
+  localparam int  FlagBitTrunc0   = 16;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
@@ -648,7 +649,7 @@ package wac_tb_tests_pkg;
   class wac_test_caps_overflow_then_clean extends wac_test;
     localparam int OverLayer = 2;
     localparam int OverWords = 72;
-    localparam bit [20:0] CapFlags = 21'h1fff23;  // framing, caps, budgets and the kept and class cuts
+    localparam bit [21:0] CapFlags = 22'h3ffe47;  // framing, caps, budgets, late candidates and the kept and class cuts
     localparam int Phi0Window = 400;  // phi units between truth and fitted phi0
     localparam real CotWindow = 0.1;
     localparam real Z0WindowMm = 48.0;
