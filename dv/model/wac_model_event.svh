@@ -4,6 +4,7 @@
 class wac_event_proc;
   wac_tables tables;
   int num_hyp;
+  bit fixed_priority;  // engine A first in every step, for tests that show what alternation buys
   model_flags_t flags;
   longint unsigned counts[NumCounters];
 
@@ -303,7 +304,9 @@ class wac_event_proc;
           int chunk_end = min_int(first[pairs[i]] + 4 * j + 4, last[pairs[i]]);
           for (int addr = first[pairs[i]] + 4 * j; addr < chunk_end; addr++) begin
             wac_seed seed = try_seed(pairs[i], anchor_addr, addr);
-            if (seed != null) item.seeds.push_back(seed);
+            if (seed == null) continue;
+            if (has_cot_point(seed)) item.seeds.push_back(seed);
+            else item.no_cot++;
           end
         end
         items[engine].push_back(item);
@@ -314,14 +317,25 @@ class wac_event_proc;
   function void find_seeds();
     int current[2] = '{0, 0};
     int taken[2] = '{0, 0};
+    int counted[2] = '{-1, -1};
 
     build_items(0);
     build_items(1);
 
     for (int step = 0; step < SeedBudget; step++) begin
       int slot = 0;
+      int first = (fixed_priority || step % 2 == 0) ? 0 : 1;
 
+      // Refused pairs count in the first step their item is current, so an
+      // item reached only after the last step counts nothing.
       for (int engine = 0; engine < 2; engine++) begin
+        if (current[engine] >= items[engine].size() || counted[engine] == current[engine]) continue;
+        count(CntSeedNoCot, items[engine][current[engine]].no_cot);
+        counted[engine] = current[engine];
+      end
+
+      for (int turn = 0; turn < 2; turn++) begin
+        int engine = turn ^ first;
         if (current[engine] >= items[engine].size()) continue;
         while (slot < 2 && taken[engine] < items[engine][current[engine]].seeds.size()) begin
           wac_seed seed = items[engine][current[engine]].seeds[taken[engine]];
@@ -359,19 +373,14 @@ class wac_event_proc;
   endfunction
 
   // ==========================================================================
-  // COT(THETA) LANES AT ENTRY
+  // COT(THETA) POINTS AND LANES
   // ==========================================================================
-  // The same pick as in r-z, from the two seed hits and the luminous window.
-  // Returns 0 when no lane is live.
-  function bit pick_cot(wac_seed seed, wac_road road);
+  // z0 interval of the two seed hits at every grid point, inside the
+  // luminous window, and the points where it is not empty.
+  function bit [NumGrid-1:0] cot_points(wac_seed seed, output int lo[NumGrid], output int hi[NumGrid]);
     wac_hit inner = store[seed.inner_layer][seed.inner_addr];
     wac_hit anchor = store[seed.anchor_layer][seed.anchor_addr];
-    int lo[NumGrid];
-    int hi[NumGrid];
     bit [NumGrid-1:0] compatible = '0;
-    int first = -1;
-    int last = -1;
-    int span;
 
     for (int t = 0; t < NumGrid; t++) begin
       int inner_shift = tables.rz_const(seed.inner_layer, t);
@@ -379,10 +388,31 @@ class wac_event_proc;
       lo[t] = max_int(tables.z0_min(), max_int(inner.z_lo - inner_shift, anchor.z_lo - anchor_shift));
       hi[t] = min_int(tables.z0_max(), min_int(inner.z_hi - inner_shift, anchor.z_hi - anchor_shift));
       compatible[t] = (hi[t] - lo[t] >= 0);
-      if (compatible[t]) begin
-        if (first < 0) first = t;
-        last = t;
-      end
+    end
+    return compatible;
+  endfunction
+
+  function bit has_cot_point(wac_seed seed);
+    int lo[NumGrid];
+    int hi[NumGrid];
+    return cot_points(seed, lo, hi) != '0;
+  endfunction
+
+  // The same pick as in r-z, from the two seed hits and the luminous window.
+  // Returns 0 when no lane is live, which the tables of the table generator
+  // never give for a seed that the seed generator offered.
+  function bit pick_cot(wac_seed seed, wac_road road);
+    int lo[NumGrid];
+    int hi[NumGrid];
+    bit [NumGrid-1:0] compatible = cot_points(seed, lo, hi);
+    int first = -1;
+    int last = -1;
+    int span;
+
+    for (int t = 0; t < NumGrid; t++) begin
+      if (!compatible[t]) continue;
+      if (first < 0) first = t;
+      last = t;
     end
 
     road.cot_base = 0;

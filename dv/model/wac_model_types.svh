@@ -160,6 +160,7 @@ endclass
 class wac_seed_item;
   int anchor_addr;
   wac_seed seeds[$];
+  int no_cot;  // pairs refused for want of a cot(theta) point
 endclass
 
 // road windows and lookups of one seed, fixed at pipeline entry

@@ -164,9 +164,10 @@
   endclass
 
   // Events alternate between a track whose z0 lies far outside the luminous
-  // window, so that no seed of it has a cot(theta) point, and a track inside
-  // it. The first kind must give no candidate and count every seed in counter
-  // 22, the second must be reported whole.
+  // window, so that no seed pair of it has a cot(theta) point, and a track
+  // inside it. The seed generator must offer no seed for the first kind and
+  // count every such pair in counter 22, and the second must be reported
+  // whole.
   class wac_test_z_no_cot_point extends wac_test;
     int expected_no_cot;
 
@@ -200,14 +201,14 @@
 
         proc = model_run(tables, ev.words);
         if (outside) begin
-          if (proc.seeds.size() == 0 || proc.counts[CntSeedNoCot] != proc.seeds.size()) continue;
-          if (proc.cands.size() != 0) continue;
-          expected_no_cot += proc.seeds.size();
+          if (proc.seeds.size() != 0 || proc.counts[CntSeedNoCot] == 0) continue;
+          expected_no_cot += int'(proc.counts[CntSeedNoCot]);
         end else begin
           if (proc.counts[CntSeedNoCot] != 0) continue;
           if (proc.back.reported.size() != 1 || proc.back.reported[0].mask != 6'h3f) continue;
         end
-        $display("INFO %s: tag 0x%02h z0 %0.1f mm, %0d seeds", name, tag, z0, proc.seeds.size());
+        $display("INFO %s: tag 0x%02h z0 %0.1f mm, %0d seeds, %0d pairs without a cot(theta) point",
+                 name, tag, z0, proc.seeds.size(), proc.counts[CntSeedNoCot]);
         return ev;
       end
       return null;
@@ -243,9 +244,9 @@
 
       read_counter_value(CntSeedNoCot, no_cot);
       read_counter_value(CntRzDrop, rz_drops);
-      $display("INFO %s: %0d seeds without a cot(theta) point", name, no_cot);
+      $display("INFO %s: %0d seed pairs without a cot(theta) point", name, no_cot);
       check(no_cot == expected_no_cot && no_cot > 0,
-            $sformatf("seeds without a cot(theta) point counted %0d, expected %0d", no_cot,
+            $sformatf("seed pairs without a cot(theta) point counted %0d, expected %0d", no_cot,
                       expected_no_cot));
       check(rz_drops == 0, $sformatf("%0d candidates dropped in r-z, expected none", rz_drops));
     endtask
@@ -261,10 +262,11 @@
   // gives, per layer, how often the track's hit overlaps the road window but
   // lies outside the eight reads.
   //
-  // At the caps engine A takes both seed slots in nearly every step, so P2
-  // seeds, the only ones that read layer 5 for hits, hardly run, and layer 0
-  // is read by P1 alone. The run is therefore split into three phases: every
-  // pair enabled, P1 alone and P2 alone.
+  // Layer 0 is read for hits only by P1 seeds and layer 5 only by P2 seeds.
+  // At the caps P0 seeds come first in engine A's items and the budget ends
+  // early, so both layers get few roads with every pair enabled. The run is
+  // therefore split into three phases: every pair enabled, P1 alone and P2
+  // alone.
   class wac_test_road_reads_at_caps extends wac_test;
     localparam real MaxMissRate = 1.0e-3;
     localparam int  MaxShown = 20;

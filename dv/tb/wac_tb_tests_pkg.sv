@@ -693,8 +693,8 @@ package wac_tb_tests_pkg;
       if (rx_event != null) begin
         check(rx_event.flags()[FlagBitTrunc0+OverLayer], "trunc not set for the layer over the cap");
         check(rx_event.flags()[FlagBitSeedCut], "seed_cut not set at the caps");
-        // At the caps most seeds end at r-phi entry without a cot(theta) point,
-        // and the others reach r-z.
+        // At the caps most seed pairs have no cot(theta) point and are not
+        // offered, and the seeds taken reach r-z.
         if (back_end) begin
           int no_cot;
           read_counter_value(CntSeedNoCot, no_cot);
@@ -1715,8 +1715,8 @@ package wac_tb_tests_pkg;
 
   // Each event moves one edge of the luminous window next to its track: just
   // inside, the edge touches the six-layer interval and the track is kept
-  // whole; just outside, no seed pair has a cot(theta) point left, so every
-  // seed is dropped at r-phi entry and counted.
+  // whole; just outside, no seed pair has a cot(theta) point left, so the
+  // seed generator offers none of them and counts every one.
   class wac_test_rz_z0_window extends wac_test;
     bit outside;
     int expected_lane[$];
@@ -1844,7 +1844,7 @@ package wac_tb_tests_pkg;
             $sformatf("r-z counters: %0d candidates and %0d hits dropped, expected none", rz_drops,
                       rz_hit_drops));
       check(outside ? no_cot >= num_events : no_cot == 0,
-            $sformatf("%0d seeds without a cot(theta) point for %0d events", no_cot, num_events));
+            $sformatf("%0d seed pairs without a cot(theta) point for %0d events", no_cot, num_events));
     endtask
   endclass
 
