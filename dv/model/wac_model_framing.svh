@@ -11,6 +11,7 @@ class wac_frame;
   bit accepted;
   bit [7:0] seq;
   bit closed;
+  bit due;  // its own close came while an older event was open
   wac_event_words words;
   bit [NumLinks-1:0] ended;  // by TLAST, a new tag or the close
   model_flags_t flags;
@@ -55,6 +56,7 @@ class wac_model;
 
   // framing
   wac_frame slot[2];
+  longint last_close;  // cycle in which the latest close took effect
   longint frames_opened;
   bit [7:0] framed_tags[$];  // last four framed events
   wac_frame in_flight[$];  // accepted, not yet released
@@ -94,6 +96,7 @@ class wac_model;
     record.delete();
     slot[0] = null;
     slot[1] = null;
+    last_close = -1;
     frames_opened = 0;
     framed_tags.delete();
     in_flight.delete();
@@ -157,7 +160,7 @@ class wac_model;
     // While disabled a word either joins its open share or is a disabled drop,
     // late words included, and no share is ended by force.
     if (!enabled) begin
-      if (share != null) add_word(share, link, data, last);
+      if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
@@ -225,12 +228,12 @@ class wac_model;
       if (frame != null && slot[i].number > frame.number) continue;
       slot[i].flags[FlagNoTlast] = 1'b1;
       count(CntNoTlast);
-      end_share(slot[i], link);
+      end_share(slot[i], link, cycle);
     end
 
     // step 3, word of an open share
     if (frame != null && !frame.ended[link]) begin
-      add_word(frame, link, data, last);
+      add_word(frame, link, data, last, cycle);
       return;
     end
 
@@ -253,7 +256,7 @@ class wac_model;
     end
     frame = open_event(cycle, tag);
     slot[free_slot] = frame;
-    add_word(frame, link, data, last);
+    add_word(frame, link, data, last, cycle);
   endfunction
 
   // An event is in flight from t0 up to the cycle before its release.
@@ -278,14 +281,14 @@ class wac_model;
     end
   endfunction
 
-  function void add_word(wac_frame frame, int link, bit [63:0] data, bit last);
+  function void add_word(wac_frame frame, int link, bit [63:0] data, bit last, longint cycle);
     frame.words.words[link].push_back(data);
-    if (last) end_share(frame, link);
+    if (last) end_share(frame, link, cycle);
   endfunction
 
-  function void end_share(wac_frame frame, int link);
+  function void end_share(wac_frame frame, int link, longint cycle);
     frame.ended[link] = 1'b1;
-    if (frame.ended == '1) close(frame);
+    if (frame.ended == '1) close_in(frame, cycle);
   endfunction
 
   // ==========================================================================
@@ -347,8 +350,26 @@ class wac_model;
   // ==========================================================================
   // EVENT CLOSE
   // ==========================================================================
+  // Events close in t0 order. One whose own close comes while an older event
+  // is open, or in the cycle in which an older one closed, stays in its slot
+  // and keeps taking words until the cycle after that close.
+  function void close_in(wac_frame frame, longint cycle);
+    foreach (slot[i]) begin
+      if (slot[i] != null && slot[i].number < frame.number) begin
+        frame.due = 1'b1;
+        return;
+      end
+    end
+    if (cycle <= last_close) begin
+      frame.due = 1'b1;
+      return;
+    end
+    close(frame, cycle);
+  endfunction
+
   // The close ends every share still open, without a flag.
-  function void close(wac_frame frame);
+  function void close(wac_frame frame, longint cycle);
+    last_close = cycle;
     frame.closed = 1'b1;
     frame.ended = '1;
     foreach (slot[i]) if (slot[i] == frame) slot[i] = null;
@@ -370,11 +391,15 @@ class wac_model;
   endfunction
 
   // The window holds W_IN cycles, t0 to t0 + W_IN - 1, and a word in cycle
-  // t0 + W_IN is late.
+  // t0 + W_IN is late. The older slot goes first.
   function void end_cycle(longint cycle);
+    wac_frame open[$];
+
     apply_ctrl(cycle);
-    foreach (slot[i])
-      if (slot[i] != null && cycle >= slot[i].t0 + longint'(slot[i].window) - 1) close(slot[i]);
+    foreach (slot[i]) if (slot[i] != null) open.push_back(slot[i]);
+    if (open.size() == 2 && open[1].number < open[0].number) open.reverse();
+    foreach (open[i])
+      if (open[i].due || cycle >= open[i].t0 + longint'(open[i].window) - 1) close_in(open[i], cycle + 1);
     while (in_flight.size() > 0 && in_flight[0].release_cycle() <= cycle) void'(in_flight.pop_front());
   endfunction
 
