@@ -63,8 +63,8 @@ Top-level tests
      - a z edge exactly on min = max keeps the r-z lane, one unit more drops
        the hit
    * - ``rz_z0_window_inside``, ``rz_z0_window_outside``
-     - z0 just inside the luminous window, and outside it, where every seed
-       ends at r-phi entry with no cot(theta) point
+     - z0 just inside the luminous window, and outside it, where no seed pair
+       has a cot(theta) point and the seed generator offers none
    * - ``rz_noise_fits_phi_not_z``
      - a noise hit that fits in phi and not in z is refused at r-phi entry,
        and the track keeps all six hits
@@ -104,8 +104,8 @@ Top-level tests
        misses and ahead of the true hit in address order; the track is
        reported without it
    * - ``z_no_cot_point``
-     - seeds with no cot(theta) point inside the luminous window count in
-       counter 22 and make no candidate
+     - seed pairs with no cot(theta) point inside the luminous window are not
+       offered as seeds and count in counter 22
    * - ``road_reads_at_caps``
      - 64 home and eight overlap clusters per layer with tracks among them;
        the fraction of true hits in a road that the eight reads miss, per
@@ -118,6 +118,12 @@ Top-level tests
    * - ``cand_drain_worst_case``
      - no candidate in the first 32 seed steps and 64 in the last 32, drained
        through r-z and duplicate removal before S_FIT, with the margin
+   * - ``p2_track_under_engine_a_load``
+     - engine A offers more than 128 seeds and engine B has P2 seeds ahead of
+       a track without a layer-5 hit. The track must be reported. Every event
+       is chosen so that the model with engine A first in every step loses
+       the track (known failure: the seed generator still gives engine A
+       priority in every step)
    * - ``cover_header_after_last``
      - the last beat of an event taken in the cycle before the next event's
        slot, and the next header presented without a gap
@@ -142,9 +148,11 @@ Top-level tests
      - a W_IN of 8 in the second bank closes a newer event in the cycle after
        a TLAST word of an older event that did not merge
    * - ``window_shrink_close_order``
-     - the same with the TLAST word one cycle later, so the newer event
-       closes while a cluster of the older one is still pending (known
-       failure: the edge former's assertion ``EndOfOtherShare`` fails)
+     - the same with the TLAST word one cycle later, so the newer event's own
+       close comes in the cycle in which the older event closes, while a
+       cluster of the older one is still pending. The newer event must close
+       one cycle later (known failure: the edge former's assertion
+       ``EndOfOtherShare`` fails)
    * - ``cover_left_queue``
      - two left-neighbor hits of consecutive events for one bank, with a home
        write to that bank between them

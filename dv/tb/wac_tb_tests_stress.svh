@@ -246,6 +246,139 @@
   endclass
 
   // ==========================================================================
+  // P2 TRACK UNDER ENGINE-A LOAD
+  // ==========================================================================
+  // Every track but one hits all six layers. A small bundle of tracks at low
+  // phi and a dense bundle further up give engine A far more P0 and P1 seeds
+  // than the 64 steps can take, and the small bundle gives engine B a run of
+  // P2 seeds ahead of the one track that misses layer 5, which only P2 can
+  // seed. With engine A first in every step, B gets only the slots that A's
+  // items leave at their ends, so every event is chosen where the model with
+  // fixed priority loses that track and the model with alternating priority
+  // reports it.
+  class wac_test_p2_under_load extends wac_test;
+    localparam int  Phi0Window = 400;  // phi units between truth and fitted phi0
+    localparam real TargetPhi0 = -0.01;  // rad from the sector centre
+    localparam int  MaxTries = 300;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 8;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 2;
+      env.detector.neighbor_noise = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0.0;
+      min_events = num_events;
+    endfunction
+
+    function wac_event_proc run_model(wac_gen_event ev, bit fixed_priority);
+      wac_event_proc  proc = new(env.model.tables[active_bank], ModelHyps);
+      wac_event_words words = new();
+      words.words = ev.words;
+      proc.fixed_priority = fixed_priority;
+      proc.run(words);
+      return proc;
+    endfunction
+
+    // a track beat of layers 0 to 4 at the truth's phi0
+    function bit shows_track(bit [127:0] beats[$], wac_truth truth);
+      int phi0 = 32768 + int'(truth.phi0_rad * PhiUnitsPerRad);
+      foreach (beats[k]) begin
+        if (!is_track(beats[k]) || beat_mask(beats[k]) != 6'h1f) continue;
+        if (beat_phi0(beats[k]) - phi0 <= Phi0Window && phi0 - beat_phi0(beats[k]) <= Phi0Window)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit model_shows_track(wac_event_proc proc, wac_truth truth);
+      bit [127:0] beats[$];
+      for (int i = 0; i < proc.num_tracks(); i++) beats.push_back(proc.track_beat(i));
+      return shows_track(beats, truth);
+    endfunction
+
+    function void add_bundle(wac_gen_event ev, int tracks, real centre, real spread);
+      real z0 = (draw(80) - 40) * 1.0;
+      real cot = (draw(80) - 40) / 100.0;
+      for (int i = 0; i < tracks; i++)
+        env.detector.add_track(ev, 3.0 + draw(300) / 100.0, (draw(1) == 0) ? 1 : -1,
+                               centre + spread * (draw(200) - 100) / 100.0,
+                               z0 + (draw(10) - 5) * 1.0, cot + (draw(4) - 2) / 100.0);
+    endfunction
+
+    function wac_gen_event loaded_event(bit [7:0] tag);
+      for (int tries = 0; tries < MaxTries; tries++) begin
+        wac_gen_event  ev = blank_event(tag);
+        wac_truth      target;
+        wac_event_proc alternating, fixed;
+        int            offered = 0;
+        int            ahead = 0;
+        bit            ok = 1;
+
+        // track without layer 5
+        env.detector.ineff[5] = 1.0;
+        env.detector.add_track(ev, 10.0 + draw(100) / 10.0, (draw(1) == 0) ? 1 : -1,
+                               TargetPhi0 + (draw(20) - 10) / 1000.0, (draw(100) - 50) * 1.0,
+                               (draw(100) - 50) / 100.0);
+        env.detector.ineff[5] = 0.0;
+        target = ev.truth[0];
+
+        // bundles below and above it in phi
+        add_bundle(ev, $urandom_range(8, 3), -0.075, 0.01);
+        add_bundle(ev, $urandom_range(20, 10), 0.05, 0.015);
+        env.detector.finish_event(ev);
+
+        for (int layer = 0; layer < NumLayers - 1; layer++)
+          if (!target.has_hit[layer] || target.sector_of_hit[layer] != 0) ok = 0;
+        for (int layer = 0; layer < NumHome; layer++) if (ev.words[layer].size() > MaxHome) ok = 0;
+        if (!ok) continue;
+
+        alternating = run_model(ev, 0);
+        foreach (alternating.items[0][i]) offered += alternating.items[0][i].seeds.size();
+        if (offered <= 2 * SeedBudget || !model_shows_track(alternating, target)) continue;
+        fixed = run_model(ev, 1);
+        if (model_shows_track(fixed, target)) continue;
+
+        foreach (alternating.items[1][i]) begin
+          wac_hit anchor = alternating.store[4][alternating.items[1][i].anchor_addr];
+          if (anchor.word == target.word_of_hit[4]) break;
+          ahead += alternating.items[1][i].seeds.size();
+        end
+        $display("INFO %s: tag 0x%02h after %0d tries, engine A offers %0d seeds, engine B %0d ahead of the track",
+                 name, tag, tries + 1, offered, ahead);
+        return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = loaded_event(next_tag);
+        if (ev == null) begin
+          fail("stimulus: no event where fixed priority loses the P2 track");
+          return;
+        end
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (rx_event == null) continue;
+        check(rx_event.flags()[FlagBitSeedCut],
+              $sformatf("stimulus: tag 0x%02h without seed_cut, so engine A was not over the budget",
+                        rx_event.tag()));
+        check(shows_track(rx_event.beats, env.sent[i].ev.truth[0]),
+              $sformatf("tag 0x%02h: the track without layer 5 was not reported", rx_event.tag()));
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
   // STRESS TESTS
   // ==========================================================================
   function automatic wac_test wac_make_stress_test(string name, virtual wac_tb_if vif,
@@ -257,6 +390,10 @@
       end
       "cand_drain_worst_case": begin
         wac_test_cand_drain test = new(name, vif, seed);
+        return test;
+      end
+      "p2_track_under_engine_a_load": begin
+        wac_test_p2_under_load test = new(name, vif, seed);
         return test;
       end
       default: return null;
