@@ -5,17 +5,18 @@ package wac_tb_tests_pkg;
   import wac_tb_pkg::*;
 
   localparam real PhiUnitsPerRad = 65536.0;
-  localparam int  FlagBitSelCut   = 0;    // header flag bits, counted from bit 25
-  localparam int  FlagBitKeptCut  = 1;
-  localparam int  FlagBitRzDrop   = 2;
-  localparam int  FlagBitXsecDrop = 3;
-  localparam int  FlagBitThirdHit = 6;
-  localparam int  FlagBitSeedCut  = 8;
-  localparam int  FlagBitNoTlast  = 9;
-  localparam int  FlagBitOverrun  = 10;
-  localparam int  FlagBitEarly    = 11;
-  localparam int  FlagBitLateWord = 13;
-  localparam int  FlagBitTrunc0   = 15;
+  localparam int  FlagBitLateCand = 0;    // header flag bits, counted from bit 24
+  localparam int  FlagBitSelCut   = 1;
+  localparam int  FlagBitKeptCut  = 2;
+  localparam int  FlagBitRzDrop   = 3;
+  localparam int  FlagBitXsecDrop = 4;
+  localparam int  FlagBitThirdHit = 7;
+  localparam int  FlagBitSeedCut  = 9;
+  localparam int  FlagBitNoTlast  = 10;
+  localparam int  FlagBitOverrun  = 11;
+  localparam int  FlagBitEarly    = 12;
+  localparam int  FlagBitLateWord = 14;
+  localparam int  FlagBitTrunc0   = 16;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
@@ -648,7 +649,7 @@ package wac_tb_tests_pkg;
   class wac_test_caps_overflow_then_clean extends wac_test;
     localparam int OverLayer = 2;
     localparam int OverWords = 72;
-    localparam bit [20:0] CapFlags = 21'h1fff23;  // framing, caps, budgets and the kept and class cuts
+    localparam bit [21:0] CapFlags = 22'h3ffe47;  // framing, caps, budgets, late candidates and the kept and class cuts
     localparam int Phi0Window = 400;  // phi units between truth and fitted phi0
     localparam real CotWindow = 0.1;
     localparam real Z0WindowMm = 48.0;
@@ -692,8 +693,8 @@ package wac_tb_tests_pkg;
       if (rx_event != null) begin
         check(rx_event.flags()[FlagBitTrunc0+OverLayer], "trunc not set for the layer over the cap");
         check(rx_event.flags()[FlagBitSeedCut], "seed_cut not set at the caps");
-        // At the caps most seeds end at r-phi entry without a cot(theta) point,
-        // and the others reach r-z.
+        // At the caps most seed pairs have no cot(theta) point and are not
+        // offered, and the seeds taken reach r-z.
         if (back_end) begin
           int no_cot;
           read_counter_value(CntSeedNoCot, no_cot);
@@ -1714,8 +1715,8 @@ package wac_tb_tests_pkg;
 
   // Each event moves one edge of the luminous window next to its track: just
   // inside, the edge touches the six-layer interval and the track is kept
-  // whole; just outside, no seed pair has a cot(theta) point left, so every
-  // seed is dropped at r-phi entry and counted.
+  // whole; just outside, no seed pair has a cot(theta) point left, so the
+  // seed generator offers none of them and counts every one.
   class wac_test_rz_z0_window extends wac_test;
     bit outside;
     int expected_lane[$];
@@ -1843,7 +1844,7 @@ package wac_tb_tests_pkg;
             $sformatf("r-z counters: %0d candidates and %0d hits dropped, expected none", rz_drops,
                       rz_hit_drops));
       check(outside ? no_cot >= num_events : no_cot == 0,
-            $sformatf("%0d seeds without a cot(theta) point for %0d events", no_cot, num_events));
+            $sformatf("%0d seed pairs without a cot(theta) point for %0d events", no_cot, num_events));
     endtask
   endclass
 
