@@ -412,12 +412,15 @@ Each candidate, in order:
 - A candidate with no kept duplicate takes the lowest free slot. With all 32
   slots in use it is dropped, sets ``kept_cut`` and counts in counter 15.
 
-A candidate that reaches duplicate removal in or after the cycle of its
-event's S_FIT strobe is dropped without a compare, sets ``late_cand`` and
-counts in counter 23. The event's list is already with the fitter by then.
-The budget keeps every candidate ahead of S_FIT at the caps (see the budget in
-``design.rst``), so no legal input reaches this rule at the top level, and
-the duplicate-removal unit testbench covers it.
+A candidate changes the kept list two cycles after it reaches duplicate
+removal, and the fitter takes the list in the cycle of the event's S_FIT
+strobe. A candidate that reaches duplicate removal in the cycle before that
+strobe or later is therefore dropped without a compare, sets ``late_cand``
+and counts in counter 23. A candidate is recognized as late until the S_FIT
+strobe of the next event that uses the same kept-list buffer. The budget keeps
+every candidate well ahead of S_FIT at the caps (see the budget in
+``design.rst``), so no input reaches this rule at the top level, and the
+duplicate-removal unit testbench covers it.
 
 The fit order of an event is its slot order at S_FIT. The kept list has
 three buffers, by the event's hit-store buffer number. The fitter takes an

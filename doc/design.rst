@@ -96,8 +96,8 @@ the units allow.
      - t0 + 184 at the earliest
    * - last candidate leaves r-phi
      - s + 168 + r-phi latency
-   * - last candidate in the kept list (64 candidates drained at one per
-       cycle from s + 168, then 11 cycles of r-z and 2 of duplicate removal)
+   * - last candidate reaches duplicate removal (64 candidates drained at
+       one per cycle from s + 168, then r-z)
      - s + 245
    * - S_FIT
      - s + 252
@@ -111,8 +111,18 @@ the units allow.
      - t0 + 384
 
 The drain row is the worst case, in which the first 32 seed steps give no
-candidate and the last 32 give 64. The top-level test ``back_to_back_caps``
-measures the margin at S_FIT and at the release for its own events.
+candidate and the last 32 give 64. Its last candidate reaches duplicate
+removal at s + 245, seven cycles before S_FIT, as ``cand_drain_worst_case``
+measures, and is in the kept list two cycles later. Nothing can arrive later.
+Seeding ends after 64 steps, r-phi and r-z have fixed latencies and never
+stall, and an event puts at most 64 candidates into the candidate FIFO, at
+most two per step, which the FIFO passes on at one per cycle. The FIFO
+therefore empties last when all 64 come from the last 32 steps, and the
+previous event's candidates, which enter 64 steps earlier under the same
+limits, do not move that cycle. A candidate at S_FIT - 1 or later, which the
+late-candidate rule of ``algorithm.rst`` drops, therefore never occurs at the
+top level. The top-level test ``back_to_back_caps`` measures the margin at
+S_FIT and at the release for its own events.
 
 The seed's cot(theta) points and z windows are formed in the first cycles
 of ``wac_rphi``, not in the seed generator. The seed generator tests up to

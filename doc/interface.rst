@@ -339,7 +339,8 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - a track was beyond the eighth of its class
    * - 24
      - ``late_cand``
-     - a candidate reached duplicate removal at or after the event's S_FIT
+     - a candidate reached duplicate removal in the cycle before the
+       event's S_FIT or later
 
 .. list-table:: Track beat (kind 2)
    :header-rows: 1
@@ -538,8 +539,8 @@ bank that the fitter reads in every cycle of a busy event.
      - seed pairs with no compatible cot(theta) point, found by the seed
        generator or at r-phi entry
    * - 23
-     - candidates that reached duplicate removal at or after their event's
-       S_FIT
+     - candidates that reached duplicate removal in the cycle before their
+       event's S_FIT or later
 
 Bank switch
 -----------

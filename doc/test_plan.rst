@@ -197,7 +197,11 @@ checks that nothing is refused. The model's refusal rule is not exercised.
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
 removal and the fitter have testbenches of their own that use the reference
-model's functions.
+model's functions. The duplicate-removal testbench drives its own S_FIT
+strobe, and its ``late_*`` tests send one more candidate two cycles and one
+cycle before it, in its cycle and three cycles after it. They check that
+the first is kept and the others are dropped without a compare, with
+``late_cand`` and counter 23.
 
 Coverage
 --------
@@ -390,6 +394,9 @@ RTL. ``make coverage`` prints the hit count of each.
    * - ``DedupeCoverCut``
      - dedupe
      - a candidate without a duplicate finds the kept list full
+   * - ``DedupeCoverLate``
+     - dedupe
+     - a candidate arrives too late for its event's list and is dropped
    * - ``FitResidSat``, ``FitErrorSat``, ``FitWeightedSat``
      - fit
      - a residual, an error term or a weighted residual saturates at 16 bits

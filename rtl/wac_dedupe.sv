@@ -10,6 +10,7 @@ module wac_dedupe
     input  rz_cand_t                                      in_i,
     input  params_t      [NumBanksCfg-1:0]                params_i,
     output logic         [    NumBufs-1:0][MaxTracks-1:0] kept_o,
+    input  evt_strobe_t                                   fit_start_i,
     input  buf_strobe_t                                   clear_i,
     input  kept_req_t                                     req_i,
     output kept_t                                         payload_o,
@@ -85,6 +86,45 @@ module wac_dedupe
   endfunction
 
   // ==========================================================================
+  // LATE CANDIDATES
+  // ==========================================================================
+  // The fitter takes a list in the S_FIT cycle, and a candidate changes the
+  // list two cycles after it arrives. A candidate that arrives in the cycle
+  // before S_FIT or later is therefore dropped. For the cycle before, the
+  // strobe is only seen at commit.
+  logic [NumBufs-1:0] taken_valid_q;  // the list of taken_seq_q went to the fitter
+  seq_t [NumBufs-1:0] taken_seq_q;
+  logic               late_d;
+
+  always_comb begin
+    late_d = fit_start_i.valid && (fit_start_i.desc.buffer == in_i.buffer)
+          && (fit_start_i.desc.seq == in_i.seq);
+    for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
+      late_d |= taken_valid_q[buffer] && (in_i.buffer == buf_t'(buffer))
+             && (taken_seq_q[buffer] == in_i.seq);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_valid_q <= '0;
+      taken_seq_q   <= '0;
+    end else begin
+      for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
+        if (fit_start_i.valid && (fit_start_i.desc.buffer == buf_t'(buffer))) begin
+          taken_valid_q[buffer] <= 1'b1;
+          taken_seq_q[buffer]   <= fit_start_i.desc.seq;
+        end
+      end
+    end
+  end
+
+  // only the event's name is used
+  logic unused_desc;
+  assign unused_desc = ^{fit_start_i.desc.tag, fit_start_i.desc.t0, fit_start_i.desc.s,
+                         fit_start_i.desc.bank, fit_start_i.desc.flags};
+
+  // ==========================================================================
   // COMPARE
   // ==========================================================================
   logic   active_q;  // a list is being built
@@ -134,7 +174,7 @@ module wac_dedupe
       active_q        <= 1'b0;
       active_seq_q    <= '0;
       active_buffer_q <= '0;
-    end else if (in_valid_i) begin
+    end else if (in_valid_i && !late_d) begin
       active_q        <= 1'b1;
       active_seq_q    <= in_i.seq;
       active_buffer_q <= in_i.buffer;
@@ -166,6 +206,7 @@ module wac_dedupe
   end
 
   logic   first_q1;
+  logic   late_q1;
   seq_t   seq_q1;
   buf_t   buffer_q1;
   count_t threshold_q1;
@@ -186,6 +227,7 @@ module wac_dedupe
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       first_q1      <= first_d;
+      late_q1       <= late_d;
       seq_q1        <= in_i.seq;
       buffer_q1     <= in_i.buffer;
       threshold_q1  <= threshold_d;
@@ -209,6 +251,8 @@ module wac_dedupe
   slots_t                                      slot_onehot;
   slots_t                                      list_next;
   slot_t                                       slot;
+  logic                                        late;
+  logic                                        commit;
   logic                                        blocked;
   logic                                        any_dup;
   logic                                        full;
@@ -217,6 +261,9 @@ module wac_dedupe
   logic   [$clog2(MaxTracks):0]                removed;
 
   always_comb begin
+    late = valid_q1 && (late_q1 || (fit_start_i.valid && (fit_start_i.desc.buffer == buffer_q1)
+                                    && (fit_start_i.desc.seq == seq_q1)));
+
     list = '0;
     for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
       if (!first_q1 && (buffer_q1 == buf_t'(buffer))) begin
@@ -234,12 +281,13 @@ module wac_dedupe
       end
     end
     dup         = dup & list;
+    commit      = valid_q1 && !late;
 
     blocked     = |(dup & ~beats);
     any_dup     = |dup;
     full        = &list;
-    keep        = valid_q1 && !blocked && (any_dup || !full);
-    kept_cut    = valid_q1 && !any_dup && full;
+    keep        = commit && !blocked && (any_dup || !full);
+    kept_cut    = commit && !any_dup && full;
 
     // Both picks are made before any_dup is known, to keep the OR tree out of
     // the path to the slot.
@@ -259,7 +307,7 @@ module wac_dedupe
   always_comb begin
     kept_d = kept_q;
     for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
-      if (valid_q1 && (buffer_q1 == buf_t'(buffer))) begin
+      if (commit && (buffer_q1 == buf_t'(buffer))) begin
         kept_d[buffer] = list_next;
       end
       if (clear_i.valid && (clear_i.buffer == buf_t'(buffer))) begin
@@ -309,16 +357,18 @@ module wac_dedupe
   cnt_inc_t     cnt_inc_d;
 
   always_comb begin
-    flag_d                = '0;
-    flag_d.valid          = kept_cut;
-    flag_d.seq            = seq_q1;
-    flag_d.flags.kept_cut = kept_cut;
+    flag_d                 = '0;
+    flag_d.valid           = kept_cut || late;
+    flag_d.seq             = seq_q1;
+    flag_d.flags.kept_cut  = kept_cut;
+    flag_d.flags.late_cand = late;
 
-    cnt_inc_d             = '0;
-    if (valid_q1) begin
+    cnt_inc_d              = '0;
+    if (commit) begin
       cnt_inc_d[CntDupDrop] = blocked ? CntIncW'(1) : CntIncW'(removed);
     end
     cnt_inc_d[CntKeptDrop] = CntIncW'(kept_cut);
+    cnt_inc_d[CntLateCand] = CntIncW'(late);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,23 +397,24 @@ module wac_dedupe
                     in_valid_i && !first_d && (in_i.buffer != active_buffer_q))
 
   // The fitter takes the list of the event three earlier before this buffer
-  // gets its next event, and no candidate of an event comes after its list was
-  // taken.
-  `WAC_ASSERT_NEVER(DedupeBufferNotTaken, valid_q1 && first_q1 && (kept_q[buffer_q1] != '0))
-  `WAC_ASSERT_NEVER(DedupeCandAfterTake, valid_q1 && !first_q1 && (kept_q[buffer_q1] == '0))
+  // gets its next event, and a candidate after the take is late.
+  `WAC_ASSERT_NEVER(DedupeBufferNotTaken, commit && first_q1 && (kept_q[buffer_q1] != '0))
+  `WAC_ASSERT_NEVER(DedupeCandAfterTake, commit && !first_q1 && (kept_q[buffer_q1] == '0))
   `WAC_ASSERT_NEVER(DedupeClearWhileWriting,
-                    valid_q1 && clear_i.valid && (clear_i.buffer == buffer_q1))
+                    commit && clear_i.valid && (clear_i.buffer == buffer_q1))
   `WAC_ASSERT_NEVER(DedupeReadWhileWriting, keep && req_i.valid && (req_i.buffer == buffer_q1))
 
   `WAC_ASSERT(DedupeSlotOneHot, keep |-> $onehot(slot_onehot))
-  `WAC_ASSERT(DedupeFirstKept, valid_q1 && first_q1 |-> keep && (slot == '0))
+  `WAC_ASSERT(DedupeFirstKept, commit && first_q1 |-> keep && (slot == '0))
   `WAC_ASSERT(DedupeRemovedFits, valid_q1 |-> removed < ($clog2(MaxTracks) + 1)'(2 ** CntIncW))
-  `WAC_ASSERT(DedupeOneFlag, flag_o.valid |-> $onehot(flag_o.flags) && flag_o.flags.kept_cut)
+  `WAC_ASSERT(DedupeOneFlag, flag_o.valid |-> $onehot(flag_o.flags)
+                             && (flag_o.flags.kept_cut || flag_o.flags.late_cand))
 
   `WAC_COVER(DedupeCoverForward, valid_q1 && |(wrote_q & list) && pend_dup_q1)
   `WAC_COVER(DedupeCoverReplace, keep && any_dup)
   `WAC_COVER(DedupeCoverBlocked, valid_q1 && blocked)
   `WAC_COVER(DedupeCoverCut, kept_cut)
+  `WAC_COVER(DedupeCoverLate, late)
 
 `ifndef SYNTHESIS
   // Reference compare of the committing candidate with the list as the flops
@@ -388,7 +439,7 @@ module wac_dedupe
       list_live_q      <= 1'b0;
       list_buffer_q    <= '0;
       list_threshold_q <= '0;
-    end else if (valid_q1) begin
+    end else if (commit) begin
       list_live_q      <= 1'b1;
       list_buffer_q    <= buffer_q1;
       list_threshold_q <= threshold_q1;
@@ -410,31 +461,6 @@ module wac_dedupe
   `WAC_ASSERT(DedupeForwardDup, valid_q1 |-> dup == check_dup)
   `WAC_ASSERT(DedupeForwardRank, valid_q1 |-> ((beats ^ check_beats) & dup) == '0)
   `WAC_ASSERT_NEVER(DedupeKeptDuplicates, list_has_duplicate)
-
-  // A candidate of an event whose list the fitter took within the last three
-  // event periods is late. Later than that, the same seq is a new event.
-  localparam int unsigned TakenWindow = NumBufs * EventPeriod;
-
-  logic       taken_q;
-  logic [7:0] taken_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      taken_q     <= 1'b0;
-      taken_age_q <= '0;
-    end else if (in_valid_i) begin
-      taken_q <= 1'b0;
-    end else if (active_q && clear_i.valid && (clear_i.buffer == active_buffer_q)) begin
-      taken_q     <= 1'b1;
-      taken_age_q <= '0;
-    end else if (taken_age_q != '1) begin
-      taken_age_q <= taken_age_q + 8'd1;
-    end
-  end
-
-  `WAC_ASSERT_NEVER(
-      DedupeLateCand,
-      in_valid_i && taken_q && (in_i.seq == active_seq_q) && (taken_age_q < 8'(TakenWindow)))
 `endif
 
 endmodule

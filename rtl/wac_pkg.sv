@@ -280,7 +280,7 @@ package wac_pkg;
     logic                 rz_drop;       // a candidate or a hit dropped in r-z
     logic                 kept_cut;      // a distinct track over the kept-list size
     logic                 sel_cut;       // a track beyond eight in its class
-    logic                 late_cand;     // a candidate reached duplicate removal after S_FIT
+    logic                 late_cand;     // a candidate too late for its list
   } evt_flags_t;
 
   localparam int unsigned FlagsW = $bits(evt_flags_t);

@@ -304,17 +304,18 @@ module wac_top
   flag_report_t                              dedupe_flag;
 
   wac_dedupe u_dedupe (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .in_valid_i(rz_valid),
-      .in_i      (rz_cand),
-      .params_i  (params),
-      .kept_o    (kept_valid),
-      .clear_i   (kept_clear),
-      .req_i     (kept_req),
-      .payload_o (kept_payload),
-      .flag_o    (dedupe_flag),
-      .cnt_inc_o (dedupe_cnt)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (rz_valid),
+      .in_i       (rz_cand),
+      .params_i   (params),
+      .kept_o     (kept_valid),
+      .fit_start_i(fit_start),
+      .clear_i    (kept_clear),
+      .req_i      (kept_req),
+      .payload_o  (kept_payload),
+      .flag_o     (dedupe_flag),
+      .cnt_inc_o  (dedupe_cnt)
   );
 
   // ==========================================================================

@@ -10,7 +10,7 @@ cover=()
 [[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
 if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_dedupe -Mdir "$build/obj" \
+    -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-4}" --top-module tb_dedupe -Mdir "$build/obj" \
     -o tb_dedupe -f "$here/dedupe.f" >"$build/build.log" 2>&1; then
   echo "FAIL dedupe_build: Verilator build failed (see $build/build.log)"
   exit 1

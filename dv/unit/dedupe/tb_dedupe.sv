@@ -4,6 +4,7 @@ module tb_dedupe;
   import tb_dedupe_pkg::*;
 
   localparam int ReadDelay = 32;  // last candidate to the fitter's read, below the budget
+  localparam int TakeLead = 4;  // last on-time candidate to S_FIT in the late tests
 
   // ==========================================================================
   // CLOCK, RESET, DUT
@@ -17,6 +18,7 @@ module tb_dedupe;
   rz_cand_t                                      in_cand;
   params_t      [NumBanksCfg-1:0]                params;
   logic         [    NumBufs-1:0][MaxTracks-1:0] kept;
+  evt_strobe_t                                   fit_start;
   buf_strobe_t                                   clear;
   kept_req_t                                     req;
   kept_t                                         payload;
@@ -24,17 +26,18 @@ module tb_dedupe;
   cnt_inc_t                                      cnt_inc;
 
   wac_dedupe u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .in_valid_i(in_valid),
-      .in_i      (in_cand),
-      .params_i  (params),
-      .kept_o    (kept),
-      .clear_i   (clear),
-      .req_i     (req),
-      .payload_o (payload),
-      .flag_o    (flag),
-      .cnt_inc_o (cnt_inc)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_i       (in_cand),
+      .params_i   (params),
+      .kept_o     (kept),
+      .fit_start_i(fit_start),
+      .clear_i    (clear),
+      .req_i      (req),
+      .payload_o  (payload),
+      .flag_o     (flag),
+      .cnt_inc_o  (cnt_inc)
   );
 
   dedupe_env  env;
@@ -44,8 +47,10 @@ module tb_dedupe;
   evt_flags_t want_flags    [int];
   longint     seen_kept_cut;
   longint     seen_dup;
+  longint     seen_late;
   longint     want_kept_cut;
   longint     want_dup;
+  longint     want_late;
   int         lists_read;
   int         slots_read;
 
@@ -66,8 +71,9 @@ module tb_dedupe;
     if (rst_n) begin
       seen_kept_cut += longint'(cnt_inc[CntKeptDrop]);
       seen_dup += longint'(cnt_inc[CntDupDrop]);
+      seen_late += longint'(cnt_inc[CntLateCand]);
       for (int counter = 0; counter < NumCounters; counter++)
-      if (counter != CntKeptDrop && counter != CntDupDrop && cnt_inc[counter] != '0)
+      if (!(counter inside {CntKeptDrop, CntDupDrop, CntLateCand}) && cnt_inc[counter] != '0)
         error($sformatf("counter %0d incremented by %0d", counter, cnt_inc[counter]));
       if (flag.valid) begin
         if (!seen_flags.exists(int'(flag.seq))) seen_flags[int'(flag.seq)] = '0;
@@ -89,6 +95,11 @@ module tb_dedupe;
 
   int next_seq;
 
+  // The model's flags start at header bit 25, one above late_cand.
+  function automatic evt_flags_t header_flags(model_flags_t flags);
+    return evt_flags_t'({flags, 1'b0});
+  endfunction
+
   // The model runs when the event is built, so a test can check its intent.
   function automatic dedupe_event new_event(int buffer, int bank, wac_track cands[$]);
     dedupe_event ev = new();
@@ -101,7 +112,7 @@ module tb_dedupe;
     foreach (cands[i]) void'(ev.expected.dedupe(cands[i]));
     want_kept_cut += longint'(ev.expected.counts[CntKeptDrop]);
     want_dup += longint'(ev.expected.counts[CntDupDrop]);
-    want_flags[ev.seq] = evt_flags_t'(ev.expected.flags);
+    want_flags[ev.seq] = header_flags(ev.expected.flags);
     return ev;
   endfunction
 
@@ -116,7 +127,8 @@ module tb_dedupe;
     end
   endtask
 
-  // Reads every kept slot as the fitter does, then clears the buffer.
+  // Takes the list at S_FIT and clears the buffer in the next cycle, as the
+  // fitter does, then reads every kept slot.
   task automatic read_list(dedupe_event ev);
     logic [MaxTracks-1:0] want = '0;
     int slots[$];
@@ -126,9 +138,24 @@ module tb_dedupe;
       want[slot] = 1'b1;
       slots.push_back(slot);
     end
+    fit_start             = evt_strobe_t'({env.rand32(), env.rand32(), env.rand32()});
+    fit_start.valid       = 1'b1;
+    fit_start.desc.seq    = seq_t'(ev.seq);
+    fit_start.desc.buffer = buf_t'(ev.buffer);
     if (kept[ev.buffer] !== want)
       error($sformatf(
             "seq %0d buffer %0d: kept %b, expected %b", ev.seq, ev.buffer, kept[ev.buffer], want));
+    @(negedge clk);
+    fit_start.valid = 1'b0;
+
+    clear.valid     = 1'b1;
+    clear.buffer    = buf_t'(ev.buffer);
+    @(negedge clk);
+    clear = buf_strobe_t'(env.rand32());
+    clear.valid = 1'b0;
+    @(negedge clk);
+    if (kept[ev.buffer] !== '0)
+      error($sformatf("buffer %0d: kept %b after its clear", ev.buffer, kept[ev.buffer]));
 
     for (int i = 0; i <= slots.size(); i++) begin
       if (i > 0) begin
@@ -156,15 +183,6 @@ module tb_dedupe;
       end
       @(negedge clk);
     end
-
-    clear.valid  = 1'b1;
-    clear.buffer = buf_t'(ev.buffer);
-    @(negedge clk);
-    clear = buf_strobe_t'(env.rand32());
-    clear.valid = 1'b0;
-    @(negedge clk);
-    if (kept[ev.buffer] !== '0)
-      error($sformatf("buffer %0d: kept %b after its clear", ev.buffer, kept[ev.buffer]));
     lists_read++;
   endtask
 
@@ -339,6 +357,51 @@ module tb_dedupe;
     run_event(ev_again);
   endtask
 
+  // One more candidate arrives offset cycles after S_FIT, before it when
+  // negative. It shares every hit with the first kept track and is narrower,
+  // so a compare would replace that track. From the cycle before S_FIT on it
+  // is dropped without a compare, sets late_cand and counts in counter 23.
+  task automatic test_late(int offset);
+    wac_track on_time[$];
+    wac_track model_cands[$];
+    wac_track first = env.make_track(6'b111111, 30);
+    wac_track extra = env.sharing(first, 6'b111111, 6'b111111, 5);
+    bit late = offset >= -1;
+    dedupe_event ev;
+
+    on_time.push_back(first);
+    on_time.push_back(env.make_track(6'b101111, 20));
+    on_time.push_back(env.make_track(6'b011110, 10));
+    model_cands = on_time;
+    if (!late) model_cands.push_back(extra);
+    ev = new_event(1, 0, model_cands);
+    ev.cands = on_time;
+    if (late) begin
+      want_flags[ev.seq].late_cand = 1'b1;
+      want_late++;
+    end
+    require(ev.expected.slots[0] == (late ? first : extra), "kept list of the late test");
+
+    send(ev);
+    fork
+      begin
+        repeat (TakeLead) @(negedge clk);
+        read_list(ev);
+      end
+      begin
+        repeat (TakeLead + offset) @(negedge clk);
+        in_valid = 1'b1;
+        in_cand  = env.to_rz(extra, ev.seq, ev.buffer, ev.bank);
+        @(negedge clk);
+        in_valid = 1'b0;
+        in_cand  = env.to_rz(extra, env.rand32(), env.rand32(), env.rand32());
+      end
+    join
+    repeat (4) @(negedge clk);
+    if (kept[ev.buffer] !== '0)
+      error($sformatf("buffer %0d: kept %b after the late candidate", ev.buffer, kept[ev.buffer]));
+  endtask
+
   // Random events from a small pool of hits, every N_SHARED from 1 to 7
   task automatic test_random(int events, int max_cands, int max_gap);
     for (int event_index = 0; event_index < events; event_index++) begin
@@ -374,13 +437,14 @@ module tb_dedupe;
 
     if (!$value$plusargs("TEST=%s", test)) test = "shared_levels";
     if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
-    env      = new(seed_value);
-    failure  = "";
-    next_seq = int'(env.rand32() % 256);
-    in_valid = 1'b0;
-    in_cand  = '0;
-    req      = '0;
-    clear    = '0;
+    env       = new(seed_value);
+    failure   = "";
+    next_seq  = int'(env.rand32() % 256);
+    in_valid  = 1'b0;
+    in_cand   = '0;
+    req       = '0;
+    fit_start = '0;
+    clear     = '0;
     publish_tables();
 
     rst_n = 1'b0;
@@ -389,17 +453,21 @@ module tb_dedupe;
     repeat (3) @(negedge clk);
 
     case (test)
-      "shared_levels": test_shared_levels();
-      "equal_layers":  test_equal_layers();
-      "tie_both":      test_tie_both();
-      "several_kept":  test_several_kept();
-      "over_32":       test_over_32();
-      "back_to_back":  test_back_to_back();
-      "shared_zero":   test_shared_zero();
-      "seq_wrap":      test_seq_wrap();
-      "random_sparse": test_random(12, 20, 3);
-      "random_dense":  test_random(12, 64, 0);
-      default:         failure = {"unknown test ", test};
+      "shared_levels":   test_shared_levels();
+      "equal_layers":    test_equal_layers();
+      "tie_both":        test_tie_both();
+      "several_kept":    test_several_kept();
+      "over_32":         test_over_32();
+      "back_to_back":    test_back_to_back();
+      "shared_zero":     test_shared_zero();
+      "seq_wrap":        test_seq_wrap();
+      "random_sparse":   test_random(12, 20, 3);
+      "random_dense":    test_random(12, 64, 0);
+      "late_two_before": test_late(-2);
+      "late_one_before": test_late(-1);
+      "late_at_fit":     test_late(0);
+      "late_after_fit":  test_late(3);
+      default:           failure = {"unknown test ", test};
     endcase
     repeat (8) @(negedge clk);
 
@@ -407,6 +475,8 @@ module tb_dedupe;
       error($sformatf("counter 15 counted %0d, expected %0d", seen_kept_cut, want_kept_cut));
     if (seen_dup != want_dup)
       error($sformatf("counter 20 counted %0d, expected %0d", seen_dup, want_dup));
+    if (seen_late != want_late)
+      error($sformatf("counter 23 counted %0d, expected %0d", seen_late, want_late));
     foreach (want_flags[seq]) begin
       evt_flags_t got;
       got = seen_flags.exists(seq) ? seen_flags[seq] : '0;

@@ -101,7 +101,7 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 | RTL against the reference model | bit-exact | 64 of 65 top-level results pass, every beat and every counter compared; `window_shrink_close_order` is a known failure (see Known issues) | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,439 of 3,452) and 98.7 % of branches (845 of 856), every unit at 95.6 % or more; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing and strobe offsets (proved) | `make formal` |
-| unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 10 of 10, fitter 8 of 8 | `make test-units` |
+| unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 14 of 14 (`dv/unit/dedupe/run.sh`), fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
 
 `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible)
@@ -191,8 +191,9 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
   uses the 5-of-6 threshold. The 6-of-6 class is exercised only by
   `high_pt_class_six_of_six`, which loads a half width of 8.
 - The worst case of the candidate drain leaves 7 cycles before S_FIT
-  (`cand_drain_worst_case`). A candidate that arrived after its event's S_FIT
-  would be an assertion failure and would be lost without a count.
+  (`cand_drain_worst_case`). A candidate that arrived later than two cycles
+  before its event's S_FIT would be dropped with `late_cand` and counter 23.
+  Only the duplicate-removal unit testbench reaches that rule.
 - `window_shrink_close_order` fails and is listed in
   `dv/tests/known_failures.txt`. After a bank switch from a W_IN of 80 to a
   W_IN of 8, the newer event closes while a cluster of the older one is still
