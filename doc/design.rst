@@ -110,6 +110,14 @@ the units allow.
    * - release
      - t0 + 384
 
+The close row also holds when a close waits for an older event (see Event
+framing in ``interface.rst``). An accepted event is the first one framed in
+its cycle, so every older event has an earlier t0 and closes by its own
+t0 + 80. An older event that waits itself does so only while a third event
+holds the other slot, and the accepted event opens after that one closes, so
+the older event closes at most one cycle after the accepted event's t0. In
+both cases the accepted event closes by its own t0 + 80.
+
 The drain row is the worst case, in which the first 32 seed steps give no
 candidate and the last 32 give 64. Its last candidate reaches duplicate
 removal at s + 245, seven cycles before S_FIT, as ``cand_drain_worst_case``

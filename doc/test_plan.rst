@@ -142,9 +142,10 @@ Top-level tests
      - a W_IN of 8 in the second bank closes a newer event in the cycle after
        a TLAST word of an older event that did not merge
    * - ``window_shrink_close_order``
-     - the same with the TLAST word one cycle later, so the newer event
-       closes while a cluster of the older one is still pending (known
-       failure: the edge former's assertion ``EndOfOtherShare`` fails)
+     - the same with the TLAST word one cycle later, when the newer event's
+       window has run out. The older event closes with that word, and the
+       newer one waits a cycle so that its share end does not overtake the
+       older event's pending cluster (``CloseHeld``)
    * - ``cover_left_queue``
      - two left-neighbor hits of consecutive events for one bank, with a home
        write to that bank between them
@@ -364,6 +365,10 @@ RTL. ``make coverage`` prints the hit count of each.
    * - ``Reopened``
      - ingest
      - link 0 closes an event and a new one is opened in the same cycle
+   * - ``CloseHeld``
+     - ingest
+     - the window of the newer open event has run out while the older one is
+       still open, so its close waits
    * - ``MergeSeen``
      - edge_former
      - two edges of the staggered rows of one module merge into one hit

@@ -106,6 +106,7 @@ module wac_ingest_framer
   // ==========================================================================
   // WORD AND TAG MATCHES
   // ==========================================================================
+  logic  [    NumSlots-1:0]                   slot_wait;  // newer slot held open behind the older
   logic  [    NumSlots-1:0]                   slot_live;
   logic  [    NumSlots-1:0]                   slot_expire;
   logic  [    NumLinks-1:0][    NumLinks-1:0] same_tag;
@@ -120,9 +121,13 @@ module wac_ingest_framer
   logic  [    NumLinks-1:0]                   malformed;
 
   always_comb begin
+    // Events close in t0 order. A newer slot whose window has run out, or
+    // whose shares have all ended, stays open until the cycle after the older
+    // slot closes, so no share end can overtake an older share on its link.
     for (int s = 0; s < NumSlots; s++) begin
-      slot_expire[s] = slot_q[s].open && (slot_q[s].left == '0);
-      slot_live[s]   = slot_q[s].open && (slot_q[s].left != '0);
+      slot_wait[s]   = slot_q[s].open && slot_q[1-s].open && (older_q != 1'(s));
+      slot_expire[s] = slot_q[s].open && (slot_q[s].left == '0) && !slot_wait[s];
+      slot_live[s]   = slot_q[s].open && ((slot_q[s].left != '0) || slot_wait[s]);
     end
 
     for (int k = 0; k < NumLinks; k++) begin
@@ -188,7 +193,7 @@ module wac_ingest_framer
     end
     for (int k = 0; k < NumLinks; k++) begin
       for (int s = 0; s < NumSlots; s++) begin
-        closed_base[k][s] = &(slot_q[s].ended | (end_base[s] & below(k)));
+        closed_base[k][s] = !slot_wait[s] && &(slot_q[s].ended | (end_base[s] & below(k)));
       end
     end
 
@@ -213,7 +218,7 @@ module wac_ingest_framer
   // OPENINGS
   // ==========================================================================
   // A slot is free for an opener once every share has ended, counting the
-  // ends made below it and its own forced end.
+  // ends made below it and its own forced end, and no older slot is open.
   logic [NumLinks-1:0][NumSlots-1:0] free;
   tag_t [NumLinks-1:0]               tag;
   logic                              first_found;
@@ -228,13 +233,16 @@ module wac_ingest_framer
   logic [NumLinks-1:0]               in_second;
   logic [NumLinks-1:0]               forced_second;
   logic                              reopen;
+  logic                              idle;  // no slot open at cycle start
 
   always_comb begin
+    idle = !slot_q[0].open && !slot_q[1].open;
     for (int k = 0; k < NumLinks; k++) begin
       tag[k] = word_i[k].tag;
       for (int s = 0; s < NumSlots; s++) begin
         free[k][s] = !slot_live[s] ||
-            (&(slot_q[s].ended | (end_base[s] & through(k))) && !(|(held[s] & through(k))));
+            (!slot_wait[s] && &(slot_q[s].ended | (end_base[s] & through(k))) &&
+             !(|(held[s] & through(k))));
       end
     end
   end
@@ -249,6 +257,7 @@ module wac_ingest_framer
       .cand_i         (cand),
       .free_i         (free),
       .exist_open_i   (exist_open),
+      .idle_i         (idle),
       .first_found_o  (first_found),
       .first_slot_o   (first_slot),
       .first_tag_o    (first_tag),
@@ -495,7 +504,7 @@ module wac_ingest_framer
       // These fields are the same for every event opened in this cycle, so a
       // vacant slot takes them without waiting for the opening search. Only
       // an accepted event reads its counts, and that is the first one.
-      vacant = !slot_live[s] || &(slot_q[s].ended | end_exist[s]);
+      vacant = !slot_live[s] || (!slot_wait[s] && &(slot_q[s].ended | end_exist[s]));
       if (vacant) begin
         slot_d[s].left       = window_left;
         slot_d[s].entry      = open_entry_i;
@@ -515,7 +524,9 @@ module wac_ingest_framer
           end
         end
       end else begin
-        slot_d[s].left = slot_q[s].left - 7'd1;
+        if (slot_q[s].left != '0) begin
+          slot_d[s].left = slot_q[s].left - 7'd1;
+        end
         for (int k = 0; k < NumLinks; k++) begin
           if (keep_join[k][s]) begin
             if (k < NumHome) begin
@@ -619,12 +630,16 @@ module wac_ingest_framer
   `WAC_ASSERT_NEVER(ForwardUnaccepted, |(fwd_valid_o & (in_second | in_reopen | dropped | late)))
   `WAC_ASSERT_NEVER(ForcedWhileDisabled, !enable_i && |{forced, forced_first, forced_second})
   `WAC_ASSERT_NEVER(OpenWhileDisabled, !enable_i && first_found)
+  `WAC_ASSERT_NEVER(FirstClosesBehindOlder, first_closes && !idle)
   `WAC_COVER(ForcedInNewEvent, |forced_first)
   `WAC_COVER(UnarmedJoin, |(valid_i & ~pass_i & any_join) && enable_i)
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_assert
-    `WAC_ASSERT_NEVER(OpenSlotAllEnded, slot_q[s].open && &slot_q[s].ended)
+    // an ended event stays open only behind an older one
+    `WAC_ASSERT(EndedSlotHeld, slot_q[s].open && &slot_q[s].ended |-> $past(!idle))
     `WAC_ASSERT_NEVER(WindowTooLong, slot_q[s].open && slot_q[s].left >= 7'(WinMax))
+    `WAC_ASSERT_NEVER(CloseBeforeOlder, slot_wait[s] && (slot_expire[s] || free[LastLink][s]))
+    `WAC_COVER(CloseHeld, slot_q[s].left == '0 && slot_wait[s])
   end
 
   for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert

@@ -16,9 +16,10 @@ module wac_ingest_opener
     input tag_t [NumLinks-1:0]               tag_i,
     input logic [NumLinks-1:0]               last_i,
     input logic [NumLinks-1:0][NumLinks-1:0] same_tag_i,
-    input logic [NumLinks-1:0][NumOpens-1:0] cand_i,       // opens after n openings below
+    input logic [NumLinks-1:0][NumOpens-1:0] cand_i,        // opens after n openings below
     input logic [NumLinks-1:0][NumSlots-1:0] free_i,
     input logic [NumLinks-1:0]               exist_open_i,
+    input logic                              idle_i,        // no slot open at cycle start
 
     // events opened
     output logic                first_found_o,
@@ -135,7 +136,8 @@ module wac_ingest_opener
   // ==========================================================================
   // An event opened by link 0 can lose its last share to the forced end of
   // link 7, which then opens a new event in the freed slot. Link 0 opens
-  // without the first search, so this is worked out from its branch.
+  // without the first search, so this is worked out from its branch. The
+  // event may close in its first cycle only when no older event is open.
   logic [NumLinks-1:0] zero_end;  // ends of an event opened by link 0
   logic [NumLinks-1:0] zero_second;  // joins the second event after link 0 opened
 
@@ -144,13 +146,13 @@ module wac_ingest_opener
     for (int k = 1; k < NumLinks; k++) begin
       zero_end[k] = forced_br[0][k] || (pass_i[k] && same_tag_i[0][k] && last_i[k]);
     end
-    first_closes_o = openable[0] && &zero_end;
+    first_closes_o = openable[0] && &zero_end && idle_i;
 
     zero_second = '0;
     for (int j = 0; j < NumLinks; j++) begin
       zero_second |= {NumLinks{second_hot_br[0][j]}} & same_tag_i[j];
     end
-    reopen_o = openable[0] && &zero_end[LastLink-1:0] && !same_tag_i[0][LastLink]
+    reopen_o = openable[0] && idle_i && &zero_end[LastLink-1:0] && !same_tag_i[0][LastLink]
              && !zero_second[LastLink] && cand_i[LastLink][(|second_hot_br[0]) ? 2 : 1]
              && !second_hot_br[0][LastLink];
   end

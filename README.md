@@ -98,7 +98,7 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 | area | below 0.5 mm2 | 0.301 mm2 with macros | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | missed by 28 ps in the fitter before placement, every other unit meets it (see below) | `make synth` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 751 to 2,034 roads per layer | `make test`, `road_reads_at_caps` |
-| RTL against the reference model | bit-exact | 64 of 65 top-level results pass, every beat and every counter compared; `window_shrink_close_order` is a known failure (see Known issues) | `make test` |
+| RTL against the reference model | bit-exact | 64 of 65 top-level results passed in the last full run, every beat and every counter compared, with `window_shrink_close_order` failing. After events were made to close in t0 order, 28 top-level tests were run, that one among them, and all passed (see Known issues) | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,439 of 3,452) and 98.7 % of branches (845 of 856), every unit at 95.6 % or more; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing and strobe offsets (proved) | `make formal` |
 | unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 14 of 14 (`dv/unit/dedupe/run.sh`), fitter 8 of 8 | `make test-units` |
@@ -194,14 +194,13 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
   (`cand_drain_worst_case`). A candidate that arrived later than two cycles
   before its event's S_FIT would be dropped with `late_cand` and counter 23.
   Only the duplicate-removal unit testbench reaches that rule.
-- `window_shrink_close_order` fails and is listed in
-  `dv/tests/known_failures.txt`. After a bank switch from a W_IN of 80 to a
-  W_IN of 8, the newer event closes while a cluster of the older one is still
-  pending in an edge former, and the edge former's assertion
-  `EndOfOtherShare` fails. The one cycle earlier case (`cover_spill`)
-  passes. Either the edge former must handle a close that overtakes an older
-  share, or the specification must keep W_IN equal in both banks while
-  events are in flight.
+- Events now close in t0 order. A newer event whose window runs out, or
+  whose shares all end, while an older one is open closes in the cycle after
+  the older one, so `window_shrink_close_order` no longer stops at
+  `EndOfOtherShare` and passes. The reference model still closes such an
+  event at its own window. The two agree in that test, because no word of
+  the newer event arrives in the extra cycle, but they would differ where
+  one does.
 - In the cycle in which arming completes, a tag pushed out of the four-entry
   record by a lower link is missed, so a higher link's word with that tag is
   dropped. This needs traffic that breaks the link contract.
