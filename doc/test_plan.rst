@@ -148,11 +148,10 @@ Top-level tests
      - a W_IN of 8 in the second bank closes a newer event in the cycle after
        a TLAST word of an older event that did not merge
    * - ``window_shrink_close_order``
-     - the same with the TLAST word one cycle later, so the newer event's own
-       close comes in the cycle in which the older event closes, while a
-       cluster of the older one is still pending. The newer event must close
-       one cycle later (known failure: the edge former's assertion
-       ``EndOfOtherShare`` fails)
+     - the same with the TLAST word one cycle later, when the newer event's
+       window has run out. The older event closes with that word, and the
+       newer one waits a cycle so that its share end does not overtake the
+       older event's pending cluster (``CloseHeld``)
    * - ``cover_left_queue``
      - two left-neighbor hits of consecutive events for one bank, with a home
        write to that bank between them
@@ -205,7 +204,11 @@ checks that nothing is refused. The model's refusal rule is not exercised.
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
 removal and the fitter have testbenches of their own that use the reference
-model's functions.
+model's functions. The duplicate-removal testbench drives its own S_FIT
+strobe, and its ``late_*`` tests send one more candidate two cycles and one
+cycle before it, in its cycle and three cycles after it. They check that
+the first is kept and the others are dropped without a compare, with
+``late_cand`` and counter 23.
 
 Coverage
 --------
@@ -368,6 +371,10 @@ RTL. ``make coverage`` prints the hit count of each.
    * - ``Reopened``
      - ingest
      - link 0 closes an event and a new one is opened in the same cycle
+   * - ``CloseHeld``
+     - ingest
+     - the window of the newer open event has run out while the older one is
+       still open, so its close waits
    * - ``MergeSeen``
      - edge_former
      - two edges of the staggered rows of one module merge into one hit
@@ -398,6 +405,9 @@ RTL. ``make coverage`` prints the hit count of each.
    * - ``DedupeCoverCut``
      - dedupe
      - a candidate without a duplicate finds the kept list full
+   * - ``DedupeCoverLate``
+     - dedupe
+     - a candidate arrives too late for its event's list and is dropped
    * - ``FitResidSat``, ``FitErrorSat``, ``FitWeightedSat``
      - fit
      - a residual, an error term or a weighted residual saturates at 16 bits
