@@ -41,7 +41,8 @@ Dataflow
      - sorted runs per layer, eight banks, three event buffers, bin index
      - two roads of six layers per cycle, plus the seed reads
    * - ``wac_seed_gen``
-     - anchor walks for three seed pairs, curvature bound, lane pick
+     - anchor walks for three seed pairs, curvature bound, cot(theta) test,
+       lane pick
      - two seeds per cycle for 64 cycles
    * - ``wac_rphi``
      - cot(theta) pick and z windows, lane intervals, road reads, six layer
@@ -114,13 +115,32 @@ The drain row is the worst case, in which the first 32 seed steps give no
 candidate and the last 32 give 64. The top-level test ``back_to_back_caps``
 measures the margin at S_FIT and at the release for its own events.
 
-The seed's cot(theta) points and z windows are formed in the first cycles
-of ``wac_rphi``, not in the seed generator. The seed generator tests up to
-twelve inner hits per cycle but takes at most two seeds, so the pick costs a
-sixth of the logic after the take, and at entry it runs beside the road
-window and the hit-store read, so it adds no cycle when it fits beside them.
-A seed dropped there has spent its seed step and its place among the 128
-seeds, and counts in counter 22.
+The seed generator tests every pair it finds for a compatible cot(theta)
+point, so that a pair whose hits cannot meet in the luminous window takes no
+seed step. Three intervals meet when each two of them meet, so the test
+needs no max or min over the 32 points. For every point t we compare:
+
+- R[a][t] with A.z_hi - z0_min and A.z_lo - z0_max, once per item, in the
+  cycle before the chunk arrives;
+- R[i][t] with I.z_hi - z0_min and I.z_lo - z0_max, for each inner hit;
+- R[a][t] - R[i][t] with A.z_lo - I.z_hi and A.z_hi - I.z_lo, for each
+  inner hit.
+
+Each pair of the engines keeps R[a][t] - R[i][t] of both banks in flops,
+clamped to 14 bits. A hit difference lies within 4095 of zero, so the clamp
+cannot change a compare, and the split gives exactly the result of the
+hi - lo test for every table and hit. The inner compares sit beside the
+curvature bound in the cycle after the chunk read, so the seed latency and
+the budget above are unchanged. The pairs that fail only this test travel
+with their item as a count, which the arbiter adds to counter 22 in the step
+in which the item becomes current.
+
+The seed's eight cot(theta) lanes and z windows are still formed in the
+first cycles of ``wac_rphi``, which needs the lane values and not only the
+existence of a point. With tables whose cot(theta) constants rise with the
+grid point, a seed that passed the seed generator always has a live lane
+there. The drop at r-phi entry, which spends the seed step and counts in
+counter 22, is reached only with other tables.
 
 Stores
 ------
@@ -184,6 +204,8 @@ Memories
 The other tables, the parameters and the bin index are flops. Tables 0 to 4
 and 6 are read by many units in the same cycle, and the bin index serves up
 to 15 lookups per cycle, so a macro with one or two ports would not serve
-them. The kept list's compare fields are flops too, because every candidate
+them. The seed generator's spread constants (2 banks x 3 pairs x 32 points
+of 14 bits, 2,688 flops) are derived from table 4 and follow it one cycle
+later. The kept list's compare fields are flops too, because every candidate
 is compared with all 32 kept tracks in one pass. ``make synth`` reports the
 area of every unit and the macro count.

@@ -17,6 +17,7 @@ module wac_seed_engine
     input  evt_strobe_t                                                   start_i,
     input  params_t     [    NumBanksCfg-1:0]                             params_i,
     input  const_t      [    NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
+    input  const_t      [    NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input  run_t        [        NumBufs-1:0][NumLayers-1:0]              run_i,
     output quad_req_t                                                     anchor_req_o,
     input  quad_t                                                         anchor_rsp_i,
@@ -27,6 +28,7 @@ module wac_seed_engine
     output logic                                                          item_valid_o,
     output seed_t       [Pairs*QuadReads-1:0]                             item_seed_o,
     output logic        [Pairs*QuadReads-1:0]                             item_found_o,
+    output logic        [        CntIncW-1:0]                             item_no_cot_o,
     output hit_addr_t                                                     item_anchor_addr_o,
     output logic                                                          item_anchor_done_o,
     output logic                                                          item_engine_done_o,
@@ -49,8 +51,10 @@ module wac_seed_engine
   localparam int unsigned OffsetW = PhiW + 1;
   localparam int unsigned SumW = PhiW + 2;
   localparam int unsigned ChunkStep = QuadReads;
+  localparam int unsigned DiffW = ZW + 1;
 
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [DiffW-1:0] diff_t;
 
   // anchor on its way to the range lookup
   typedef struct packed {
@@ -121,8 +125,18 @@ module wac_seed_engine
     logic                    anchor_done;
     logic                    engine_done;
     logic [Slots-1:0]        found;
+    logic [CntIncW-1:0]      no_cot;
     found_seed_t [Slots-1:0] seeds;
   } item_t;
+
+  // Sign bits are repeated by hand, see wac_seed_cot.
+  function automatic diff_t extend_z(z_t value);
+    return {value[ZW-1], value};
+  endfunction
+
+  function automatic const_t const_of_diff(diff_t value);
+    return {{(ConstW - DiffW) {value[DiffW-1]}}, value};
+  endfunction
 
   // ==========================================================================
   // EVENT PHASES
@@ -470,7 +484,7 @@ module wac_seed_engine
   end
 
   // ==========================================================================
-  // CHUNK READ AND BOUND
+  // CHUNK READ
   // ==========================================================================
   logic        [QuadLatency-1:0]                              item_pipe_valid_q;
   item_token_t [QuadLatency-1:0]                              item_pipe_q;
@@ -484,6 +498,7 @@ module wac_seed_engine
   grid_t       [      Pairs-1:0][QuadReads-1:0]               base;
   logic        [      Pairs-1:0][QuadReads-1:0][NumLanes-1:0] live;
   logic        [      Pairs-1:0][QuadReads-1:0]               wide;
+  logic        [      Pairs-1:0][QuadReads-1:0]               cot_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,13 +544,62 @@ module wac_seed_engine
     end
   end
 
+  // ==========================================================================
+  // ANCHOR WINDOW
+  // ==========================================================================
+  // The anchor's side of the cot(theta) test depends only on the item, so it
+  // is formed while the chunk is read, once for both pairs of the engine.
+  logic               ahead_bank;
+  z_t                 ahead_lo;
+  z_t                 ahead_hi;
+  logic [NumGrid-1:0] anchor_window_d;
+  logic [NumGrid-1:0] anchor_window_q;
+
+  assign ahead_bank = item_pipe_q[QuadLatency-2].bank;
+  assign ahead_lo   = item_pipe_q[QuadLatency-2].anchor.z_lo;
+  assign ahead_hi   = item_pipe_q[QuadLatency-2].anchor.z_hi;
+
+  always_comb begin
+    z_t    z0_min;
+    z_t    z0_max;
+    diff_t upper;
+    diff_t lower;
+    logic  ordered;
+
+    z0_min  = params_i[ahead_bank].z0_min;
+    z0_max  = params_i[ahead_bank].z0_max;
+    upper   = extend_z(ahead_hi) - extend_z(z0_min);
+    lower   = extend_z(ahead_lo) - extend_z(z0_max);
+    ordered = (extend_z(z0_min) <= extend_z(z0_max)) && (extend_z(ahead_lo) <= extend_z(ahead_hi));
+
+    for (int unsigned point = 0; point < NumGrid; point++) begin
+      const_t anchor_const;
+      anchor_const = rz_i[ahead_bank][AnchorLayer][point];
+      anchor_window_d[point] = ordered && (anchor_const <= const_of_diff(upper)) &&
+          (anchor_const >= const_of_diff(lower));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    anchor_window_q <= anchor_window_d;
+  end
+
+  // ==========================================================================
+  // BOUND AND COT(THETA) TEST
+  // ==========================================================================
   for (genvar pair = 0; pair < Pairs; pair++) begin : gen_bound
+    localparam int unsigned InnerLayer = (FirstPair + pair == int'(PairP1)) ? 1 : 0;
+
     phi_t [QuadReads-1:0] inner_lead;
     phi_t [QuadReads-1:0] inner_trail;
+    z_t   [QuadReads-1:0] inner_z_lo;
+    z_t   [QuadReads-1:0] inner_z_hi;
 
     for (genvar hit = 0; hit < QuadReads; hit++) begin : gen_edges
       assign inner_lead[hit]  = chunk_rsp_i[pair].hits[hit].lead;
       assign inner_trail[hit] = chunk_rsp_i[pair].hits[hit].trail;
+      assign inner_z_lo[hit]  = chunk_rsp_i[pair].hits[hit].z_lo;
+      assign inner_z_hi[hit]  = chunk_rsp_i[pair].hits[hit].z_hi;
     end
 
     wac_seed_bound u_seed_bound (
@@ -550,6 +614,23 @@ module wac_seed_engine
         .base_o        (base[pair]),
         .live_o        (live[pair]),
         .wide_o        (wide[pair])
+    );
+
+    wac_seed_cot #(
+        .InnerLayer (InnerLayer),
+        .AnchorLayer(AnchorLayer)
+    ) u_seed_cot (
+        .clk_i          (clk_i),
+        .rz_i           (rz_i),
+        .bank_i         (item_arrived.bank),
+        .z0_min_i       (params_i[item_arrived.bank].z0_min),
+        .z0_max_i       (params_i[item_arrived.bank].z0_max),
+        .anchor_lo_i    (item_arrived.anchor.z_lo),
+        .anchor_hi_i    (item_arrived.anchor.z_hi),
+        .anchor_window_i(anchor_window_q),
+        .inner_lo_i     (inner_z_lo),
+        .inner_hi_i     (inner_z_hi),
+        .found_o        (cot_found[pair])
     );
   end
 
@@ -575,16 +656,18 @@ module wac_seed_engine
     item_in.anchor_addr = item_bound_q.anchor_addr;
     item_in.anchor_done = item_bound_q.anchor_done;
     item_in.engine_done = item_bound_q.engine_done;
+    item_in.no_cot      = '0;
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
       for (int unsigned hit = 0; hit < QuadReads; hit++) begin
         int unsigned slot;
-        slot                      = pair * QuadReads + hit;
-        item_in.found[slot]       = found[pair][hit];
+        slot = pair * QuadReads + hit;
+        item_in.found[slot] = found[pair][hit] && cot_found[pair][hit];
+        item_in.no_cot = item_in.no_cot + CntIncW'(found[pair][hit] && !cot_found[pair][hit]);
         item_in.seeds[slot].inner = inner_q[pair][hit];
-        item_in.seeds[slot].addr  = item_bound_q.chunk_addr[pair] + hit_addr_t'(hit);
-        item_in.seeds[slot].base  = base[pair][hit];
-        item_in.seeds[slot].live  = live[pair][hit];
-        item_in.seeds[slot].wide  = wide[pair][hit];
+        item_in.seeds[slot].addr = item_bound_q.chunk_addr[pair] + hit_addr_t'(hit);
+        item_in.seeds[slot].base = base[pair][hit];
+        item_in.seeds[slot].live = live[pair][hit];
+        item_in.seeds[slot].wide = wide[pair][hit];
       end
     end
   end
@@ -625,6 +708,7 @@ module wac_seed_engine
   assign item_anchor_done_o = item_head.anchor_done;
   assign item_engine_done_o = item_head.engine_done;
   assign item_found_o       = item_head.found;
+  assign item_no_cot_o      = item_head.no_cot;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -660,6 +744,10 @@ module wac_seed_engine
       anchor_arrived_valid |-> anchor_rsp_i.valid[0] && anchor_rsp_i.base == anchor_arrived.addr)
   `WAC_ASSERT_KNOWN(anchor_req_known, anchor_req_o.valid)
   `WAC_ASSERT_KNOWN(item_valid_known, item_valid_o)
+
+  if (QuadLatency < 2) begin : gen_window_timing
+    $error("the anchor window needs a chunk read of at least two cycles");
+  end
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : gen_chunk_check
     `WAC_ASSERT(chunk_read_base,

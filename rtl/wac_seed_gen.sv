@@ -13,6 +13,7 @@ module wac_seed_gen
     input  evt_strobe_t                                                seed_start_i,
     input  params_t      [NumBanksCfg-1:0]                             params_i,
     input  const_t       [NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
+    input  const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input  run_t         [    NumBufs-1:0][NumLayers-1:0]              run_i,
     output range_req_t   [  NumRanges-1:0]                             range_req_o,
     input  range_rsp_t   [  NumRanges-1:0]                             range_rsp_i,
@@ -37,29 +38,31 @@ module wac_seed_gen
   // ==========================================================================
   // ENGINES
   // ==========================================================================
-  range_req_t [       1:0] range_req_a;
-  range_rsp_t [       1:0] range_rsp_a;
-  quad_req_t  [       1:0] chunk_req_a;
-  quad_t      [       1:0] chunk_rsp_a;
-  logic                    item_valid_a;
-  seed_t      [SlotsA-1:0] item_seed_a;
-  logic       [SlotsA-1:0] item_found_a;
-  hit_addr_t               item_anchor_a;
-  logic                    item_anchor_done_a;
-  logic                    item_engine_done_a;
-  logic                    item_pop_a;
+  range_req_t [        1:0] range_req_a;
+  range_rsp_t [        1:0] range_rsp_a;
+  quad_req_t  [        1:0] chunk_req_a;
+  quad_t      [        1:0] chunk_rsp_a;
+  logic                     item_valid_a;
+  seed_t      [ SlotsA-1:0] item_seed_a;
+  logic       [ SlotsA-1:0] item_found_a;
+  logic       [CntIncW-1:0] item_no_cot_a;
+  hit_addr_t                item_anchor_a;
+  logic                     item_anchor_done_a;
+  logic                     item_engine_done_a;
+  logic                     item_pop_a;
 
-  range_req_t [       0:0] range_req_b;
-  range_rsp_t [       0:0] range_rsp_b;
-  quad_req_t  [       0:0] chunk_req_b;
-  quad_t      [       0:0] chunk_rsp_b;
-  logic                    item_valid_b;
-  seed_t      [SlotsB-1:0] item_seed_b;
-  logic       [SlotsB-1:0] item_found_b;
-  hit_addr_t               item_anchor_b;
-  logic                    item_anchor_done_b;
-  logic                    item_engine_done_b;
-  logic                    item_pop_b;
+  range_req_t [        0:0] range_req_b;
+  range_rsp_t [        0:0] range_rsp_b;
+  quad_req_t  [        0:0] chunk_req_b;
+  quad_t      [        0:0] chunk_rsp_b;
+  logic                     item_valid_b;
+  seed_t      [ SlotsB-1:0] item_seed_b;
+  logic       [ SlotsB-1:0] item_found_b;
+  logic       [CntIncW-1:0] item_no_cot_b;
+  hit_addr_t                item_anchor_b;
+  logic                     item_anchor_done_b;
+  logic                     item_engine_done_b;
+  logic                     item_pop_b;
 
   assign range_req_o[PairP0]       = range_req_a[0];
   assign range_req_o[PairP1]       = range_req_a[1];
@@ -84,6 +87,7 @@ module wac_seed_gen
       .start_i           (seed_start_i),
       .params_i          (params_i),
       .seedc_i           (seedc_i),
+      .rz_i              (rz_i),
       .run_i             (run_i),
       .anchor_req_o      (quad_req_o[SgCopyAnchorA]),
       .anchor_rsp_i      (quad_rsp_i[SgCopyAnchorA]),
@@ -94,6 +98,7 @@ module wac_seed_gen
       .item_valid_o      (item_valid_a),
       .item_seed_o       (item_seed_a),
       .item_found_o      (item_found_a),
+      .item_no_cot_o     (item_no_cot_a),
       .item_anchor_addr_o(item_anchor_a),
       .item_anchor_done_o(item_anchor_done_a),
       .item_engine_done_o(item_engine_done_a),
@@ -110,6 +115,7 @@ module wac_seed_gen
       .start_i           (seed_start_i),
       .params_i          (params_i),
       .seedc_i           (seedc_i),
+      .rz_i              (rz_i),
       .run_i             (run_i),
       .anchor_req_o      (quad_req_o[SgCopyAnchorB]),
       .anchor_rsp_i      (quad_rsp_i[SgCopyAnchorB]),
@@ -120,6 +126,7 @@ module wac_seed_gen
       .item_valid_o      (item_valid_b),
       .item_seed_o       (item_seed_b),
       .item_found_o      (item_found_b),
+      .item_no_cot_o     (item_no_cot_b),
       .item_anchor_addr_o(item_anchor_b),
       .item_anchor_done_o(item_anchor_done_b),
       .item_engine_done_o(item_engine_done_b),
@@ -164,43 +171,63 @@ module wac_seed_gen
   // ==========================================================================
   // STEP ARBITER
   // ==========================================================================
-  logic                   step_active_q;
-  logic      [ StepW-1:0] step_q;
-  seq_t                   step_seq_q;
-  hit_addr_t              end_a_q;
-  hit_addr_t              end_b_q;
-  logic                   done_a_q;
-  logic                   done_b_q;
-  logic      [SlotsA-1:0] taken_a_q;
-  logic      [SlotsB-1:0] taken_b_q;
-  logic                   wide_seen_q;
+  logic                    step_active_q;
+  logic      [  StepW-1:0] step_q;
+  seq_t                    step_seq_q;
+  hit_addr_t               end_a_q;
+  hit_addr_t               end_b_q;
+  logic                    done_a_q;
+  logic                    done_b_q;
+  logic      [ SlotsA-1:0] taken_a_q;
+  logic      [ SlotsB-1:0] taken_b_q;
+  logic                    wide_seen_q;
+  logic                    fresh_a_q;  // engine's current item is new in this step
+  logic                    fresh_b_q;
 
-  seed_t     [ Slots-1:0] offer;
-  logic      [ Slots-1:0] left;
-  logic      [ Slots-1:0] first;
-  logic      [ Slots-1:0] second;
-  logic      [ Slots-1:0] pick;
-  logic      [SlotsA-1:0] pick_a;
-  logic      [SlotsB-1:0] pick_b;
-  logic                   last_step;
-  seed_t     [       1:0] slot_seed;
-  logic      [       1:0] slot_valid;
-  logic      [       1:0] slot_wide;
-  logic      [ DropW-1:0] drop_a;
-  logic      [ DropW-1:0] drop_b;
-  logic      [ DropW-1:0] drop_total;
+  seed_t     [  Slots-1:0] offer;
+  logic      [ SlotsA-1:0] left_a;
+  logic      [ SlotsB-1:0] left_b;
+  logic      [  Slots-1:0] left;
+  logic                    b_first;  // odd step, engine B has priority
+  logic      [  Slots-1:0] first;
+  logic      [  Slots-1:0] second;
+  logic      [  Slots-1:0] pick;
+  logic      [ SlotsA-1:0] pick_a;
+  logic      [ SlotsB-1:0] pick_b;
+  logic                    last_step;
+  seed_t     [        1:0] slot_seed;
+  logic      [        1:0] slot_valid;
+  logic      [        1:0] slot_wide;
+  logic      [  DropW-1:0] drop_a;
+  logic      [  DropW-1:0] drop_b;
+  logic      [  DropW-1:0] drop_total;
+  logic      [CntIncW-1:0] no_cot_total;
 
-  // Offer order is engine A's item (P0 chunk, then P1 chunk) ahead of engine
-  // B's item, so the two lowest set bits give both slots.
-  assign offer = {item_seed_b, item_seed_a};
-  assign left  = step_active_q ? {item_valid_b ? item_found_b & ~taken_b_q : '0,
-                                  item_valid_a ? item_found_a & ~taken_a_q : '0} : '0;
+  assign offer   = {item_seed_b, item_seed_a};
+  assign left_a  = (step_active_q && item_valid_a) ? item_found_a & ~taken_a_q : '0;
+  assign left_b  = (step_active_q && item_valid_b) ? item_found_b & ~taken_b_q : '0;
+  assign left    = {left_b, left_a};
+  assign b_first = step_q[0];
 
+  // The engine with priority is rotated into the low bits, so that the two
+  // lowest set bits give both slots in offer order, and rotated back.
   always_comb begin
+    logic [Slots-1:0] ranked;
+    logic [Slots-1:0] ranked_first;
     logic [Slots-1:0] rest;
-    first = left & (~left + Slots'(1));
-    rest = left & ~first;
-    second = rest & (~rest + Slots'(1));
+    logic [Slots-1:0] ranked_second;
+
+    ranked        = b_first ? {left_a, left_b} : left;
+    ranked_first  = ranked & (~ranked + Slots'(1));
+    rest          = ranked & ~ranked_first;
+    ranked_second = rest & (~rest + Slots'(1));
+    if (b_first) begin
+      first  = {ranked_first[SlotsB-1:0], ranked_first[Slots-1:SlotsB]};
+      second = {ranked_second[SlotsB-1:0], ranked_second[Slots-1:SlotsB]};
+    end else begin
+      first  = ranked_first;
+      second = ranked_second;
+    end
     pick = first | second;
     pick_a = pick[SlotsA-1:0];
     pick_b = pick[Slots-1:SlotsA];
@@ -238,6 +265,18 @@ module wac_seed_gen
     drop_total = drop_a + drop_b;
   end
 
+  // Pairs that failed only the cot(theta) test count once, in the first step
+  // their item is current.
+  always_comb begin
+    no_cot_total = '0;
+    if (step_active_q && fresh_a_q && item_valid_a) begin
+      no_cot_total = no_cot_total + item_no_cot_a;
+    end
+    if (step_active_q && fresh_b_q && item_valid_b) begin
+      no_cot_total = no_cot_total + item_no_cot_b;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_active_q <= 1'b0;
@@ -247,6 +286,8 @@ module wac_seed_gen
       taken_a_q     <= '0;
       taken_b_q     <= '0;
       wide_seen_q   <= 1'b0;
+      fresh_a_q     <= 1'b0;
+      fresh_b_q     <= 1'b0;
     end else if (step_load) begin
       step_active_q <= 1'b1;
       step_q        <= '0;
@@ -255,6 +296,8 @@ module wac_seed_gen
       taken_a_q     <= '0;
       taken_b_q     <= '0;
       wide_seen_q   <= 1'b0;
+      fresh_a_q     <= 1'b1;
+      fresh_b_q     <= 1'b1;
     end else if (step_active_q) begin
       step_active_q <= !last_step;
       step_q        <= step_q + StepW'(1);
@@ -263,6 +306,8 @@ module wac_seed_gen
       taken_a_q     <= item_pop_a ? '0 : taken_a_q | pick_a;
       taken_b_q     <= item_pop_b ? '0 : taken_b_q | pick_b;
       wide_seen_q   <= wide_seen_q || (|slot_wide);
+      fresh_a_q     <= item_pop_a;
+      fresh_b_q     <= item_pop_b;
     end
   end
 
@@ -280,6 +325,7 @@ module wac_seed_gen
   logic       [        1:0] seed_valid_q;
   seed_t      [        1:0] seed_q;
   logic       [        1:0] wide_inc_q;
+  logic       [CntIncW-1:0] no_cot_inc_q;
   logic       [  DropW-1:0] drop_left_q;
   logic       [CntIncW-1:0] drop_emit;
   logic                     flag_valid_q;
@@ -292,11 +338,13 @@ module wac_seed_gen
     if (!rst_ni) begin
       seed_valid_q <= '0;
       wide_inc_q   <= '0;
+      no_cot_inc_q <= '0;
       drop_left_q  <= '0;
       flag_valid_q <= 1'b0;
     end else begin
       seed_valid_q <= slot_valid;
       wide_inc_q   <= 2'(slot_wide[0]) + 2'(slot_wide[1]);
+      no_cot_inc_q <= no_cot_total;
       drop_left_q  <= last_step ? drop_total : drop_left_q - DropW'(drop_emit);
       flag_valid_q <= last_step && ((drop_total != '0) || wide_seen_q || (|slot_wide));
     end
@@ -319,9 +367,10 @@ module wac_seed_gen
   assign flag_o.flags = flag_flags_q;
 
   always_comb begin
-    cnt_inc_o              = '0;
-    cnt_inc_o[CntSeedDrop] = drop_emit;
-    cnt_inc_o[CntSeedWide] = CntIncW'(wide_inc_q);
+    cnt_inc_o               = '0;
+    cnt_inc_o[CntSeedDrop]  = drop_emit;
+    cnt_inc_o[CntSeedWide]  = CntIncW'(wide_inc_q);
+    cnt_inc_o[CntSeedNoCot] = no_cot_inc_q;
   end
 
   // ==========================================================================
@@ -373,6 +422,9 @@ module wac_seed_gen
 
   `WAC_ASSERT(seed_slot_order, seed_valid_o[1] |-> seed_valid_o[0])
   `WAC_ASSERT(seed_two_per_step, $countones(pick) <= 2)
+  `WAC_ASSERT(
+      seed_priority_first,
+      |first |-> (b_first ? (|first[Slots-1:SlotsA] || (left_b == '0)) : (|first[SlotsA-1:0] || (left_a == '0))))
   // The last steps of an event leave after the next event has started.
   `WAC_ASSERT(
       seed_in_budget,

@@ -236,6 +236,7 @@ module wac_top
       .seed_start_i(seed_start),
       .params_i    (params),
       .seedc_i     (seed_const),
+      .rz_i        (rz_const),
       .run_i       (run),
       .range_req_o (range_req),
       .range_rsp_i (range_rsp),

@@ -10,7 +10,7 @@ cover=()
 [[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
 if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -j 0 --top-module tb_seed_gen -Mdir "$build/obj" \
+    -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-0}" --top-module tb_seed_gen -Mdir "$build/obj" \
     -o tb_seed_gen -f "$here/seed_gen.f" >"$build/build.log" 2>&1; then
   echo "FAIL seed_gen_build: Verilator build failed (see $build/build.log)"
   exit 1

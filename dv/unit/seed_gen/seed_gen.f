@@ -1,6 +1,7 @@
 +incdir+${WAC_ROOT}/rtl
 ${WAC_ROOT}/rtl/wac_pkg.sv
 ${WAC_ROOT}/rtl/wac_seed_bound.sv
+${WAC_ROOT}/rtl/wac_seed_cot.sv
 ${WAC_ROOT}/rtl/wac_seed_engine.sv
 ${WAC_ROOT}/rtl/wac_seed_gen.sv
 ${WAC_ROOT}/dv/unit/seed_gen/tb_seed_gen_pkg.sv

@@ -16,6 +16,7 @@ module tb_seed_gen;
   evt_strobe_t                                         seed_start;
   params_t [NumBanksCfg-1:0]                           params;
   const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0] seedc;
+  const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rzc;
   run_t [NumBufs-1:0][NumLayers-1:0]                   run;
   range_req_t [NumRanges-1:0]                          range_req;
   range_rsp_t [NumRanges-1:0]                          range_rsp;
@@ -32,6 +33,7 @@ module tb_seed_gen;
     .seed_start_i(seed_start),
     .params_i    (params),
     .seedc_i     (seedc),
+    .rz_i        (rzc),
     .run_i       (run),
     .range_req_o (range_req),
     .range_rsp_i (range_rsp),
@@ -49,7 +51,9 @@ module tb_seed_gen;
   evt_flags_t    seen_flags[int];
   int            seen_drop;
   int            seen_wide;
+  int            seen_no_cot;
   int            seen_seeds;
+  step_out_t     seen_steps[int];  // design output by cycle
   int            last_read;  // latest read, in cycles after its event's start
 
   // ==========================================================================
@@ -125,8 +129,14 @@ module tb_seed_gen;
       seen_seeds += int'(seed_valid[0]) + int'(seed_valid[1]);
       seen_drop  += int'(cnt_inc[CntSeedDrop]);
       seen_wide  += int'(cnt_inc[CntSeedWide]);
+      seen_no_cot += int'(cnt_inc[CntSeedNoCot]);
+      if (seed_valid != '0) begin
+        seen_steps[cycle].valid = seed_valid;
+        seen_steps[cycle].seed  = seed;
+      end
       for (int counter = 0; counter < NumCounters; counter++) begin
-        if (counter != CntSeedDrop && counter != CntSeedWide && cnt_inc[counter] != '0) begin
+        if (counter != CntSeedDrop && counter != CntSeedWide && counter != CntSeedNoCot
+            && cnt_inc[counter] != '0) begin
           $display("ERROR cycle %0d: counter %0d incremented", cycle, counter);
           model.errors++;
         end
@@ -143,6 +153,7 @@ module tb_seed_gen;
   // STIMULUS
   // ==========================================================================
   int    next_seq;
+  int    last_start;  // cycle of the latest start strobe
   string failure;
 
   task automatic wait_cycles(int count);
@@ -156,6 +167,7 @@ module tb_seed_gen;
   function automatic void publish_tables();
     params = model.params;
     seedc  = model.seedc;
+    rzc    = model.rzc;
   endfunction
 
   // Writes the prepared layers into the buffer and starts the event in this cycle
@@ -169,6 +181,7 @@ module tb_seed_gen;
     model.write_buffer(buffer);
     run                  = model.run;
     buffer_start[buffer] = cycle;
+    last_start           = cycle;
     model.model_event(cycle, desc);
     seed_start.valid = 1'b1;
     seed_start.desc  = desc;
@@ -261,10 +274,146 @@ module tb_seed_gen;
     standard_tables();
     model.crowded_layers();
     start_event(0, 0);
-    require(model.last_seeds[PairP0] + model.last_seeds[PairP1] == 2 * Steps,
-            "engine A should fill every step");
-    require(model.last_seeds[PairP2] == 0, "P2 should be starved");
+    require(model.last_seeds[PairP0] + model.last_seeds[PairP1] == Steps,
+            "engine A should fill the even steps");
+    require(model.last_seeds[PairP2] == Steps, "engine B should fill the odd steps");
     require(model.last_drop > 0, "expected anchors not examined");
+  endtask
+
+  // One P0 pair of point hits per event. The pair meets at one cot(theta)
+  // point with hi - lo = 0, on the edge of the luminous window or of the two
+  // hits, and then one unit beyond that edge.
+  task automatic cot_edge_event(int inner_lo, int inner_hi, int anchor_lo, int anchor_hi,
+                                bit meets, string what, int bank = 0);
+    hit_t inner;
+    hit_t anchor;
+    model.clear_layers();
+    inner      = model.make_hit(30000, 200);
+    anchor     = model.make_hit(30000, 200);
+    inner.z_lo = z_t'(inner_lo);
+    inner.z_hi = z_t'(inner_hi);
+    anchor.z_lo = z_t'(anchor_lo);
+    anchor.z_hi = z_t'(anchor_hi);
+    model.home_hits[0].push_back(inner);
+    model.home_hits[5].push_back(anchor);
+    require(model.cot_points(inner, anchor, bank, PairP0) == (meets ? 1 : 0),
+            {what, ": the pair should have ", meets ? "one cot(theta) point" : "none"});
+    start_event(bank, next_seq % NumBufs);
+    require(model.last_seeds[PairP0] == int'(meets), {what, ": wrong seed count"});
+    require(model.last_no_cot == int'(!meets), {what, ": wrong counter 22 count"});
+    wait_cycles(EventPeriod - 1);
+  endtask
+
+  task automatic test_cot_edge();
+    int point = 20;
+    int inner_const;
+    int anchor_const;
+    int spread;
+    int lo;
+    int hi;
+    hit_t inner;
+    hit_t anchor;
+
+    standard_tables();
+    inner_const  = int'(model.rzc[0][0][point]);
+    anchor_const = int'(model.rzc[0][5][point]);
+    spread       = anchor_const - inner_const;
+
+    // z0 on the upper window edge, then one above it
+    inner  = model.make_hit(0, 0, 150 + inner_const, 0);
+    anchor = model.make_hit(0, 0, 150 + anchor_const, 0);
+    model.cot_range(inner, anchor, 0, PairP0, point, lo, hi);
+    require(hi - lo == 0, "the window-edge pair should have hi - lo = 0");
+    cot_edge_event(150 + inner_const, 150 + inner_const, 150 + anchor_const, 150 + anchor_const,
+                   1'b1, "upper window edge");
+    cot_edge_event(150 + inner_const, 150 + inner_const, 151 + anchor_const, 151 + anchor_const,
+                   1'b0, "anchor one above the window");
+    cot_edge_event(151 + inner_const, 151 + inner_const, 151 + anchor_const, 151 + anchor_const,
+                   1'b0, "z0 one above the window");
+
+    // z0 on the lower window edge, then one below it
+    cot_edge_event(-150 + inner_const, -150 + inner_const, -150 + anchor_const,
+                   -150 + anchor_const, 1'b1, "lower window edge");
+    cot_edge_event(-151 + inner_const, -151 + inner_const, -151 + anchor_const,
+                   -151 + anchor_const, 1'b0, "z0 one below the window");
+
+    // anchor extent starting exactly where the inner extent ends, then one beyond
+    inner  = model.make_hit(0, 0, inner_const, 5);
+    anchor = model.make_hit(0, 0, 0, 0);
+    anchor.z_lo = z_t'(int'(inner.z_hi) + spread);
+    anchor.z_hi = z_t'(int'(anchor.z_lo) + 5);
+    model.cot_range(inner, anchor, 0, PairP0, point, lo, hi);
+    require(hi - lo == 0, "the hit-edge pair should have hi - lo = 0");
+    cot_edge_event(int'(inner.z_lo), int'(inner.z_hi), int'(anchor.z_lo), int'(anchor.z_hi), 1'b1,
+                   "hit edge");
+    cot_edge_event(int'(inner.z_lo), int'(inner.z_hi), int'(anchor.z_lo) + 1,
+                   int'(anchor.z_hi) + 1, 1'b0, "anchor one beyond the hit edge");
+
+    // Hits at the ends of the z range in bank 1, where R[5][t] - R[0][t] is
+    // 4095 or -4095 on the edge and 4096 or -4096 one unit outside. Every
+    // other point fails the inner hit's own window.
+    model.params[1].z0_min = z_t'(-2048);
+    model.params[1].z0_max = z_t'(2047);
+    for (int other = 0; other < NumGrid; other++) begin
+      model.rzc[1][0][other] = const_t'(32767);
+      model.rzc[1][5][other] = const_t'(-32768);
+    end
+    model.rzc[1][0][point] = const_t'(-2048);
+    model.rzc[1][5][point] = const_t'(2047);
+    publish_tables();
+    cot_edge_event(-2048, -2048, 2047, 2047, 1'b1, "spread 4095", 1);
+    model.rzc[1][5][point] = const_t'(2048);
+    publish_tables();
+    cot_edge_event(-2048, -2048, 2047, 2047, 1'b0, "spread 4096", 1);
+    model.rzc[1][0][point] = const_t'(2047);
+    model.rzc[1][5][point] = const_t'(-2048);
+    publish_tables();
+    cot_edge_event(2047, 2047, -2048, -2048, 1'b1, "spread -4095", 1);
+    model.rzc[1][5][point] = const_t'(-2049);
+    publish_tables();
+    cot_edge_event(2047, 2047, -2048, -2048, 1'b0, "spread -4096", 1);
+  endtask
+
+  // Forty groups, each one anchor per engine with two compatible inner hits
+  // in its range, so that every item of both engines offers two seeds.
+  task automatic test_alternate_priority();
+    int pair_seen[NumPairs];
+    model.load_tables(0, 3'b101, 300, 300, 300, 200);
+    publish_tables();
+    model.clear_layers();
+    for (int group = 0; group < 40; group++) begin
+      int phi0 = 2000 + 1536 * group;
+      model.add_track(phi0, 16.0, 40, 6'b110001);
+      model.home_hits[0].push_back(model.make_hit(phi0 + model.bend(0, 16.0) - 32, 80));
+    end
+    model.sort_home();
+    start_event(0, 1);
+    wait_cycles(SeedLatency + Steps + 2);
+
+    require(model.last_item_seeds_a.size() == 40 && model.last_item_seeds_b.size() == 40,
+            "expected forty items per engine");
+    foreach (model.last_item_seeds_a[index]) begin
+      require(model.last_item_seeds_a[index] == 2 && model.last_item_seeds_b[index] == 2,
+              "expected two seeds in every item");
+    end
+
+    pair_seen = '{0, 0, 0};
+    for (int step = 0; step < Steps; step++) begin
+      int        when = last_start + SeedLatency + step;
+      pair_e     owner = (step % 2 == 0) ? PairP0 : PairP2;
+      step_out_t got;
+      got = seen_steps.exists(when) ? seen_steps[when] : '{valid: '0, seed: '0};
+      require(got.valid == 2'b11, $sformatf("step %0d should fill both slots", step));
+      for (int slot = 0; slot < 2; slot++) begin
+        require(!got.valid[slot] || got.seed[slot].pair == owner,
+                $sformatf("step %0d slot %0d should go to pair %0d", step, slot, owner));
+        if (got.valid[slot]) pair_seen[got.seed[slot].pair]++;
+      end
+    end
+    require(pair_seen[PairP0] == Steps && pair_seen[PairP2] == Steps,
+            $sformatf("P0 took %0d and P2 %0d seeds, expected %0d each", pair_seen[PairP0],
+                      pair_seen[PairP2], Steps));
+    require(model.last_drop == 16, "expected eight anchors per engine not examined");
   endtask
 
   task automatic test_back_to_back();
@@ -280,7 +429,8 @@ module tb_seed_gen;
     end
   endtask
 
-  task automatic test_random(int events, int max_home, int max_width, bit random_tables);
+  task automatic test_random(int events, int max_home, int max_width, bit random_tables,
+                             bit odd_z = 1'b0);
     if (random_tables) begin
       model.load_random_tables(0);
       model.load_random_tables(1);
@@ -293,7 +443,7 @@ module tb_seed_gen;
     end
     publish_tables();
     for (int event_index = 0; event_index < events; event_index++) begin
-      model.random_layers(max_home, max_width);
+      model.random_layers(max_home, max_width, odd_z);
       start_event(int'(model.rand32() % 2), event_index % NumBufs);
       wait_cycles(EventPeriod - 1 + model.rand_range(0, 3) * model.rand_range(0, 12));
     end
@@ -310,6 +460,7 @@ module tb_seed_gen;
     next_seq   = int'(model.rand32() % 256);
     seen_drop  = 0;
     seen_wide  = 0;
+    seen_no_cot = 0;
     seen_seeds = 0;
     last_read  = 0;
     cycle      = 0;
@@ -334,7 +485,9 @@ module tb_seed_gen;
       "back_to_back":   test_back_to_back();
       "random_sparse":  test_random(40, 20, 800, 1'b0);
       "random_dense":   test_random(40, 64, 2500, 1'b0);
-      "random_tables":  test_random(40, 48, 3000, 1'b1);
+      "random_tables":  test_random(40, 48, 3000, 1'b1, 1'b1);
+      "cot_edge":       test_cot_edge();
+      "alternate_priority": test_alternate_priority();
       default:          failure = {"unknown test ", test};
     endcase
     wait_cycles(DrainTime);
@@ -345,6 +498,8 @@ module tb_seed_gen;
             $sformatf("CntSeedDrop %0d, expected %0d", seen_drop, model.expected_drop));
     require(seen_wide == model.expected_wide,
             $sformatf("CntSeedWide %0d, expected %0d", seen_wide, model.expected_wide));
+    require(seen_no_cot == model.expected_no_cot,
+            $sformatf("CntSeedNoCot %0d, expected %0d", seen_no_cot, model.expected_no_cot));
     foreach (model.expected_flags[seq]) begin
       evt_flags_t got;
       got = seen_flags.exists(seq) ? seen_flags[seq] : '0;
@@ -356,8 +511,8 @@ module tb_seed_gen;
     end
 
     if (failure == "") begin
-      $display("PASS seed_gen_%s (%0d seeds, %0d anchors not examined, %0d wide, reads end at S+%0d)",
-               test, seen_seeds, seen_drop, seen_wide, last_read);
+      $display("PASS seed_gen_%s (%0d seeds, %0d anchors not examined, %0d wide, %0d without cot(theta), reads end at S+%0d)",
+               test, seen_seeds, seen_drop, seen_wide, seen_no_cot, last_read);
     end else begin
       $display("FAIL seed_gen_%s: %s", test, failure);
     end

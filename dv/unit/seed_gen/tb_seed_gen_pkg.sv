@@ -11,6 +11,7 @@ package tb_seed_gen_pkg;
 
   class seed_item;
     int    anchor;
+    int    no_cot;  // pairs with a curvature point and no cot(theta) point
     seed_t seeds[$];
   endclass
 
@@ -25,6 +26,7 @@ package tb_seed_gen_pkg;
     run_t [NumBufs-1:0][NumLayers-1:0]                   run;
     params_t [NumBanksCfg-1:0]                           params;
     const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0] seedc;
+    const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rzc;
 
     hit_t        home_hits[NumLayers][$];
     hit_t        left_hits[NumLayers][$];
@@ -34,6 +36,7 @@ package tb_seed_gen_pkg;
     evt_flags_t  expected_flags[int];  // by seq
     int          expected_drop;
     int          expected_wide;
+    int          expected_no_cot;
     int          errors;
 
     // summary of the last modelled event
@@ -41,6 +44,9 @@ package tb_seed_gen_pkg;
     int          last_drop;
     int          last_wide;
     int          last_base_clamp;
+    int          last_no_cot;
+    int          last_item_seeds_a[$];
+    int          last_item_seeds_b[$];
 
     function new(int unsigned seed_value);
       rng_state = seed_value | 1;
@@ -48,6 +54,7 @@ package tb_seed_gen_pkg;
       run    = '0;
       params = '0;
       seedc  = '0;
+      rzc    = '0;
       clear_layers();
       for (int buffer = 0; buffer < NumBufs; buffer++) write_buffer(buffer);
     endfunction
@@ -118,11 +125,13 @@ package tb_seed_gen_pkg;
       end
     endfunction
 
-    function hit_t make_hit(int lead, int width);
+    function hit_t make_hit(int lead, int width, int z_mid = 0, int z_half = 20);
       hit_t hit;
       hit       = junk_hit();
       hit.lead  = phi_t'(lead);
       hit.trail = phi_t'(lead + width);
+      hit.z_lo  = z_t'(z_mid - z_half);
+      hit.z_hi  = z_t'(z_mid + z_half);
       return hit;
     endfunction
 
@@ -164,6 +173,14 @@ package tb_seed_gen_pkg;
       return int'($floor($asin(radius(layer) * rho) * 65536.0 + 0.5));
     endfunction
 
+    function real cot_grid(real point);
+      return 1.2 * (2.0 * point - 31.0) / 31.0;
+    endfunction
+
+    function int rz_const(int layer, int point);
+      return int'($floor(1000.0 * radius(layer) * cot_grid(real'(point)) + 0.5));
+    endfunction
+
     function int inner_of(int pair);
       return (pair == PairP1) ? 1 : 0;
     endfunction
@@ -181,9 +198,14 @@ package tb_seed_gen_pkg;
       params[bank].seed_win[2] = 16'(win2);
       params[bank].win_in      = 7'(rand32());
       params[bank].home_lo     = 16'(rand32());
+      params[bank].z0_min      = z_t'(-150);
+      params[bank].z0_max      = z_t'(150);
       for (int layer = 0; layer < NumLayers; layer++) begin
         params[bank].tol[layer]       = TolW'(rand32());
         params[bank].max_width[layer] = TolW'(max_width + layer);
+        for (int point = 0; point < NumGrid; point++) begin
+          rzc[bank][layer][point] = const_t'(rz_const(layer, point));
+        end
       end
       for (int pair = 0; pair < NumPairs; pair++) begin
         for (int point = 0; point < NumGrid; point++) begin
@@ -205,14 +227,52 @@ package tb_seed_gen_pkg;
       end
       for (int layer = 0; layer < NumLayers; layer++) begin
         params[bank].max_width[layer] = TolW'(rand_range(0, 4095));
+        for (int point = 0; point < NumGrid; point++) begin
+          rzc[bank][layer][point] = const_t'(random_rz());
+        end
+      end
+      params[bank].z0_min = z_t'(rand_range(-400, 100));
+      params[bank].z0_max = z_t'(rand_range(-100, 400));
+      if (rand_range(0, 7) == 0) begin
+        params[bank].z0_min = z_t'(rand_range(-2048, 2047));
+        params[bank].z0_max = z_t'(rand_range(-2048, 2047));
       end
     endfunction
 
-    function void add_track(int phi0, real point, int half_width, bit [NumLayers-1:0] layers);
+    // Mostly plausible r-z constants, with the table's extremes mixed in
+    function int random_rz();
+      case (rand_range(0, 15))
+        0:       return -32768;
+        1:       return 32767;
+        2:       return rand_range(-32768, 32767);
+        3:       return rand_range(-4200, 4200);
+        default: return rand_range(-1300, 1300);
+      endcase
+    endfunction
+
+    // z of a random hit, now and then reversed or at the ends of the range
+    function void random_z(ref hit_t hit, input bit odd_values);
+      int z_mid = (rand_range(0, 1) == 0) ? rand_range(-400, 400) : rand_range(-1300, 1300);
+      int z_half = rand_range(0, 40);
+      hit.z_lo = z_t'(z_mid - z_half);
+      hit.z_hi = z_t'(z_mid + z_half);
+      if (odd_values) begin
+        case (rand_range(0, 15))
+          0:       {hit.z_lo, hit.z_hi} = {z_t'(z_mid + z_half + 1), z_t'(z_mid - z_half)};
+          1:       {hit.z_lo, hit.z_hi} = {z_t'(-2048), z_t'(rand_range(-2048, 2047))};
+          2:       {hit.z_lo, hit.z_hi} = {z_t'(rand_range(-2048, 2047)), z_t'(2047)};
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function void add_track(int phi0, real point, int half_width, bit [NumLayers-1:0] layers,
+                            int z0 = 0, real cot_point = 15.5);
       for (int layer = 0; layer < NumLayers; layer++) begin
         if (layers[layer]) begin
           int centre = phi0 + bend(layer, point);
-          home_hits[layer].push_back(make_hit(centre - half_width, 2 * half_width));
+          int z_mid = z0 + int'($floor(1000.0 * radius(layer) * cot_grid(cot_point) + 0.5));
+          home_hits[layer].push_back(make_hit(centre - half_width, 2 * half_width, z_mid));
         end
       end
     endfunction
@@ -223,7 +283,7 @@ package tb_seed_gen_pkg;
       end
     endfunction
 
-    function void random_layers(int max_home, int max_width);
+    function void random_layers(int max_home, int max_width, bit odd_z = 1'b0);
       clear_layers();
       for (int layer = 0; layer < NumLayers; layer++) begin
         int n_home  = rand_range(0, max_home);
@@ -231,16 +291,22 @@ package tb_seed_gen_pkg;
         int n_right = rand_range(0, MaxNbr);
         int lead;
         for (int i = 0; i < n_home; i++) begin
-          home_hits[layer].push_back(make_hit(rand_range(0, 65535), rand_range(0, max_width)));
+          hit_t hit = make_hit(rand_range(0, 65535), rand_range(0, max_width));
+          random_z(hit, odd_z);
+          home_hits[layer].push_back(hit);
         end
         lead = rand_range(0, 8000);
         for (int j = 0; j < n_left; j++) begin
-          left_hits[layer].push_back(make_hit(lead, rand_range(0, max_width)));
+          hit_t hit = make_hit(lead, rand_range(0, max_width));
+          random_z(hit, odd_z);
+          left_hits[layer].push_back(hit);
           lead -= rand_range(0, 1000);
         end
         lead = rand_range(57000, 65535);
         for (int j = 0; j < n_right; j++) begin
-          right_hits[layer].push_back(make_hit(lead, rand_range(0, max_width)));
+          hit_t hit = make_hit(lead, rand_range(0, max_width));
+          random_z(hit, odd_z);
+          right_hits[layer].push_back(hit);
           lead += rand_range(0, 1000);
         end
       end
@@ -294,6 +360,31 @@ package tb_seed_gen_pkg;
       return 1'b1;
     endfunction
 
+    // The r-phi entry test, written out with max and min
+    function void cot_range(hit_t inner, hit_t anchor, int bank, int pair, int point,
+                            output int lo, output int hi);
+      int inner_const = int'(rzc[bank][inner_of(pair)][point]);
+      int anchor_const = int'(rzc[bank][anchor_of(pair)][point]);
+      lo = int'(params[bank].z0_min);
+      hi = int'(params[bank].z0_max);
+      if (int'(inner.z_lo) - inner_const > lo) lo = int'(inner.z_lo) - inner_const;
+      if (int'(anchor.z_lo) - anchor_const > lo) lo = int'(anchor.z_lo) - anchor_const;
+      if (int'(inner.z_hi) - inner_const < hi) hi = int'(inner.z_hi) - inner_const;
+      if (int'(anchor.z_hi) - anchor_const < hi) hi = int'(anchor.z_hi) - anchor_const;
+    endfunction
+
+    // Number of compatible cot(theta) points
+    function int cot_points(hit_t inner, hit_t anchor, int bank, int pair);
+      int count = 0;
+      for (int point = 0; point < NumGrid; point++) begin
+        int lo;
+        int hi;
+        cot_range(inner, anchor, bank, pair, point, lo, hi);
+        if (hi - lo >= 0) count++;
+      end
+      return count;
+    endfunction
+
     // Items of one engine: per anchor, max(1, chunks of each enabled pair)
     function void engine_items(evt_desc_t desc, int anchor_layer, int first_pair, int pairs,
                                ref seed_item items[$]);
@@ -327,13 +418,17 @@ package tb_seed_gen_pkg;
         for (int item = 0; item < items_here; item++) begin
           seed_item entry = new();
           entry.anchor = anchor;
+          entry.no_cot = 0;
           for (int pair = first_pair; pair < first_pair + pairs; pair++) begin
             if (item < chunks[pair]) begin
               for (int addr = start[pair] + 4 * item;
                    addr < start[pair] + 4 * item + 4 && addr < stop[pair]; addr++) begin
                 seed_t found = '0;
                 hit_t  inner_hit = store[buffer][inner_of(pair)][addr];
-                if (bound_seed(anchor_hit, inner_hit, bank, pair, found)) begin
+                if (bound_seed(anchor_hit, inner_hit, bank, pair, found)
+                    && cot_points(inner_hit, anchor_hit, bank, pair) == 0) begin
+                  entry.no_cot++;
+                end else if (bound_seed(anchor_hit, inner_hit, bank, pair, found)) begin
                   found.seq         = desc.seq;
                   found.buffer      = desc.buffer;
                   found.bank        = desc.bank;
@@ -362,42 +457,50 @@ package tb_seed_gen_pkg;
 
     // Steps of one event, placed at the cycles where the design must show them
     function void model_event(int start_cycle, evt_desc_t desc);
-      seed_item items_a[$];
-      seed_item items_b[$];
-      int       current_a = 0;
-      int       current_b = 0;
-      int       taken_a = 0;
-      int       taken_b = 0;
+      seed_item items[2][$];
+      int       current[2] = '{0, 0};
+      int       taken_here[2] = '{0, 0};
+      bit       fresh[2] = '{1, 1};
       int       drop;
       int       wide = 0;
+      int       no_cot = 0;
       int       seq = int'(desc.seq);
 
-      engine_items(desc, 5, PairP0, 2, items_a);
-      engine_items(desc, 4, PairP2, 1, items_b);
+      engine_items(desc, 5, PairP0, 2, items[0]);
+      engine_items(desc, 4, PairP2, 1, items[1]);
       last_seeds      = '{0, 0, 0};
       last_base_clamp = 0;
+      last_item_seeds_a.delete();
+      last_item_seeds_b.delete();
+      foreach (items[0][index]) last_item_seeds_a.push_back(items[0][index].seeds.size());
+      foreach (items[1][index]) last_item_seeds_b.push_back(items[1][index].seeds.size());
 
       for (int step = 0; step < Steps; step++) begin
         seed_t     taken[$];
         step_out_t out;
         int        when = start_cycle + SeedLatency + step;
-        if (current_a < items_a.size()) begin
-          while (taken.size() < 2 && taken_a < items_a[current_a].seeds.size()) begin
-            taken.push_back(items_a[current_a].seeds[taken_a++]);
+        int        order[2];
+
+        // engine A first in even steps, engine B in odd ones
+        order = (step % 2 == 0) ? '{0, 1} : '{1, 0};
+        foreach (order[rank]) begin
+          int engine = order[rank];
+          if (current[engine] < items[engine].size()) begin
+            seed_item item = items[engine][current[engine]];
+            if (fresh[engine]) no_cot += item.no_cot;
+            fresh[engine] = 1'b0;
+            while (taken.size() < 2 && taken_here[engine] < item.seeds.size()) begin
+              taken.push_back(item.seeds[taken_here[engine]++]);
+            end
           end
         end
-        if (current_b < items_b.size()) begin
-          while (taken.size() < 2 && taken_b < items_b[current_b].seeds.size()) begin
-            taken.push_back(items_b[current_b].seeds[taken_b++]);
+        for (int engine = 0; engine < 2; engine++) begin
+          if (current[engine] < items[engine].size()
+              && taken_here[engine] == items[engine][current[engine]].seeds.size()) begin
+            current[engine]++;
+            taken_here[engine] = 0;
+            fresh[engine] = 1'b1;
           end
-        end
-        if (current_a < items_a.size() && taken_a == items_a[current_a].seeds.size()) begin
-          current_a++;
-          taken_a = 0;
-        end
-        if (current_b < items_b.size() && taken_b == items_b[current_b].seeds.size()) begin
-          current_b++;
-          taken_b = 0;
         end
 
         out.valid = '0;
@@ -418,11 +521,13 @@ package tb_seed_gen_pkg;
         expected[when] = out;
       end
 
-      drop          = anchors_left(items_a, current_a) + anchors_left(items_b, current_b);
-      last_drop     = drop;
-      last_wide     = wide;
-      expected_drop += drop;
-      expected_wide += wide;
+      drop            = anchors_left(items[0], current[0]) + anchors_left(items[1], current[1]);
+      last_drop       = drop;
+      last_wide       = wide;
+      last_no_cot     = no_cot;
+      expected_drop   += drop;
+      expected_wide   += wide;
+      expected_no_cot += no_cot;
       if (!expected_flags.exists(seq)) expected_flags[seq] = '0;
       expected_flags[seq].seed_cut  |= (drop != 0);
       expected_flags[seq].seed_wide |= (wide != 0);
