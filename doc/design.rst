@@ -120,17 +120,16 @@ both cases the accepted event closes by its own t0 + 80.
 
 The drain row is the worst case, in which the first 32 seed steps give no
 candidate and the last 32 give 64. Its last candidate reaches duplicate
-removal at s + 245, seven cycles before S_FIT, as ``cand_drain_worst_case``
-measures, and is in the kept list two cycles later. Nothing can arrive later.
-Seeding ends after 64 steps, r-phi and r-z have fixed latencies and never
-stall, and an event puts at most 64 candidates into the candidate FIFO, at
-most two per step, which the FIFO passes on at one per cycle. The FIFO
-therefore empties last when all 64 come from the last 32 steps, and the
-previous event's candidates, which enter 64 steps earlier under the same
-limits, do not move that cycle. A candidate at S_FIT - 1 or later, which the
-late-candidate rule of ``algorithm.rst`` drops, therefore never occurs at the
-top level. The top-level test ``back_to_back_caps`` measures the margin at
-S_FIT and at the release for its own events.
+removal at s + 245, seven cycles before S_FIT, which is the margin that
+``cand_drain_worst_case`` measures. Nothing can arrive later, because seeding
+ends after 64 steps, r-phi and r-z have fixed latencies and never stall, and
+the candidate FIFO passes on one candidate per cycle while at most 64 of an
+event enter it, two per step at most, so it empties last when all 64 come
+from the last 32 steps. The previous event's candidates enter 64 steps
+earlier under the same limits and do not move that cycle, so the
+late-candidate rule of ``algorithm.rst`` (a candidate at S_FIT - 1 or later)
+is never reached at the top level. The top-level test ``back_to_back_caps``
+measures the margin at S_FIT and at the release for its own events.
 
 The seed's cot(theta) points and z windows are formed in the first cycles
 of ``wac_rphi``, not in the seed generator. The seed generator tests up to
