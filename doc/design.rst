@@ -122,6 +122,13 @@ window and the hit-store read, so it adds no cycle when it fits beside them.
 A seed dropped there has spent its seed step and its place among the 128
 seeds, and counts in counter 22.
 
+Both minmax views update a lane with the same module, ``wac_minmax_lane``.
+It compares the hit's edges with the lane bounds and picks the new width
+mn - mx from four differences formed beside the compares. r-phi keeps that
+width for the ranking and reads liveness from its sign. r-z ANDs the same
+sign into the lane's live bit, which is exact because a live lane always
+has mn >= mx inside the luminous window.
+
 Stores
 ------
 

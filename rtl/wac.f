@@ -20,6 +20,7 @@ ${WAC_ROOT}/rtl/wac_seed_bound.sv
 ${WAC_ROOT}/rtl/wac_seed_engine.sv
 ${WAC_ROOT}/rtl/wac_seed_gen.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
+${WAC_ROOT}/rtl/wac_minmax_lane.sv
 ${WAC_ROOT}/rtl/wac_rphi_select.sv
 ${WAC_ROOT}/rtl/wac_rphi_cot.sv
 ${WAC_ROOT}/rtl/wac_rphi_entry.sv

@@ -112,12 +112,34 @@ module wac_rphi_stage
   // CYCLE 1: CHILD BOUNDS
   // ==========================================================================
   // A child's bounds are kept as a per-lane choice between its parent and the
-  // hit, which takes fewer flops than the bounds themselves. The new width is
-  // picked from four differences formed beside the compares, so that one
-  // compare level fits the cycle.
-  take_t  [     NumHyp-1:0][NumRoadHits-1:0] take_d;
-  lanes_t [NumChildren-1:0]                  width_d;
-  logic   [NumChildren-1:0]                  child_valid_d;
+  // hit, which takes fewer flops than the bounds themselves.
+  take_t  [     NumHyp-1:0][NumRoadHits-1:0]               take_d;
+  lanes_t [NumChildren-1:0]                                width_d;
+  logic   [NumChildren-1:0]                                child_valid_d;
+  logic   [     NumHyp-1:0][NumRoadHits-1:0][NumLanes-1:0] raise_d;
+  logic   [     NumHyp-1:0][NumRoadHits-1:0][NumLanes-1:0] lower_d;
+  lanes_t [     NumHyp-1:0][NumRoadHits-1:0]               hit_width_d;
+
+  for (genvar parent = 0; parent < NumHyp; parent++) begin : gen_parent
+    for (genvar h = 0; h < NumRoadHits; h++) begin : gen_hit
+      for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
+        wac_minmax_lane #(
+            .Width(Phi0W)
+        ) u_lane (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .mx_i   (hyp_i[parent].mx[k]),
+            .mn_i   (hyp_i[parent].mn[k]),
+            .lead_i (hit_q1[h].lead[k]),
+            .trail_i(hit_q1[h].trail[k]),
+            .span_i (hit_q1[h].width),
+            .raise_o(raise_d[parent][h][k]),
+            .lower_o(lower_d[parent][h][k]),
+            .width_o(hit_width_d[parent][h][k])
+        );
+      end
+    end
+  end
 
   always_comb begin
     for (int parent = 0; parent < NumHyp; parent++) begin
@@ -130,24 +152,11 @@ module wac_rphi_stage
 
       for (int h = 0; h < NumRoadHits; h++) begin
         int unsigned child;
-        child                = skip + 1 + h;
-        child_valid_d[child] = hyp_valid_i[parent] && hit_q1[h].usable;
-        for (int k = 0; k < NumLanes; k++) begin
-          logic raise;
-          logic lower;
-          raise                      = hit_q1[h].lead[k] > hyp_i[parent].mx[k];
-          lower                      = hit_q1[h].trail[k] < hyp_i[parent].mn[k];
-          take_d[parent][h].raise[k] = raise;
-          take_d[parent][h].lower[k] = lower;
-          case ({
-            lower, raise
-          })
-            2'b00:   width_d[child][k] = hyp_i[parent].mn[k] - hyp_i[parent].mx[k];
-            2'b01:   width_d[child][k] = hyp_i[parent].mn[k] - hit_q1[h].lead[k];
-            2'b10:   width_d[child][k] = hit_q1[h].trail[k] - hyp_i[parent].mx[k];
-            default: width_d[child][k] = hit_q1[h].width;
-          endcase
-        end
+        child                   = skip + 1 + h;
+        child_valid_d[child]    = hyp_valid_i[parent] && hit_q1[h].usable;
+        width_d[child]          = hit_width_d[parent][h];
+        take_d[parent][h].raise = raise_d[parent][h];
+        take_d[parent][h].lower = lower_d[parent][h];
       end
     end
   end

@@ -87,7 +87,7 @@ module wac_rz_step
   z_t                    z_hi;
   z0_t    [NumLanes-1:0] lo_d;
   z0_t    [NumLanes-1:0] hi_d;
-  logic                  ordered_d;
+  z0_t                   span_d;
 
   always_comb begin
     row = '0;
@@ -121,38 +121,52 @@ module wac_rz_step
     end
   end
 
-  assign ordered_d = z_lo <= z_hi;
+  assign span_d = z0_t'(z_hi) - z0_t'(z_lo);
 
   z0_t  [NumLanes-1:0] lo_q;
   z0_t  [NumLanes-1:0] hi_q;
-  logic                ordered_q;
+  z0_t                 span_q;
   logic                alt_q2;
 
   always_ff @(posedge clk_i) begin
-    lo_q      <= lo_d;
-    hi_q      <= hi_d;
-    ordered_q <= ordered_d;
-    alt_q2    <= alt_q1;
+    lo_q   <= lo_d;
+    hi_q   <= hi_d;
+    span_q <= span_d;
+    alt_q2 <= alt_q1;
   end
 
   // ==========================================================================
   // CYCLE 1: LANE UPDATE
   // ==========================================================================
-  // A live lane stays live when the hit extent is ordered and overlaps the
-  // lane interval, so this test runs beside the max and min, not behind them.
+  // A hit that would leave no lane live is dropped, so the live test must
+  // come from the width of the lane module and not from the bounds behind it.
+  // The width is exact in Z0W bits, because a live lane lies inside the
+  // luminous window and a dead one stays dead.
   logic   [NumLanes-1:0] raise;
   logic   [NumLanes-1:0] lower;
+  z0_t    [NumLanes-1:0] width;
   logic   [NumLanes-1:0] fits;
   logic                  take;
   logic                  drop;
   layer_t                layer;
 
-  always_comb begin
-    for (int k = 0; k < NumLanes; k++) begin
-      raise[k] = lo_q[k] > z0_t'(mx_i[k]);
-      lower[k] = hi_q[k] < z0_t'(mn_i[k]);
-      fits[k]  = live_i[k] && ordered_q && (lo_q[k] <= z0_t'(mn_i[k])) && (hi_q[k] >= z0_t'(mx_i[k]));
-    end
+  for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
+    wac_minmax_lane #(
+        .Width(Z0W)
+    ) u_lane (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .mx_i   (z0_t'(mx_i[k])),
+        .mn_i   (z0_t'(mn_i[k])),
+        .lead_i (lo_q[k]),
+        .trail_i(hi_q[k]),
+        .span_i (span_q),
+        .raise_o(raise[k]),
+        .lower_o(lower[k]),
+        .width_o(width[k])
+    );
+
+    assign fits[k] = live_i[k] && !width[k][Z0W-1];
   end
 
   assign layer = alt_q2 ? AltLayer : MainLayer;
@@ -198,5 +212,9 @@ module wac_rz_step
   // ASSERTIONS
   // ==========================================================================
   `WAC_ASSERT(RzStepKeepsLive, (live_i != '0) |-> (live_d != '0))
+
+  for (genvar k = 0; k < NumLanes; k++) begin : gen_ordered
+    `WAC_ASSERT(RzStepLiveOrdered, live_i[k] |-> mn_i[k] >= mx_i[k])
+  end
 
 endmodule

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top row44_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv row44_miter.sv
+read_slang -DSYNTHESIS --top row44_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv gold/wac_minmax_lane.sv row44_miter.sv
 prep -top row44_miter
 
 [files]

@@ -5,6 +5,7 @@ ${WAC_ROOT}/rtl/wac_ram_1r1w.sv
 ${WAC_ROOT}/rtl/macros/fakeregfile_64x64.sv
 ${WAC_ROOT}/rtl/macros/fakeregfile_128x64.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
+${WAC_ROOT}/rtl/wac_minmax_lane.sv
 ${WAC_ROOT}/rtl/wac_rphi_select.sv
 ${WAC_ROOT}/rtl/wac_rphi_cot.sv
 ${WAC_ROOT}/rtl/wac_rphi_entry.sv
