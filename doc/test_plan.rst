@@ -474,8 +474,8 @@ RTL. ``make coverage`` prints the hit count of each.
 Formal properties
 -----------------
 
-The checkers in ``dv/formal`` hold concurrent SVA properties of three units
-and are bound to them, so the same properties are proved by SymbiYosys in
+The checkers in ``dv/formal`` hold concurrent SVA properties of the units
+below and are bound to them, so the same properties are proved by SymbiYosys in
 ``make formal`` and checked by Verilator in every top-level test. An
 assumption on a unit's inputs becomes an assertion in the top-level tests,
 where the neighbouring units drive those inputs. ``make formal`` prints one
@@ -545,6 +545,35 @@ Where the RAM is cut out, the macro outputs are free inputs of the proof.
      - ``wac_event_timer``
      - full
      - prove, k = 3
+   * - a lane that takes a hit keeps the larger lead and the smaller trail,
+       and its new width is exactly mn - mx, so its sign is the live test
+     - ``wac_minmax_lane``
+     - ``Width`` 4
+     - prove, k = 3
+   * - over any sequence of skips and hits A or B, of any length, mx and mn
+       are the largest lead and the smallest trail taken, and the lane is
+       live exactly when mn - mx >= 0, an edge on mn = mx included, both as
+       the r-phi width sign and as the r-z live bit
+     - ``wac_minmax_walk``
+     - ``Width`` 4
+     - prove, k = 3
+   * - each class count in the summary equals the tracks of that class that
+       entered, dropped ones included, and a class reports min(count, Keep)
+       tracks
+     - ``wac_select``
+     - ``NumTracks`` 3, ``Keep`` 2
+     - bmc, 10 cycles
+   * - a chosen track leaves exactly when fewer than ``Keep`` tracks of its
+       class rank ahead of it (lower abs(rho), or equal abs(rho) and earlier
+       fit order), and it leaves at that place in its class
+     - ``wac_select``
+     - ``NumTracks`` 3, ``Keep`` 2
+     - bmc, 10 cycles
+   * - classes leave in the fixed order, level 3 to 0 and side 0 before
+       side 1, and abs(rho) never falls within a class
+     - ``wac_select``
+     - ``NumTracks`` 3, ``Keep`` 2
+     - bmc, 10 cycles
 
 The proofs rest on these assumptions:
 
@@ -554,6 +583,13 @@ The proofs rest on these assumptions:
   apart, and two is enough to tell the slots of neighbouring events apart.
 - The timer's ``time_i`` advances by one per cycle, and an event is
   allocated only when it is neither early nor an overrun.
+- Every lane value lies in one window of half the signed range, anywhere in
+  it. This is what keeps the minmax differences from overflowing, and
+  phi0 values in ``Phi0W`` bits meet it. An unordered hit is allowed.
+- The fitter numbers events in order, ends each one with a last beat, sends
+  no track after ``NumTracks`` classed tracks of an event, and sends nothing
+  while the selector's rank table holds a finished event. The selector is
+  never stalled.
 
 In the FIFO proof the tracked push carries a one in bit 0 and every other
 push carries zero, which keeps the RAM words cheap to solve. Any lost,
@@ -561,6 +597,26 @@ repeated or reordered entry still reaches the output at the tracked
 position for some choice of the tracked entry. The top-level tests check
 the same property on the real candidates. There the next push is tracked
 as soon as the previous tracked entry has left.
+
+The lane proof runs on ``wac_minmax_walk``, a harness that holds one
+lane's bounds and offers hits A and B at every step to two copies of
+``wac_minmax_lane``, the module that ``wac_rphi_stage`` and
+``wac_rz_step`` use for every lane. The step properties are bound to every
+lane of both views in the top-level tests. The walk properties follow from
+them by induction, so they hold for six layers and for any other number.
+The same walk also closes at ``Width`` 18.
+
+The selector is too deep for induction, so its proof is bounded. The
+checker follows one event and one track of it, both picked by the solver,
+and the chosen track carries a one in phi0 where every other track carries
+zero. In the proof abs(rho) and the pT limits stay below 8, the limits are
+fixed, and the payload fields other than rho and phi0 are zero. Ten cycles
+take one event of three tracks from reset to its summary, and the cover run
+``select_reach.sby`` must reach that summary with all three tracks entered
+and the chosen one dropped. An event that waits for the readout of the
+one before it is longer than ten cycles and is checked only in the
+top-level tests. There the checker follows each event that starts while it
+follows none, and chooses the event's first track.
 
 The hit store's three event buffers and the configuration unit's bank
 switch have no formal property yet.

@@ -3,7 +3,10 @@
 
 module wac_select
   import wac_pkg::*;
-(
+#(
+    parameter int unsigned NumTracks = MaxTracks,  // classed tracks per event
+    parameter int unsigned Keep      = 8           // reported tracks per class, a power of two
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           in_valid_i,
@@ -20,11 +23,11 @@ module wac_select
   localparam int unsigned NumLevels = 4;
   localparam int unsigned LevelW = $clog2(NumLevels);
   localparam int unsigned ClassW = $clog2(NumClasses);
-  localparam int unsigned Keep = 8;  // reported tracks per class
   localparam int unsigned RankW = $clog2(Keep) + 1;  // saturates at Keep
   localparam int unsigned CountW = 6;
-  localparam int unsigned TotalW = SlotW + 1;
-  localparam int unsigned RamDepth = 2 * MaxTracks;
+  localparam int unsigned IndexW = $clog2(NumTracks);
+  localparam int unsigned TotalW = IndexW + 1;
+  localparam int unsigned RamDepth = 2 * NumTracks;
 
   typedef logic [FitW-1:0] key_t;  // |rho|
   typedef logic [ClassW-1:0] class_t;
@@ -32,6 +35,7 @@ module wac_select
   typedef logic [$clog2(Keep)-1:0] place_t;  // rank of a kept track
   typedef logic [CountW-1:0] count_t;
   typedef logic [TotalW-1:0] total_t;
+  typedef logic [IndexW-1:0] index_t;  // fit index of a classed track
 
   // track beat without kind, class and reserved bits
   typedef struct packed {
@@ -71,12 +75,12 @@ module wac_select
     return (TotalW + 1)'(halves[0]) + (TotalW + 1)'(halves[1]);
   endfunction
 
-  function automatic slot_t encode(logic [MaxTracks-1:0] onehot);
-    slot_t index;
+  function automatic index_t encode(logic [NumTracks-1:0] onehot);
+    index_t index;
     index = '0;
-    for (int unsigned i = 0; i < MaxTracks; i++) begin
+    for (int unsigned i = 0; i < NumTracks; i++) begin
       if (onehot[i]) begin
-        index |= slot_t'(i);
+        index |= index_t'(i);
       end
     end
     return index;
@@ -118,7 +122,7 @@ module wac_select
   total_t   in_index_q;
   logic     in_bank_q;
   logic     ram_ren;
-  slot_t    ram_rslot;
+  index_t   ram_rslot;
   logic     read_bank_q;
   payload_t ram_wdata;
   payload_t ram_rdata;
@@ -140,7 +144,7 @@ module wac_select
   ) u_payload_ram (
       .clk_i  (clk_i),
       .wen_i  (in_track),
-      .waddr_i({in_bank_q, in_index_q[SlotW-1:0]}),
+      .waddr_i({in_bank_q, in_index_q[IndexW-1:0]}),
       .wdata_i(ram_wdata),
       .ren_i  (ram_ren),
       .raddr_i({read_bank_q, ram_rslot}),
@@ -204,23 +208,23 @@ module wac_select
   // A new track ranks behind every earlier track of its class with a key at
   // or below its own, and every later-ranked one moves down by one. Ranks
   // saturate at Keep, which marks a track beyond the eighth.
-  class_t [ MaxTracks-1:0] table_class_q;
-  key_t   [ MaxTracks-1:0] table_key_q;
-  rank_t  [ MaxTracks-1:0] table_rank_q;
+  class_t [ NumTracks-1:0] table_class_q;
+  key_t   [ NumTracks-1:0] table_key_q;
+  rank_t  [ NumTracks-1:0] table_rank_q;
   count_t [NumClasses-1:0] class_count_q;
   total_t                  table_total_q;  // classed tracks of the event
   logic                    table_bank_q;
   seq_t                    table_seq_q;
   logic                    table_end_q;  // event complete, waiting for readout
 
-  logic   [ MaxTracks-1:0] same_class;
-  logic   [ MaxTracks-1:0] ahead;
-  logic   [ MaxTracks-1:0] behind;
+  logic   [ NumTracks-1:0] same_class;
+  logic   [ NumTracks-1:0] ahead;
+  logic   [ NumTracks-1:0] behind;
   logic   [      TotalW:0] ahead_count;
   rank_t                   new_rank;
-  slot_t                   new_slot;
-  class_t [ MaxTracks-1:0] class_next;
-  rank_t  [ MaxTracks-1:0] rank_next;
+  index_t                  new_slot;
+  class_t [ NumTracks-1:0] class_next;
+  rank_t  [ NumTracks-1:0] rank_next;
   count_t [NumClasses-1:0] count_next;
   total_t                  total_next;
   seq_t                    seq_next;
@@ -228,19 +232,19 @@ module wac_select
   logic                    class_full;
 
   always_comb begin
-    for (int unsigned i = 0; i < MaxTracks; i++) begin
+    for (int unsigned i = 0; i < NumTracks; i++) begin
       same_class[i] = total_t'(i) < table_total_q && table_class_q[i] == beat_class_q;
       ahead[i] = same_class[i] && table_key_q[i] <= beat_key_q;
       behind[i] = same_class[i] && !ahead[i];
     end
 
-    ahead_count = count_ones(ahead);
+    ahead_count = count_ones(MaxTracks'(ahead));
     new_rank    = (ahead_count >= (TotalW + 1)'(Keep)) ? rank_t'(Keep) : rank_t'(ahead_count);
-    new_slot    = table_total_q[SlotW-1:0];
+    new_slot    = table_total_q[IndexW-1:0];
 
     class_next  = table_class_q;
     rank_next   = table_rank_q;
-    for (int unsigned i = 0; i < MaxTracks; i++) begin
+    for (int unsigned i = 0; i < NumTracks; i++) begin
       if (beat_insert_q && behind[i] && table_rank_q[i] != rank_t'(Keep)) begin
         rank_next[i] = table_rank_q[i] + 1'b1;
       end
@@ -283,9 +287,9 @@ module wac_select
   } read_state_e;
 
   read_state_e                  read_state_q;
-  class_t      [ MaxTracks-1:0] read_class_q;
-  place_t      [ MaxTracks-1:0] read_rank_q;
-  logic        [ MaxTracks-1:0] read_kept_q;
+  class_t      [ NumTracks-1:0] read_class_q;
+  place_t      [ NumTracks-1:0] read_rank_q;
+  logic        [ NumTracks-1:0] read_kept_q;
   count_t      [NumClasses-1:0] read_count_q;
   seq_t                         read_seq_q;
   class_t                       read_position_q;
@@ -336,7 +340,7 @@ module wac_select
   always_ff @(posedge clk_i) begin
     if (handover) begin
       read_class_q <= class_next;
-      for (int unsigned i = 0; i < MaxTracks; i++) begin
+      for (int unsigned i = 0; i < NumTracks; i++) begin
         read_rank_q[i] <= rank_next[i][RankW-2:0];
         read_kept_q[i] <= total_t'(i) < total_next && !rank_next[i][RankW-1];
       end
@@ -348,7 +352,7 @@ module wac_select
   // ==========================================================================
   // One track per cycle, by output position and rank. The match over the
   // readout table is one-hot and gives the fit index of the payload.
-  logic   [ MaxTracks-1:0] match;
+  logic   [ NumTracks-1:0] match;
   logic                    issue;
   class_t                  read_class;
   count_t                  read_class_count;
@@ -358,7 +362,7 @@ module wac_select
 
   always_comb begin
     read_class = position_class(read_position_q);
-    for (int unsigned i = 0; i < MaxTracks; i++) begin
+    for (int unsigned i = 0; i < NumTracks; i++) begin
       match[i] = read_kept_q[i] && read_class_q[i] == read_class && read_rank_q[i] == read_place_q;
     end
 
@@ -493,11 +497,11 @@ module wac_select
   logic   in_open_q;  // a beat of the event arrived before its last
   slot_t  in_order_q;
   seq_t   in_seq_q;
-  slot_t  out_slot_q;
+  index_t out_slot_q;
   logic   out_seen_q;  // a track of the current readout left
   class_t out_position_q;
   key_t   out_key_q;
-  slot_t  out_prev_slot_q;
+  index_t out_prev_slot_q;
   seq_t   out_seq_q;
   logic   summary_seen_q;
   seq_t   summary_seq_q;
@@ -565,7 +569,7 @@ module wac_select
   `WAC_ASSERT(EmptyIsLast, in_valid_i && in_i.empty |-> in_i.last)
   `WAC_ASSERT(OneSeqPerEvent, in_valid_i && in_open_q |-> in_i.seq == in_seq_q)
   `WAC_ASSERT(FitOrderRises, in_valid_i && !in_i.empty && in_open_q |-> in_i.order > in_order_q)
-  `WAC_ASSERT(AtMostMaxTracks, in_track |-> in_index_q < total_t'(MaxTracks))
+  `WAC_ASSERT(AtMostMaxTracks, in_track |-> in_index_q < total_t'(NumTracks))
   `WAC_ASSERT_NEVER(BeatWhileHeld, beat_valid_q && table_end_q)
   `WAC_ASSERT(SlotIsTotal, beat_insert_q |-> beat_index_q == table_total_q)
   `WAC_ASSERT(BankFollows, beat_insert_q |-> beat_bank_q == table_bank_q)
@@ -599,7 +603,7 @@ module wac_select
 
   `WAC_COVER(EventHeld, table_end_q && !read_free)
   `WAC_COVER(HandoverAtSummary, handover && read_state_q == ReadSummary)
-  `WAC_COVER(FullReadout, summary_o.valid && sent_q == total_t'(MaxTracks))
+  `WAC_COVER(FullReadout, summary_o.valid && sent_q == total_t'(NumTracks))
   `WAC_COVER(ClassCut, flag_o.valid)
   `WAC_COVER(EmptyEvent, summary_o.valid && summary_o.class_count == '0)
   // verilog_format: on

@@ -3,3 +3,4 @@ ${WAC_ROOT}/dv/formal/wac_cand_fifo_props.sv
 ${WAC_ROOT}/dv/formal/wac_out_sched_props.sv
 ${WAC_ROOT}/dv/formal/wac_event_timer_props.sv
 ${WAC_ROOT}/dv/formal/wac_minmax_lane_props.sv
+${WAC_ROOT}/dv/formal/wac_select_props.sv
