@@ -138,10 +138,9 @@ module wac_rz_step
   // ==========================================================================
   // CYCLE 1: LANE UPDATE
   // ==========================================================================
-  // A hit that would leave no lane live is dropped, so the live test must
-  // come from the width of the lane module and not from the bounds behind it.
-  // The width is exact in Z0W bits, because a live lane lies inside the
-  // luminous window and a dead one stays dead.
+  // A lane stays live when the sign of its new width is clear. The width
+  // cannot wrap in Z0W bits for a live lane, because its bounds lie inside
+  // the luminous window with mn >= mx, and a dead lane stays dead anyway.
   logic   [NumLanes-1:0] raise;
   logic   [NumLanes-1:0] lower;
   z0_t    [NumLanes-1:0] width;
