@@ -159,6 +159,13 @@ grid point, a seed that passed the seed generator always has a live lane
 there. The drop at r-phi entry, which spends the seed step and counts in
 counter 22, is reached only with other tables.
 
+Both minmax views update a lane with the same module, ``wac_minmax_lane``.
+It compares the hit's edges with the lane bounds and picks the new width
+mn - mx from four differences formed beside the compares. r-phi keeps that
+width for the ranking and reads liveness from its sign. r-z ANDs the same
+sign into the lane's live bit, which is exact because a live lane always
+has mn >= mx inside the luminous window.
+
 Stores
 ------
 
