@@ -20,10 +20,12 @@
     localparam int  EdgeGuard = 8;
     localparam int  MaxTries = 40;
     localparam real Reach = 0.16;  // rad past the sector edges for phi0, enough down to 2 GeV
-    localparam real NoisePerLayer = 3.0;
-    localparam int  TracksPerEvent = 4;
     localparam bit [20:0] CutFlags = 21'h123;  // seed_cut, cand_cut, kept_cut and sel_cut
+    localparam bit [20:0] SeedCutFlag = 21'h100;
 
+    real          noise_per_layer = 3.0;
+    int           tracks_per_event = 4;
+    bit           cuts_measured;  // cut flags are part of the operating point, not a stimulus fault
     real          cot_limit = CotMax;
     real          z0_limit = Z0MaxMm;
     bit           flat_curvature;  // q/pT uniform, else pT uniform
@@ -36,7 +38,7 @@
     endfunction
 
     virtual function void configure();
-      env.detector.noise_per_layer = NoisePerLayer;
+      env.detector.noise_per_layer = noise_per_layer;
       env.detector.neighbor_noise = 1;
       traffic.stall_pct = 5;
     endfunction
@@ -154,21 +156,32 @@
                (rx_event == null) ? 21'h0 : rx_event.flags());
     endfunction
 
-    // A cut flag would make a track's result depend on the other tracks of
-    // its event, so the packing must never raise one.
+    function bit has_flags(wac_sent_event record, bit [20:0] mask);
+      wac_rx_event rx_event = header_of(record);
+      return rx_event != null && (rx_event.flags() & mask) != 0;
+    endfunction
+
+    // At the lower occupancy a cut flag would make a track's result depend
+    // on the other tracks of its event, so the packing must never raise one.
+    // At the busier points the seed budget runs out on noise, and the cuts
+    // are measured with the efficiency instead.
     task run_events();
       int cut_events = 0;
+      int seed_cut_events = 0;
       env.max_cycles = env.cycle + longint'(num_events + 16) * period + 4 * Latency;
       min_events = num_events;
       env.drain();
       check_all_released(1);
       for (int i = 1; i < env.sent.size(); i++) begin
-        wac_rx_event rx_event = header_of(env.sent[i]);
-        if (rx_event != null && (rx_event.flags() & CutFlags) != 0) cut_events++;
+        cut_events += int'(has_flags(env.sent[i], CutFlags));
+        seed_cut_events += int'(has_flags(env.sent[i], SeedCutFlag));
       end
       $display("INFO %s: %0d of %0d events with seed_cut, cand_cut, kept_cut or sel_cut", name,
                cut_events, num_events);
-      check(cut_events == 0, $sformatf("stimulus: %0d events with a cut flag", cut_events));
+      if (cuts_measured)
+        $display("INFO %s: seed_cut in %0.2f%% of events (%0d of %0d)", name,
+                 100.0 * real'(seed_cut_events) / real'(num_events), seed_cut_events, num_events);
+      else check(cut_events == 0, $sformatf("stimulus: %0d events with a cut flag", cut_events));
     endtask
   endclass
 
@@ -206,7 +219,7 @@
         wac_gen_event ev = blank_event(next_tag);
         wac_eff_track event_tracks[$];
         placed.delete();
-        for (int k = 0; k < TracksPerEvent; k++) begin
+        for (int k = 0; k < tracks_per_event; k++) begin
           int           missing = one_missing ? next_missing : -1;
           wac_eff_track track = place_track(ev, PtThreshold, PtHigh, missing);
           if (track == null) continue;
@@ -235,8 +248,9 @@
       end
       if (one_missing)
         for (int layer = 0; layer < NumLayers; layer++)
-          $display("INFO %s: layer %0d missing, %0d of %0d tracks found", name, layer,
-                   layer_hits[layer], layer_total[layer]);
+          $display("INFO %s: layer %0d missing, %0d of %0d tracks found (%0.3f%%)", name, layer,
+                   layer_hits[layer], layer_total[layer],
+                   100.0 * real'(layer_hits[layer]) / real'(layer_total[layer]));
       efficiency = real'(hits) / real'(total);
       $display("INFO %s: efficiency %0.3f%% (%0d of %0d tracks, %0d events), target %0.1f%%", name,
                100.0 * efficiency, hits, total, num_events, 100.0 * min_efficiency);
@@ -245,6 +259,74 @@
       check(efficiency >= min_efficiency,
             $sformatf("efficiency %0.3f%% (%0d of %0d tracks) below %0.1f%%", 100.0 * efficiency,
                       hits, total, 100.0 * min_efficiency));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // NOISE SCAN
+  // ==========================================================================
+  // Five tracks per event with all layers hit, as in the busy efficiency
+  // test, at each noise level in turn. The scan has no target of its own.
+  class wac_test_noise_scan extends wac_test_efficiency;
+    localparam int NumLevels = 4;
+    localparam int PerLevel = 2000;  // counted tracks per noise level
+
+    real noise_levels[NumLevels] = '{3.0, 8.0, 16.0, 32.0};
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      tracks_per_event = 5;
+      cuts_measured = 1;
+    endfunction
+
+    virtual task body();
+      int total[NumLevels] = '{default: 0};
+      int hits[NumLevels] = '{default: 0};
+      int events[NumLevels] = '{default: 0};
+      int seed_cuts[NumLevels] = '{default: 0};
+      int level_of_event[$];  // noise level of env.sent[i + 1]
+
+      setup();
+      for (int level = 0; level < NumLevels; level++) begin
+        int counted = 0;
+        env.detector.noise_per_layer = noise_levels[level];
+        while (counted < PerLevel) begin
+          wac_gen_event ev = blank_event(next_tag);
+          wac_eff_track event_tracks[$];
+          placed.delete();
+          for (int k = 0; k < tracks_per_event; k++) begin
+            wac_eff_track track = place_track(ev, PtThreshold, PtHigh, -1);
+            if (track == null) continue;
+            track.group = level;
+            event_tracks.push_back(track);
+          end
+          counted += send_tracks(ev, event_tracks);
+          level_of_event.push_back(level);
+        end
+      end
+      run_events();
+
+      // EFFICIENCY AND SEED_CUT PER LEVEL
+      foreach (tracks[i]) begin
+        if (!tracks[i].counted) continue;
+        total[tracks[i].group]++;
+        hits[tracks[i].group] += int'(found(tracks[i]));
+      end
+      foreach (level_of_event[i]) begin
+        events[level_of_event[i]]++;
+        seed_cuts[level_of_event[i]] += int'(has_flags(env.sent[i+1], SeedCutFlag));
+      end
+      for (int level = 0; level < NumLevels; level++) begin
+        if (total[level] < PerLevel) begin
+          fail($sformatf("stimulus: %0d tracks at noise %0.1f, expected %0d", total[level],
+                         noise_levels[level], PerLevel));
+          continue;
+        end
+        $display("INFO %s: noise %0.1f per layer, efficiency %0.3f%% (%0d of %0d tracks), seed_cut %0.3f%% (%0d of %0d events)",
+                 name, noise_levels[level], 100.0 * real'(hits[level]) / real'(total[level]),
+                 hits[level], total[level], 100.0 * real'(seed_cuts[level]) / real'(events[level]),
+                 seed_cuts[level], events[level]);
+      end
     endtask
   endclass
 
@@ -371,7 +453,7 @@
         wac_gen_event ev = blank_event(next_tag);
         wac_eff_track event_tracks[$];
         placed.delete();
-        for (int k = 0; k < TracksPerEvent; k++) begin
+        for (int k = 0; k < tracks_per_event; k++) begin
           wac_eff_track track;
           int           group;
           int           missing;
@@ -436,6 +518,21 @@
         wac_test_efficiency test = new(name, vif, seed);
         test.one_missing = 1;
         test.min_efficiency = 0.99;
+        return test;
+      end
+      "efficiency_all_layers_busy", "efficiency_one_missing_busy": begin
+        wac_test_efficiency test = new(name, vif, seed);
+        test.noise_per_layer = 8.0;
+        test.tracks_per_event = 5;
+        test.cuts_measured = 1;
+        if (name == "efficiency_one_missing_busy") begin
+          test.one_missing = 1;
+          test.min_efficiency = 0.99;
+        end
+        return test;
+      end
+      "efficiency_noise_scan": begin
+        wac_test_noise_scan test = new(name, vif, seed);
         return test;
       end
       "turn_on_measured": begin
