@@ -55,6 +55,14 @@ Top-level tests
        layer in turn (at least 99 %). A track is found when the output of
        its event holds a track beat whose phi0 is within 400 phi units of
        the true phi0
+   * - ``efficiency_all_layers_busy``, ``efficiency_one_missing_busy``
+     - the same two measurements and targets with five tracks and a mean of
+       eight noise clusters per layer per event. The one-missing test prints
+       the efficiency for each missing layer, layer 5 among them
+   * - ``efficiency_noise_scan``
+     - efficiency with all six layers hit and the fraction of events with
+       ``seed_cut``, at a mean of 3, 8, 16 and 32 noise clusters per layer,
+       2,000 tracks per level. It has no target
    * - ``turn_on_measured``
      - the fraction found in each bin of ``turn_on.csv`` from 2 to 4 GeV,
        1,000 tracks per bin with all six layers and 1,000 with one layer
@@ -164,6 +172,17 @@ one track. An event with ``seed_cut``, ``cand_cut``, ``kept_cut`` or
 ``sel_cut`` fails the stimulus, because its result would then depend on the
 other tracks. z0 is Gaussian (50 mm) inside the luminous region, and
 cot(theta) is uniform inside the grid and the barrel.
+
+The busy tests and the noise scan place five tracks per event the same way.
+At these occupancies the seed budget can end on noise anchors, so a cut flag
+is part of the measurement and does not fail the stimulus. Each busy test
+prints the fraction of its events with ``seed_cut``. The scan prints one line
+per noise level in this form::
+
+   INFO efficiency_noise_scan: noise 8.0 per layer, efficiency 90.705% (1815 of 2001 tracks), seed_cut 88.148% (357 of 405 events)
+
+The scan fails when a level has fewer than 2,000 counted tracks, and like
+every test on a model mismatch or a missing release.
 
 - The efficiency tests draw 1/pT uniform from 1/100 to 1/3 per GeV, with
   either charge, so every curvature point gets about as many tracks.
