@@ -10,7 +10,7 @@ TOP       := wac_top
 RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
-        mutants mutants-ci synth synth-unit pnr coverage formal clean
+        mutants mutants-ci synth synth-unit pnr coverage formal formal-long clean
 
 all: lint elab test
 
@@ -95,6 +95,10 @@ coverage:
 # Every proof in dv/formal must end in PASS, one line per proof.
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
+
+# Proofs that take too long for CI (outside CI).
+formal-long:
+	FORMAL_DIR=dv/formal/long bash dv/formal/run.sh $(BUILD)/formal-long
 
 clean:
 	rm -rf $(BUILD)

@@ -10,9 +10,11 @@ if ! command -v sby >/dev/null; then
   exit 1
 fi
 
+# FORMAL_DIR picks another folder of proofs, such as dv/formal/long
+proofs="$(cd "${FORMAL_DIR:-$root/dv/formal}" && pwd)"
 status=0
 found=0
-for proof in "$root"/dv/formal/*.sby; do
+for proof in "$proofs"/*.sby; do
   [ -e "$proof" ] || continue
   found=1
   name="$(basename "${proof%.sby}")"
@@ -20,7 +22,7 @@ for proof in "$root"/dv/formal/*.sby; do
   depth="$(awk '$1 == "depth" { print $2; exit }' "$proof")"
   start=$(date +%s)
   # sby resolves the [files] paths from the folder it runs in
-  (cd "$root/dv/formal" && timeout 900 sby -f -d "$build/$name" "$name.sby") > "$build/$name.log" 2>&1
+  (cd "$proofs" && timeout 900 sby -f -d "$build/$name" "$name.sby") > "$build/$name.log" 2>&1
   seconds=$(( $(date +%s) - start ))
   if grep -q "DONE (PASS, rc=0)" "$build/$name.log"; then
     result=PASS
@@ -32,7 +34,7 @@ for proof in "$root"/dv/formal/*.sby; do
 done
 
 if [ "$found" = 0 ]; then
-  echo "FAIL formal: no proof in $root/dv/formal"
+  echo "FAIL formal: no proof in $proofs"
   exit 1
 fi
 exit $status
