@@ -474,8 +474,8 @@ RTL. ``make coverage`` prints the hit count of each.
 Formal properties
 -----------------
 
-The checkers in ``dv/formal`` hold concurrent SVA properties of three units
-and are bound to them, so the same properties are proved by SymbiYosys in
+The checkers in ``dv/formal`` hold concurrent SVA properties of the units
+below and are bound to them, so the same properties are proved by SymbiYosys in
 ``make formal`` and checked by Verilator in every top-level test. An
 assumption on a unit's inputs becomes an assertion in the top-level tests,
 where the neighbouring units drive those inputs. ``make formal`` prints one
@@ -545,6 +545,46 @@ Where the RAM is cut out, the macro outputs are free inputs of the proof.
      - ``wac_event_timer``
      - full
      - prove, k = 3
+   * - release strobes are never in two cycles in a row, and every event in
+       flight marks its bank busy
+     - ``wac_event_timer``
+     - full
+     - prove, k = 3
+   * - an allocated entry takes the event's seq, t0, bank and hit-store
+       buffer and keeps them until its release match, which gives a release
+       strobe with that seq and t0 in the next cycle. seq advances by one per
+       accepted event
+     - ``wac_event_timer``
+     - full
+     - prove, k = 3 (``make formal-long``), not yet closed
+   * - an event opens a hit-store buffer only when every event in flight on
+       that buffer has ended its reads (s + 176), and the index strobe of a
+       buffer comes at s + 88 of the event that owns it
+     - ``wac_event_timer``
+     - full
+     - prove, k = 3 (``make formal-long``), not yet closed
+   * - a buffer is unsealed from its open to its index strobe, sealed from
+       then on, and ready for reads from eight cycles after the strobe until
+       its next open
+     - ``wac_bin_index``
+     - bin counts cut out
+     - prove, k = 3
+   * - a table or fit RAM write never reaches a bank that an event in flight
+       was framed under, nor the bank of an event in its t0 cycle or the
+       cycle after, and a ``TBL_DATA`` write to a busy bank answers PSLVERR
+     - ``wac_config`` with the ingest's enable and bank register
+     - tables and fit RAMs cut out
+     - prove, k = 3
+   * - the active bank changes exactly at the end of a switch access. An
+       event whose t0 is the switch cycle keeps the old bank, and an event
+       one cycle later takes the new one
+     - ``wac_config`` with the ingest's enable and bank register
+     - tables and fit RAMs cut out
+     - prove, k = 3
+   * - a bank's table outputs change only after a table write to that bank
+     - ``wac_config``
+     - full, fit RAMs cut out
+     - prove, k = 3 (``make formal-long``), not yet closed
 
 The proofs rest on these assumptions:
 
@@ -554,6 +594,17 @@ The proofs rest on these assumptions:
   apart, and two is enough to tell the slots of neighbouring events apart.
 - The timer's ``time_i`` advances by one per cycle, and an event is
   allocated only when it is neither early nor an overrun.
+- The bin index sees each buffer opened, then indexed once, then opened
+  again at least 88 cycles after its index strobe. Index strobes are at
+  least nine cycles apart, and a buffer is never opened and indexed in the
+  same cycle.
+- An APB access phase always follows its own setup phase, which holds
+  because PREADY is high out of reset. The fitter reads fit constants only
+  from a busy bank.
+- The framer opens an event only while the registered enable is set, and
+  the event takes the registered active bank. The bank-switch proof models
+  this register of ``wac_ingest`` in its wrapper, and the checker asserts
+  it on the real ingest in the top-level tests.
 
 In the FIFO proof the tracked push carries a one in bit 0 and every other
 push carries zero, which keeps the RAM words cheap to solve. Any lost,
@@ -562,8 +613,77 @@ position for some choice of the tracked entry. The top-level tests check
 the same property on the real candidates. There the next push is tracked
 as soon as the previous tracked entry has left.
 
-The hit store's three event buffers and the configuration unit's bank
-switch have no formal property yet.
+``make formal-long`` runs the proofs in ``dv/formal/long``, which take
+several minutes each and stay outside CI. The table proof spends most of its
+time elaborating the flop tables, and the event-order proof needs the
+timer's pairwise invariants at every step. Neither has closed yet. The
+table proof ran out of its 15 minutes on a loaded machine, so until they
+close their properties are checked only by the bound checkers in the
+top-level tests.
+
+Fixed latency
+~~~~~~~~~~~~~
+
+The end-to-end rule (the header of every accepted event is presented at
+t0 + 384 or the event is counted lost in its slot, and headers leave in
+sequence order) is the composition of the timer and output scheduler
+proofs. ``release_o`` of the timer drives ``release_i`` of the output
+scheduler directly in ``wac_top``, with the same clock and reset.
+
+- Timer. An event accepted at t0 stays in flight until its release match
+  (``EntryHeldToRelease``), and every release strobe comes at t0 + 382 of
+  the descriptor it carries (``ReleaseAtOffset``). That the entry keeps its
+  seq and t0 and that its match gives the strobe with them (``EntryOpened``,
+  ``SeqCounts``, ``EntryKept``, ``EntryReleased``) is in the event-order
+  proof, which has not closed yet.
+- Output scheduler. A release strobe gives, two cycles later at t0 + 384,
+  either a header with the strobe's seq taken in its slot or exactly one
+  lost count, and a lost count appears only next to a slot
+  (``SlotStartOrLost``, ``LostOnlyNearSlot``).
+- The scheduler's only assumption on the timer, ``ReleasesApart``, is the
+  timer's assertion ``ReleaseOneCycle`` on the same wire. The timer's own
+  assumptions (``TimeSteps``, ``AllocOnVerdict``) are properties of
+  ``wac_ingest``, which the top-level tests check together with the RTL
+  assertion ``AllocEarly``.
+
+Sequence order follows from these. Seqs are given in allocation order, an
+allocation takes t0 from the advancing ``time_i``, and the release strobe
+comes at the fixed offset t0 + 382. Release strobes, and so the slots,
+therefore come in seq order, and each slot shows its own seq or counts a
+loss. The top-level tests check the order directly with the scoreboard.
+
+Hit-store buffers
+~~~~~~~~~~~~~~~~~
+
+A hit-store buffer is owned by its event from t0 to the end of its reads
+at s + 176 (S_SEED + 80). The event-order proof states that a new event gets
+a buffer only when every event in flight on it has ended its reads
+(``OpenAfterReads``), so a buffer is never handed to two events that still
+use it, and that the index strobe of a buffer comes at s + 88 of its owner.
+With the open strobe one cycle after the allocation and starts at least 64
+cycles apart, these give the strobe rules that the bin index proof
+assumes. The bound checkers assert those rules on the real strobes of all
+six layers in every top-level test. The bin index proof then shows that the
+buffer is ready from s + 96 until its next open, which covers every read
+from S_SEED to s + 176.
+
+Hit writes are ruled out while a buffer is readable by the RTL assertions
+``CountAfterSeal`` (bin counts) and ``WriteAfterSeal`` (bank writes), which
+run in simulation only. The write queues drain after the index strobe
+within the eight cycles of the index build, and no proof covers that bound
+yet.
+
+Bank switch
+~~~~~~~~~~~
+
+An event is framed under the bank that was active in its t0 cycle, because
+the ingest registers ``active_bank_o`` together with the link words. The
+configuration proof shows that the active bank changes in the cycle after
+the switch access, so an event whose t0 is the switch cycle keeps the old
+bank. The timer proof shows that every event in flight holds its bank busy
+(``EntryBankBusy``), and the configuration proof shows that no table or fit
+RAM write reaches a busy bank, nor the bank of an event in its t0 cycle or
+its allocation cycle, before the busy flag rises.
 
 Planned cases
 -------------
