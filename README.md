@@ -229,9 +229,9 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
   proof ran out of its 15 minutes on a loaded machine). That no hit is
   written into a buffer while it is readable is checked only in simulation,
   by the assertions `CountAfterSeal` and `WriteAfterSeal`. The candidate
-  FIFO's order proof is bounded at depth 10, because read_slang cannot name the RAM contents that
-  an induction needs. read_slang accepts only boolean properties with
-  `$past`, so every property is written that way.
+  FIFO's order proof is bounded at depth 10, because read_slang cannot name
+  the RAM contents that an induction needs. read_slang accepts only boolean
+  properties with `$past`, so every property is written that way.
 - The cover point `LostNoBuffer` cannot be reached with legal input (see the
   interface note, "Output"). It is listed in `dv/tests/known_failures.txt`.
 - Branch coverage counts points from time zero. Seven arms are hit only by
