@@ -556,13 +556,13 @@ Where the RAM is cut out, the macro outputs are free inputs of the proof.
        accepted event
      - ``wac_event_timer``
      - full
-     - prove, k = 3 (``make formal-long``), not yet closed
+     - prove, k = 3 (``make formal-long``)
    * - an event opens a hit-store buffer only when every event in flight on
        that buffer has ended its reads (s + 176), and the index strobe of a
        buffer comes at s + 88 of the event that owns it
      - ``wac_event_timer``
      - full
-     - prove, k = 3 (``make formal-long``), not yet closed
+     - prove, k = 3 (``make formal-long``)
    * - a buffer is unsealed from its open to its index strobe, sealed from
        then on, and ready for reads from eight cycles after the strobe until
        its next open
@@ -598,8 +598,8 @@ The proofs rest on these assumptions:
   again at least 88 cycles after its index strobe. Index strobes are at
   least nine cycles apart, and a buffer is never opened and indexed in the
   same cycle.
-- An APB access phase always follows its own setup phase, which holds
-  because PREADY is high out of reset. The fitter reads fit constants only
+- An APB access phase follows its own setup phase, or an access phase
+  that waited through reset, because PREADY is the synchronized reset. The fitter reads fit constants only
   from a busy bank.
 - The framer opens an event only while the registered enable is set, and
   the event takes the registered active bank. The bank-switch proof models
@@ -616,10 +616,10 @@ as soon as the previous tracked entry has left.
 ``make formal-long`` runs the proofs in ``dv/formal/long``, which take
 several minutes each and stay outside CI. The table proof spends most of its
 time elaborating the flop tables, and the event-order proof needs the
-timer's pairwise invariants at every step. Neither has closed yet. The
-table proof ran out of its 15 minutes on a loaded machine, so until they
-close their properties are checked only by the bound checkers in the
-top-level tests.
+timer's pairwise invariants at every step. The event-order proof closed
+(about 4.5 minutes of CPU time). The table proof ran out of its 15 minutes
+on a loaded machine, so until it closes ``TablesHeld`` is checked only by
+the bound checker in the top-level tests.
 
 Fixed latency
 ~~~~~~~~~~~~~
@@ -634,8 +634,8 @@ scheduler directly in ``wac_top``, with the same clock and reset.
   (``EntryHeldToRelease``), and every release strobe comes at t0 + 382 of
   the descriptor it carries (``ReleaseAtOffset``). That the entry keeps its
   seq and t0 and that its match gives the strobe with them (``EntryOpened``,
-  ``SeqCounts``, ``EntryKept``, ``EntryReleased``) is in the event-order
-  proof, which has not closed yet.
+  ``SeqCounts``, ``EntryKept``, ``EntryReleased``) is proved by the
+  event-order proof.
 - Output scheduler. A release strobe gives, two cycles later at t0 + 384,
   either a header with the strobe's seq taken in its slot or exactly one
   lost count, and a lost count appears only next to a slot
@@ -656,7 +656,7 @@ Hit-store buffers
 ~~~~~~~~~~~~~~~~~
 
 A hit-store buffer is owned by its event from t0 to the end of its reads
-at s + 176 (S_SEED + 80). The event-order proof states that a new event gets
+at s + 176 (S_SEED + 80). The event-order proof shows that a new event gets
 a buffer only when every event in flight on it has ended its reads
 (``OpenAfterReads``), so a buffer is never handed to two events that still
 use it, and that the index strobe of a buffer comes at s + 88 of its owner.

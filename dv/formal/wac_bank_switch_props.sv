@@ -48,9 +48,9 @@ module wac_bank_switch_props
   // ==========================================================================
   // ENVIRONMENT
   // ==========================================================================
-  // PREADY is always high out of reset, so every access phase follows its
-  // own setup phase.
-  `WAC_REQUIRE(ApbSetupFirst, psel_i && penable_i -> $past(psel_i && !penable_i))
+  // PREADY is the synchronized reset, so an access phase follows its own
+  // setup phase or an access phase that waited through reset.
+  `WAC_REQUIRE(ApbSetupFirst, psel_i && penable_i -> $past(psel_i && (!penable_i || !rst_ni)))
   `WAC_REQUIRE(FitcReadsBusyBank, fitc_req.valid -> bank_busy[fitc_req.bank])
 
   // ==========================================================================

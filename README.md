@@ -101,7 +101,7 @@ testbenches in `dv/unit/`). Targets are those of the requirements.
 | road-read misses at the caps | below 10^-3 per layer | 0 in 751 to 2,034 roads per layer | `make test`, `road_reads_at_caps` |
 | RTL against the reference model | bit-exact | 64 of 65 top-level results pass, every beat and every counter compared; `window_shrink_close_order` is a known failure (see Known issues) | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,439 of 3,452) and 98.7 % of branches (845 of 856), every unit at 95.6 % or more; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
-| formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing, strobe offsets and release spacing (proved), hit-store buffer flags and bank switch (proved), event order, buffer hand-out and table hold in `make formal-long` (not closed yet) | `make formal` |
+| formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing, strobe offsets and release spacing (proved), hit-store buffer flags and bank switch (proved), event order and buffer hand-out (proved in `make formal-long`), table hold (`make formal-long`, not closed) | `make formal` |
 | unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 10 of 10, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
 
@@ -224,14 +224,15 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
   were fixed. The fitter synthesized alone on the tree before met the clock
   with 165 ps. `make pnr` has not been run.
 - The hit-store buffer proof covers the bin index's sealed and ready
-  flags. The timer's buffer hand-out, the event order and the table hold
-  are in `make formal-long`, outside CI, and have not closed yet (the table
-  proof ran out of its 15 minutes on a loaded machine). That no hit is
-  written into a buffer while it is readable is checked only in simulation,
-  by the assertions `CountAfterSeal` and `WriteAfterSeal`. The candidate
-  FIFO's order proof is bounded at depth 10, because read_slang cannot name
-  the RAM contents that an induction needs. read_slang accepts only boolean
-  properties with `$past`, so every property is written that way.
+  flags. The timer's buffer hand-out and the event order are proved in
+  `make formal-long`, outside CI (about 4.5 minutes of CPU time). The table
+  hold proof there ran out of its 15 minutes on a loaded machine. That no
+  hit is written into a buffer while it is readable is checked only in
+  simulation, by the assertions `CountAfterSeal` and `WriteAfterSeal`. The
+  candidate FIFO's order proof is bounded at depth 10, because read_slang
+  cannot name the RAM contents that an induction needs. read_slang accepts
+  only boolean properties with `$past`, so every property is written that
+  way.
 - The cover point `LostNoBuffer` cannot be reached with legal input (see the
   interface note, "Output"). It is listed in `dv/tests/known_failures.txt`.
 - Branch coverage counts points from time zero. Seven arms are hit only by
