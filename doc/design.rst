@@ -121,10 +121,10 @@ seed step. Three intervals meet when each two of them meet, so the test
 needs no max or min over the 32 points. For every point t we compare:
 
 - R[a][t] with A.z_hi - z0_min and A.z_lo - z0_max, once per item, in the
-  cycle before the chunk arrives;
-- R[i][t] with I.z_hi - z0_min and I.z_lo - z0_max, for each inner hit;
+  cycle before the chunk arrives
+- R[i][t] with I.z_hi - z0_min and I.z_lo - z0_max, for each inner hit
 - R[a][t] - R[i][t] with A.z_lo - I.z_hi and A.z_hi - I.z_lo, for each
-  inner hit.
+  inner hit
 
 Each pair of the engines keeps R[a][t] - R[i][t] of both banks in flops,
 clamped to 14 bits. A hit difference lies within 4095 of zero, so the clamp

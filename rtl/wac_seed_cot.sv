@@ -27,8 +27,8 @@ module wac_seed_cot
   typedef logic signed [SpreadW-1:0] spread_t;
   typedef logic signed [ConstW:0] wide_t;
 
-  // Every z difference lies within +-4095, so clamping the spread to +-8192
-  // changes no compare against one, and the narrow value is what we store.
+  // The spread is clamped to 14 bits before it is stored. Every z difference
+  // it is compared with lies within 4095 of zero, so no compare changes.
   localparam spread_t SpreadMax = spread_t'(2 ** (SpreadW - 1) - 1);
   localparam spread_t SpreadMin = spread_t'(-(2 ** (SpreadW - 1)));
 
@@ -62,20 +62,21 @@ module wac_seed_cot
   // ==========================================================================
   // SPREAD CONSTANTS
   // ==========================================================================
-  // R[a][t] - R[i][t] for both banks, registered so that the compare stage
-  // sees a flop and not a subtractor behind the table mux. A table write
-  // reaches them one cycle later, long before an event of that bank seeds.
+  // R[a][t] - R[i][t] of both banks is registered, so that the compare stage
+  // sees a flop and not a subtractor behind the bank mux. A table write
+  // reaches it one cycle later, long before an event framed after the write
+  // starts seeding.
   spread_t [NumBanksCfg-1:0][NumGrid-1:0] spread_q;
 
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
       for (int point = 0; point < NumGrid; point++) begin
-        spread_q[bank][point] <= clamp_spread(
-            extend_const(
-                rz_i[bank][AnchorLayer][point]
-            ) - extend_const(
-                rz_i[bank][InnerLayer][point])
-        );
+        wide_t anchor_const;
+        wide_t inner_const;
+
+        anchor_const = extend_const(rz_i[bank][AnchorLayer][point]);
+        inner_const  = extend_const(rz_i[bank][InnerLayer][point]);
+        spread_q[bank][point] <= clamp_spread(anchor_const - inner_const);
       end
     end
   end

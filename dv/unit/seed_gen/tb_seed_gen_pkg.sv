@@ -266,13 +266,12 @@ package tb_seed_gen_pkg;
       end
     endfunction
 
-    function void add_track(int phi0, real point, int half_width, bit [NumLayers-1:0] layers,
-                            int z0 = 0, real cot_point = 15.5);
+    // Tracks run at cot(theta) = 0 from z0 = 0, with the default hit z extent
+    function void add_track(int phi0, real point, int half_width, bit [NumLayers-1:0] layers);
       for (int layer = 0; layer < NumLayers; layer++) begin
         if (layers[layer]) begin
           int centre = phi0 + bend(layer, point);
-          int z_mid = z0 + int'($floor(1000.0 * radius(layer) * cot_grid(cot_point) + 0.5));
-          home_hits[layer].push_back(make_hit(centre - half_width, 2 * half_width, z_mid));
+          home_hits[layer].push_back(make_hit(centre - half_width, 2 * half_width));
         end
       end
     endfunction
@@ -425,10 +424,10 @@ package tb_seed_gen_pkg;
                    addr < start[pair] + 4 * item + 4 && addr < stop[pair]; addr++) begin
                 seed_t found = '0;
                 hit_t  inner_hit = store[buffer][inner_of(pair)][addr];
-                if (bound_seed(anchor_hit, inner_hit, bank, pair, found)
-                    && cot_points(inner_hit, anchor_hit, bank, pair) == 0) begin
+                bit    curved = bound_seed(anchor_hit, inner_hit, bank, pair, found);
+                if (curved && cot_points(inner_hit, anchor_hit, bank, pair) == 0) begin
                   entry.no_cot++;
-                end else if (bound_seed(anchor_hit, inner_hit, bank, pair, found)) begin
+                end else if (curved) begin
                   found.seq         = desc.seq;
                   found.buffer      = desc.buffer;
                   found.bank        = desc.bank;
