@@ -95,10 +95,6 @@ module tb_dedupe;
 
   int next_seq;
 
-  // The model's flags start at header bit 25, one above late_cand.
-  function automatic evt_flags_t header_flags(model_flags_t flags);
-    return evt_flags_t'({flags, 1'b0});
-  endfunction
 
   // The model runs when the event is built, so a test can check its intent.
   function automatic dedupe_event new_event(int buffer, int bank, wac_track cands[$]);
@@ -112,7 +108,7 @@ module tb_dedupe;
     foreach (cands[i]) void'(ev.expected.dedupe(cands[i]));
     want_kept_cut += longint'(ev.expected.counts[CntKeptDrop]);
     want_dup += longint'(ev.expected.counts[CntDupDrop]);
-    want_flags[ev.seq] = header_flags(ev.expected.flags);
+    want_flags[ev.seq] = evt_flags_t'(ev.expected.flags);
     return ev;
   endfunction
 
