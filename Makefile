@@ -65,12 +65,9 @@ MUTANT_CI_UNITS ?= edge_former,event_timer,ingest,hit,bin_index,out_sched,dedupe
 mutants:
 	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
 
-# Row 27 is left out because its equivalence proof does not finish in an hour.
-MUTANT_CI_SKIP ?= 27
-
 mutants-ci:
 	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-ci \
-	  --units $(MUTANT_CI_UNITS) --skip $(MUTANT_CI_SKIP) --jobs $(JOBS)
+	  --units $(MUTANT_CI_UNITS) --jobs $(JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

@@ -72,7 +72,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the files that `make test` left (`dv/coverage/`) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants-ci` | runs every mutant row except row 27 (see Known issues) |
+| `make mutants-ci` | runs every mutant row |
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
@@ -150,8 +150,9 @@ and one for every other RTL file with logic and no row. Each row runs in a
 job of its own. The top-level rows reuse the unchanged design's build through
 ccache, so only the mutated module recompiles.
 
-`make mutants-ci` (in CI) runs every row except row 27. Its run on a clean
-clone (8 cores, 1,012 s, with a synthesis run beside it) gave:
+`make mutants-ci` (in CI) runs every row. Its last full run, which still left
+out row 27, on a clean clone (8 cores, 1,012 s, with a synthesis run beside
+it) gave:
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
@@ -166,8 +167,11 @@ waived, none survived.
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
-69 are proved by eqy (SAT, depth 5), and rows 17, 44 and 55 by SymbiYosys on
-a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
+69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44 and 55 by SymbiYosys
+on a miter. Row 27 changes the lookup point only at zero, where both arms
+give zero. Its miter holds the whole entry stage with the flops split into
+single bits, so that the two copies merge everywhere but in the lookup point
+(`tools/mutants.py run --only 27`, proved in 65 s).
 
 ## Known issues
 
@@ -237,12 +241,6 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
 - The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
   at -O1, so that ccache reuses every module that a row leaves alone.
   `make test` and the unit testbench copies run with unique X values.
-- Mutant row 27's eqy proof no longer finishes against the current r-phi
-  entry stage (45,139 partitions), and a Yosys `equiv_make` flow ran 20
-  minutes without finishing. `make mutants-ci` leaves the row out
-  (`MUTANT_CI_SKIP` in the Makefile) and prints that it did. The mutation
-  (`point < 0` to `point <= 0`) only changes the lookup point at zero, where
-  both arms give zero.
 - CI was not timed on 2 cores. On 8 cores, with a synthesis run using 4 of
   them, `make test` took 13 minutes, `make formal` 2 and `make mutants-ci`
   17, about 32 minutes in all. From the CPU time of these runs, CI on 2 cores
