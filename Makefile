@@ -3,6 +3,17 @@
 export WAC_ROOT := $(abspath .)
 BUILD           ?= $(WAC_ROOT)/build
 JOBS            ?= $(shell nproc)
+export JOBS
+
+# COMPILER CACHE
+# Every Verilator build goes through one cache in the build folder, so that
+# the unit rows of make mutants-ci reuse the objects of make test.
+export OBJCACHE          := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR        := $(BUILD)/ccache
+export CCACHE_BASEDIR    := $(BUILD)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_MAXSIZE    := 4G
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 RTL_F     := rtl/wac.f
 MACROS_F  := rtl/wac_macros.f

@@ -11,7 +11,7 @@ only="${ONLY:-}"  # optional space-separated test names
 counters="${COUNTERS:-1}"  # 0 builds without the scoreboard's counter comparison
 coverage="${COVERAGE:-1}"  # 0 builds without line and cover-point coverage
 known="$root/dv/tests/known_failures.txt"
-jobs="${JOBS:-8}"
+jobs="${JOBS:-$(nproc)}"
 mkdir -p "$build/logs" "$build/coverage"
 rm -f "$build/logs/"*.log "$build/coverage/"*.dat
 selected="$build/selected.list"

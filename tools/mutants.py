@@ -193,13 +193,16 @@ def build_env(build):
     """Environment of every copy. Verilator reads the sources by relative path
     and, with module inlining, DFG and file grouping off, writes the same C++
     for every module that a row leaves alone, so ccache compiles only the
-    mutated module. Coverage is off in the copies."""
+    mutated module. Coverage is off in the top-level copies. The cache is the
+    one that make sets for the whole build folder, if any, so that the unit
+    rows start from the objects of make test."""
     if not shutil.which("ccache"):
         sys.exit("mutants: ccache not found")
     env = {key: value for key, value in os.environ.items() if key != "CCACHE_DISABLE"}
+    cache = os.environ.get("CCACHE_DIR") or str(build / "ccache")
     env.update({"WAC_ROOT": ".", "WAC_GOLD": str(ROOT), "JOBS": "1", "OBJCACHE": "ccache",
-                "COVERAGE": "0", "CCACHE_DIR": str(build / "ccache"), "CCACHE_BASEDIR": str(build),
-                "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": "2G",
+                "COVERAGE": "0", "CCACHE_DIR": cache, "CCACHE_BASEDIR": str(build),
+                "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": os.environ.get("CCACHE_MAXSIZE", "4G"),
                 "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"})
     return env
 
@@ -211,9 +214,10 @@ def copy_tree(target):
     X assignments are zero in the top-level copies. With unique values
     Verilator numbers its random temporaries across the design, so an edit in
     one module renames members of others, the precompiled header changes and
-    no file hits the cache. The unit testbenches are small enough to rebuild
-    and keep the flags of make test, because with the top-level copies' flags
-    row 40 survives in the seed generator's testbench."""
+    no file hits the cache. The unit testbenches keep every flag of make test,
+    coverage included, because with the top-level copies' flags row 40
+    survives in the seed generator's testbench, and because the same flags let
+    them reuse the objects that make test left in the cache."""
     shutil.rmtree(target, ignore_errors=True)
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
     with (target / "dv/tb/tb.f").open("a") as handle:
@@ -276,8 +280,10 @@ def run_row(row, build, env, timeout, failing):
     else:
         target.write_text("".join(lines))
         try:
+            coverage = "1" if row["test"].startswith("unit:") else "0"
             result = subprocess.run(["bash", "-c", command_of(row["test"])], cwd=copy,
-                                    capture_output=True, text=True, timeout=timeout, env=env)
+                                    capture_output=True, text=True, timeout=timeout,
+                                    env={**env, "COVERAGE": coverage})
             output = result.stdout + result.stderr
             results = test_results(output)
             named = set(row["test"][4:].split("+"))

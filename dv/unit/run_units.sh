@@ -1,9 +1,14 @@
 #!/usr/bin/env bash
 # Runs every unit testbench (dv/unit/<unit>/run.sh) and sums their results.
 set -uo pipefail
-build="${1:-build/unit}"
+build="$(mkdir -p "${1:-build/unit}" && cd "${1:-build/unit}" && pwd)"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-export WAC_ROOT="$root"
+
+# The testbenches are built from the repository root with relative source
+# paths, as the mutant copies build them, so that both hit the same ccache
+# entries.
+cd "$root"
+export WAC_ROOT=.
 passed=0
 failed=0
 shopt -s nullglob
@@ -15,7 +20,6 @@ fi
 for runner in "${runners[@]}"; do
   unit="$(basename "$(dirname "$runner")")"
   log="$build/$unit.log"
-  mkdir -p "$build"
   if ! bash "$runner" "$build/$unit" >"$log" 2>&1; then
     echo "FAIL unit_$unit: runner exited non-zero (see $log)"
     failed=$((failed + 1))
