@@ -243,14 +243,15 @@ single bits, so that the two copies merge everywhere but in the lookup point
   `make test` and the unit testbench copies run with unique X values.
 - CI was not timed in full on 2 cores. With every step pinned to two cores
   (`JOBS=2`) on a machine busy with other jobs, `make lint` took 38 s,
-  `make elab` 99 s and `make test` 70 minutes of wall time for 42 minutes of
-  CPU time. Of `make test`, the top-level testbench build took 18 minutes and
-  the four unit testbench builds 11. `make mutants-ci` was not run to the
-  end on 2 cores. From these CPU times and those of the 8-core run, CI on 2
-  cores is still above 60 minutes, against an aim of 30. Most of it goes to
-  the top-level testbench builds (one in `make test`, one of the original
-  design and a verilation per top-level row in `make mutants-ci`) and to the
-  long top-level tests that rows rerun. The unit rows of `make mutants-ci`
-  now start from the objects that `make test` left in the cache, so the
-  first duplicate-removal row took 17 s instead of 126 s
-  (`tools/mutants.py run --only 33`, one core).
+  `make elab` 99 s, `make formal` 6 minutes for 2 minutes of CPU time, and
+  `make test` 70 minutes for 42 minutes of CPU time. Of `make test`, the
+  top-level testbench build took 18 minutes and the four unit testbench
+  builds 11. `make mutants-ci` was not run to the end on 2 cores. From these
+  CPU times and those of the 8-core run, CI on 2 cores is still above 60
+  minutes, against an aim of 30. Most of it goes to the top-level testbench
+  builds (one in `make test`, one of the original design and a verilation
+  per top-level row in `make mutants-ci`) and to the long top-level tests
+  that rows rerun. The unit rows of `make mutants-ci` now start from the
+  objects that `make test` left in the cache, so the first duplicate-removal
+  row took 17 s instead of 126 s (`tools/mutants.py run --only 33`, one
+  core).
