@@ -246,12 +246,12 @@ single bits, so that the two copies merge everywhere but in the lookup point
   `make elab` 99 s, `make formal` 6 minutes for 2 minutes of CPU time, and
   `make test` 70 minutes for 42 minutes of CPU time. Of `make test`, the
   top-level testbench build took 18 minutes and the four unit testbench
-  builds 11. `make mutants-ci` was not run to the end on 2 cores. From these
-  CPU times and those of the 8-core run, CI on 2 cores is still above 60
-  minutes, against an aim of 30. Most of it goes to the top-level testbench
-  builds (one in `make test`, one of the original design and a verilation
-  per top-level row in `make mutants-ci`) and to the long top-level tests
-  that rows rerun. The unit rows of `make mutants-ci` now start from the
-  objects that `make test` left in the cache, so the first duplicate-removal
-  row took 17 s instead of 126 s (`tools/mutants.py run --only 33`, one
-  core).
+  builds 11. `make mutants-ci` was stopped after its build of the original
+  design, which took 11 minutes. From these CPU times and those of the
+  8-core run, CI on 2 cores is still above 60 minutes, against an aim of 30.
+  Most of it goes to the top-level testbench builds (one in `make test`, one
+  of the original design and a verilation per top-level row in
+  `make mutants-ci`) and to the long top-level tests that rows rerun. The
+  unit rows of `make mutants-ci` now start from the objects that `make test`
+  left in the cache, so the first duplicate-removal row took 17 s instead of
+  126 s (`tools/mutants.py run --only 33`, one core).
