@@ -73,7 +73,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the files that `make test` left (`dv/coverage/`) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
 | `make formal-long` | the slower proofs in `dv/formal/long/` (outside CI) |
-| `make mutants-ci` | runs every mutant row except row 27 (see Known issues) |
+| `make mutants-ci` | runs every mutant row |
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
@@ -151,8 +151,9 @@ and one for every other RTL file with logic and no row. Each row runs in a
 job of its own. The top-level rows reuse the unchanged design's build through
 ccache, so only the mutated module recompiles.
 
-`make mutants-ci` (in CI) runs every row except row 27. Its run on a clean
-clone (8 cores, 1,012 s, with a synthesis run beside it) gave:
+`make mutants-ci` (in CI) runs every row. Its last full run, which still left
+out row 27, on a clean clone (8 cores, 1,012 s, with a synthesis run beside
+it) gave:
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
@@ -167,8 +168,11 @@ waived, none survived.
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
-69 are proved by eqy (SAT, depth 5), and rows 17, 44 and 55 by SymbiYosys on
-a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
+69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44 and 55 by SymbiYosys
+on a miter. Row 27 changes the lookup point only at zero, where both arms
+give zero. Its miter holds the whole entry stage with the flops split into
+single bits, so that the two copies merge everywhere but in the lookup point
+(`tools/mutants.py run --only 27`, proved in 65 s).
 
 ## Known issues
 
@@ -241,14 +245,17 @@ a miter. Row 27 is left out of `make mutants-ci` (see Known issues).
 - The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
   at -O1, so that ccache reuses every module that a row leaves alone.
   `make test` and the unit testbench copies run with unique X values.
-- Mutant row 27's eqy proof no longer finishes against the current r-phi
-  entry stage (45,139 partitions), and a Yosys `equiv_make` flow ran 20
-  minutes without finishing. `make mutants-ci` leaves the row out
-  (`MUTANT_CI_SKIP` in the Makefile) and prints that it did. The mutation
-  (`point < 0` to `point <= 0`) only changes the lookup point at zero, where
-  both arms give zero.
-- CI was not timed on 2 cores. On 8 cores, with a synthesis run using 4 of
-  them, `make test` took 13 minutes, `make formal` 2 and `make mutants-ci`
-  17, about 32 minutes in all. From the CPU time of these runs, CI on 2 cores
-  is estimated at 65 to 75 minutes, most of it in `make mutants-ci`, against
-  an aim of 30.
+- CI was not timed in full on 2 cores. With every step pinned to two cores
+  (`JOBS=2`) on a machine busy with other jobs, `make lint` took 38 s,
+  `make elab` 99 s, `make formal` 6 minutes for 2 minutes of CPU time, and
+  `make test` 70 minutes for 42 minutes of CPU time. Of `make test`, the
+  top-level testbench build took 18 minutes and the four unit testbench
+  builds 11. `make mutants-ci` was stopped after its build of the original
+  design, which took 11 minutes. From these CPU times and those of the
+  8-core run, CI on 2 cores is still above 60 minutes, against an aim of 30.
+  Most of it goes to the top-level testbench builds (one in `make test`, one
+  of the original design and a verilation per top-level row in
+  `make mutants-ci`) and to the long top-level tests that rows rerun. The
+  unit rows of `make mutants-ci` now start from the objects that `make test`
+  left in the cache, so the first duplicate-removal row took 17 s instead of
+  126 s (`tools/mutants.py run --only 33`, one core).
