@@ -432,6 +432,16 @@ module wac_rz
   endfunction
 
   `WAC_ASSERT(RzReadyHigh, cand_ready_o)
+  // The lane update takes the sign of the new width as its live test, which
+  // needs mn >= mx on every live lane of a candidate.
+  for (genvar step = 0; step < NumSteps; step++) begin : gen_step_ordered
+    for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
+      `WAC_ASSERT(
+          RzStepLiveOrdered,
+          valid_q[StepStart+step] && step_live[step][k] |-> step_mn[step][k] >= step_mx[step][k])
+    end
+  end
+
   `WAC_ASSERT(RzCandHasSeeds, cand_valid_i |-> has_seed_layers(cand_i.pair, cand_i.mask))
   `WAC_ASSERT(RzOutHasSeeds, out_valid_o |-> has_seed_layers(out_o.pair, out_o.mask))
   `WAC_ASSERT(RzOutLaneOrdered, out_valid_o |-> out_o.z0_min >= out_o.z0_max)

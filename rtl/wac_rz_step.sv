@@ -212,8 +212,4 @@ module wac_rz_step
   // ==========================================================================
   `WAC_ASSERT(RzStepKeepsLive, (live_i != '0) |-> (live_d != '0))
 
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_ordered
-    `WAC_ASSERT(RzStepLiveOrdered, live_i[k] |-> mn_i[k] >= mx_i[k])
-  end
-
 endmodule
