@@ -635,6 +635,13 @@ Where the RAM is cut out, the macro outputs are free inputs of the proof.
      - ``wac_bin_index``
      - bin counts cut out
      - prove, k = 3
+   * - a kept hit is counted only while its buffer is open and never in its
+       index strobe cycle, and a bank write reaches a buffer only while it is
+       open or within seven cycles after its index strobe, so never while it
+       is ready for reads and never again before its next open
+     - ``wac_hit_layer`` with its bin index and write queues
+     - full, bin counts and order-check leads cut out
+     - prove, k = 10
    * - a table or fit RAM write never reaches a bank that an event in flight
        was framed under, nor the bank of an event in its t0 cycle or the
        cycle after, and a ``TBL_DATA`` write to a busy bank answers PSLVERR
@@ -671,6 +678,19 @@ The proofs rest on these assumptions:
   again at least 88 cycles after its index strobe. Index strobes are at
   least nine cycles apart, and a buffer is never opened and indexed in the
   same cycle.
+- The layer store sees buffers opened and indexed in turn (0, 1, 2, 0),
+  never opens a buffer that is still filling, and opens one only while at
+  most one other buffer is filling or was indexed less than 16 cycles
+  before. The timer keeps the last gap at 32 cycles or more, because the
+  index strobe of event n - 1 comes by s + 24 of event n and the open of
+  event n + 1 no earlier than s + 56.
+- Each stream into a layer store (home, left and right) sends hits of an
+  event only while its buffer is open and not in its index strobe cycle,
+  sends none after the last beat of its share, and starts the share of an
+  event only after the share of the older open event has ended. The home
+  share ends no later than the index strobe. The neighbor streams keep at
+  most eight hits per layer, as the RTL assertions ``LeftOverCap`` and
+  ``RightOverCap`` require.
 - An APB access phase follows its own setup phase, or an access phase
   that waited through reset, because PREADY is the synchronized reset. The fitter reads fit constants only
   from a busy bank.
@@ -760,11 +780,30 @@ six layers in every top-level test. The bin index proof then shows that the
 buffer is ready from s + 96 until its next open, which covers every read
 from S_SEED to s + 176.
 
-Hit writes are ruled out while a buffer is readable by the RTL assertions
-``CountAfterSeal`` (bin counts) and ``WriteAfterSeal`` (bank writes), which
-run in simulation only. The write queues drain after the index strobe
-within the eight cycles of the index build, and no proof covers that bound
-yet.
+The write proof (``hit_writes.sby``) runs on one layer store, which holds
+the order check, the write queues, the bank arbitration and the bin index.
+The RAM macros lie in the read copies outside it. The proof takes the phase
+of each buffer from the bin index checker, so both checkers are read
+together. It shows that no kept hit is counted in a buffer from its index
+strobe to its next open, which is the formal form of ``CountAfterSeal``.
+
+Bank writes can follow the strobe. A right hit waits in its queue until the
+home share of its event has ended, and the home share may end in the strobe
+cycle itself. The proof shows that every such write lands within seven
+cycles of the strobe, before the buffer is ready at eight, and that nothing
+reaches the buffer again until its next open. This covers
+``WriteAfterSeal`` and matches the budget in the design note, where the last
+hit is written by s + 96. In the top-level tests the checker also asserts
+these rules as sequences on all six layers, and the cover
+``WriteWhileSealed`` counts writes that land after the strobe.
+
+The stricter rule, that no bank write reaches a sealed buffer, does not hold
+under these assumptions. In the counterexample buffer 1 is opened, a right
+hit with j = 0 arrives for it in the next cycle and queues, and the last
+beat of the home share comes together with the index strobe of buffer 1.
+The right hit is then written to bank 0 of buffer 1 in the cycle after the
+strobe, while the buffer is sealed. The bin counts are already complete at
+that point, so the index is not affected.
 
 Bank switch
 ~~~~~~~~~~~

@@ -7,3 +7,4 @@ ${WAC_ROOT}/dv/formal/wac_select_props.sv
 ${WAC_ROOT}/dv/formal/wac_event_order_props.sv
 ${WAC_ROOT}/dv/formal/wac_hit_buffers_props.sv
 ${WAC_ROOT}/dv/formal/wac_bank_switch_props.sv
+${WAC_ROOT}/dv/formal/wac_hit_writes_props.sv
