@@ -791,10 +791,10 @@ Bank writes can follow the strobe. A right hit waits in its queue until the
 home share of its event has ended, and the home share may end in the strobe
 cycle itself. The proof shows that every such write lands within seven
 cycles of the strobe, before the buffer is ready at eight, and that nothing
-reaches the buffer again until its next open. This covers
-``WriteAfterSeal`` and matches the budget in the design note, where the last
-hit is written by s + 96. The induction needs k = 10 to span that drain
-window, and the proof takes about two minutes. In the top-level tests the checker also asserts
+reaches the buffer again until its next open. This covers ``WriteAfterSeal``
+and matches the budget in the design note, where the last hit is written by
+s + 96. The induction needs k = 10 to span that drain window, and the proof
+takes about two minutes. In the top-level tests the checker also asserts
 these rules as sequences on all six layers, and the cover
 ``WriteWhileSealed`` counts writes that land after the strobe.
 
