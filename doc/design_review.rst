@@ -38,9 +38,10 @@ and says so where it does not exist yet.
      - Seed pairs run one after another. At 64 layer-5 hits P0 alone uses the
        whole budget and the fallback pairs never run.
      - high
-     - Two engines walk layers 5 and 4 at once, and the step rule shares two
-       seed slots per cycle with P0 first.
-     - ``seed_gen_budget_p2_starved`` (unit), ``caps_overflow_then_clean``.
+     - Two engines walk layers 5 and 4 at once and share two seed slots per
+       step, P0 ahead of P1 (see R4-2 for the order between the engines).
+     - ``crowded_budget`` and ``alternate_priority`` (seed generator unit
+       tests), ``caps_overflow_then_clean``.
    * - 4
      - A road lookup at the bin start with two reads misses a true hit that
        starts below the window, and two early hits in the bin take both
@@ -189,7 +190,7 @@ and says so where it does not exist yet.
        arbiter, and a pair that fails takes no step, slot or place among the
        128 seeds.
      - ``efficiency_all_layers_busy``, ``efficiency_one_missing_busy`` and
-       the seed generator's unit tests of the z test at its limits.
+       the seed generator's unit test ``cot_edge``.
    * - R4-2
      - Engine A had fixed priority. When every item of the layer-5 walk
        held two seeds, engine B never got a slot, and a track missing layer
@@ -197,7 +198,7 @@ and says so where it does not exist yet.
      - high
      - Engine A has priority in even steps and engine B in odd steps.
      - ``p2_track_under_engine_a_load`` and the seed generator's unit test
-       of the arbitration.
+       ``alternate_priority``.
    * - R4-3
      - A bank switch from a W_IN of 80 to a W_IN of 8 let the newer event
        close while a cluster of the older event's share was still pending in
@@ -211,7 +212,9 @@ and says so where it does not exist yet.
        was an assertion failure in simulation and was lost without a count
        in the chip.
      - medium
-     - It is dropped, counted in counter 23 and flagged ``late_cand``. The
-       budget keeps every candidate ahead of S_FIT with legal input.
+     - From the cycle before S_FIT on, it is dropped, counted in counter 23
+       and flagged ``late_cand``. The budget keeps every candidate ahead of
+       that cycle with legal input.
      - ``cand_drain_worst_case`` (margin at S_FIT) and the duplicate-removal
-       unit tests of the rule.
+       unit tests ``late_two_before``, ``late_one_before``, ``late_at_fit``
+       and ``late_after_fit``.
