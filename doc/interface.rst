@@ -758,6 +758,12 @@ Where requests meet
      - link order, lower link first (see framing)
    * - a new tag on a link that has not sent TLAST
      - framing step 3
+   * - a newer event's close while an older event is open, or in its close
+       cycle
+     - the newer event closes in the cycle after the older one
+   * - a candidate at duplicate removal in the cycle before its event's S_FIT
+     - dropped with ``late_cand`` and counter 23 (unreachable with legal
+       input, see ``design.rst``)
    * - home and neighbor hits for one bank in one cycle
      - home first, the neighbor hit waits in its FIFO. Every hit is written
        before the bin index is built

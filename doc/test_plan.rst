@@ -130,8 +130,7 @@ Top-level tests
      - engine A offers more than 128 seeds and engine B has P2 seeds ahead of
        a track without a layer-5 hit. The track must be reported. Every event
        is chosen so that the model with engine A first in every step loses
-       the track (known failure: the seed generator still gives engine A
-       priority in every step)
+       the track
    * - ``cover_header_after_last``
      - the last beat of an event taken in the cycle before the next event's
        slot, and the next header presented without a gap
@@ -186,7 +185,7 @@ is part of the measurement and does not fail the stimulus. Each busy test
 prints the fraction of its events with ``seed_cut``. The scan prints one line
 per noise level in this form::
 
-   INFO efficiency_noise_scan: noise 8.0 per layer, efficiency 90.705% (1815 of 2001 tracks), seed_cut 88.148% (357 of 405 events)
+   INFO efficiency_noise_scan: noise 8.0 per layer, efficiency 100.000% (2001 of 2001 tracks), seed_cut 0.247% (1 of 405 events)
 
 The scan fails when a level has fewer than 2,000 counted tracks, and like
 every test on a model mismatch or a missing release.
