@@ -24,22 +24,25 @@ points in r-z, with loaded r-times-curvature and r-times-cot(theta) tables.
 ## Features
 
 - Event framing by tag on eight links, caps of 64 home and 8 overlap clusters
-  per layer with flags, start jitter of 8 cycles, two events open at once,
-  enable and disable at event boundaries.
+  per layer with flags, start jitter of 8 cycles, two events open at once and
+  closed in order, enable and disable at event boundaries.
 - Row merge of staggered rows and edge conversion from per-module geometry
   tables, with phi and z tolerances per layer, and neighbor words converted
   with the neighbor sector's own phi origins.
 - Phi-sorted hit store in register-file macros, eight banks, three event
   buffers, a bin index built by prefix sum, eight hits per road read.
 - Seed generator with three seed pairs, a curvature bound without division,
-  and an 8-of-32 lane pick.
+  a cot(theta) test of every pair before it takes a seed step, an 8-of-32
+  lane pick, and seed slots shared by the two anchor walks in alternating
+  steps.
 - r-phi minmax pipeline for two seeds per cycle with two hypotheses per seed,
   a cot(theta) pick and z windows at entry so that a hit must fit in z to
   take a layer, and the ownership rule across sectors.
 - r-z minmax at one candidate per cycle with its own 8-of-32 lane pick, the
   luminous-region window and hit drops that keep the candidate.
 - Duplicate removal against a kept list of 32 tracks, compare fields in
-  flops, payload in three RAM buffers.
+  flops, payload in three RAM buffers, and late candidates dropped, flagged
+  and counted.
 - Linearised, decoupled fit of both views in 18-bit fixed point with a
   weighted chi-square, one track every two cycles, constants by layer mask
   and z region.
@@ -85,177 +88,204 @@ CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 ## Results
 
 Measured by `make test` (top-level tests in `dv/run_tests.sh`, unit
-testbenches in `dv/unit/`). Targets are those of the requirements.
+testbenches in `dv/unit/`) on the committed tree. Targets are those of the
+requirements.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
 | release latency | exactly 384 cycles after t0 | exactly 384 for every released event of every test | `make test` (every top-level test) |
-| event rate | one per 64 cycles at the caps with random stalls | sustained, smallest margin at release 62 cycles | `make test`, `back_to_back_caps` |
+| event rate | one per 64 cycles at the caps with random stalls | sustained, smallest margin at release 61 cycles | `make test`, `back_to_back_caps` |
 | last r-z output to S_FIT | not negative | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
-| efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.97 % (9,999 of 10,002 tracks, four tracks and a mean of three noise clusters per layer per event) | `make test`, `efficiency_all_layers` |
-| efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) | `make test`, `efficiency_one_missing` |
+| efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.97 % (9,999 of 10,002) at four tracks and a mean of three noise clusters per layer per event | `make test`, `efficiency_all_layers` |
+| the same, busier | 99.5 % over 10,000 tracks | 99.96 % (9,997 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
+| efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
+| the same, busier | 99 % over 10,000 tracks | 99.84 % (9,984 of 10,000) at five tracks and eight noise clusters, 99.88 % (1,664 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
+| efficiency over noise | no target | see the scan below | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
-| fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.58 LSB in rho and 0.54 LSB in z0 over 1,173 tracks in 19 masks and 4 regions | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.301 mm2 with macros | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | missed by 28 ps in the fitter before placement, every other unit meets it (see below) | `make synth` |
-| road-read misses at the caps | below 10^-3 per layer | 0 in 751 to 2,034 roads per layer | `make test`, `road_reads_at_caps` |
-| RTL against the reference model | bit-exact | 64 of 65 top-level results passed in the last full run, every beat and every counter compared, with `window_shrink_close_order` failing. After events were made to close in t0 order, 28 top-level tests were run, that one among them, and all passed (see Known issues) | `make test` |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,439 of 3,452) and 98.7 % of branches (845 of 856), every unit at 95.6 % or more; 42 of 43 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
-| formal | ordering, ownership, nothing lost or duplicated, progress | candidate FIFO (count proved, order bounded at depth 10), result-buffer free list and lost-event rule (proved), event timer start spacing, strobe offsets and release spacing (proved), hit-store buffer flags and bank switch (proved), event order and buffer hand-out (proved in `make formal-long`), table hold (`make formal-long`, not closed) | `make formal` |
-| unit testbenches | | seed generator 11 of 11, r-phi 25 of 25, duplicate removal 14 of 14 (`dv/unit/dedupe/run.sh`), fitter 8 of 8 | `make test-units` |
+| fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
+| area | below 0.5 mm2 | 0.301 mm2 with macros, on an earlier tree (see below) | `make synth` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
+| road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
+| RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,548 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
+| unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
 
 `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible)
 and `make elab` (Yosys, no latch, loop, undriven or multiply driven net)
 pass.
 
+The noise scan (`efficiency_noise_scan`, five tracks per event, all layers
+hit, about 2,000 tracks per point):
+
+| Mean noise clusters per layer | Efficiency | Events with `seed_cut` |
+|---|---|---|
+| 3 | 99.90 % (2,001 of 2,003) | 0 of 409 |
+| 8 | 100.00 % (2,001 of 2,001) | 1 of 405 |
+| 16 | 88.10 % (1,762 of 2,000) | 273 of 406 |
+| 32 | 33.70 % (674 of 2,000) | 405 of 405 |
+
+### Formal
+
+`make formal` runs every proof in `dv/formal/` and prints one line per
+proof. Each property is also bound into the top-level Verilator runs. The
+test plan gives the sizes and assumptions, and how the timer and output
+scheduler proofs together give the fixed latency.
+
+| Proof | Unit | Mode and depth | Time (s) |
+|---|---|---|---|
+| `bank_switch` | `wac_config` with the ingest's bank register | prove, k = 3 | 8 |
+| `cand_fifo_count` | `wac_cand_fifo` | prove, k = 4 | 2 |
+| `cand_fifo_order` | `wac_cand_fifo` | bmc, depth 10 | 22 |
+| `cand_fifo_reach` | `wac_cand_fifo` | cover, depth 10 | 3 |
+| `event_timer` | `wac_event_timer` | prove, k = 3 | 108 |
+| `hit_buffers` | `wac_bin_index` | prove, k = 3 | 3 |
+| `hit_writes` | `wac_hit_layer` | prove, k = 10 | 110 |
+| `minmax_lane` | `wac_minmax_lane` at 4 bits, and a walk of any length | prove, k = 3 | 2 |
+| `out_sched` | `wac_out_sched` | prove, k = 4 | 20 |
+| `select_order` | `wac_select`, 3 tracks, class limit 2 | bmc, depth 10 | 23 |
+| `select_reach` | `wac_select`, 3 tracks, class limit 2 | cover, depth 10 | 4 |
+
+`make formal-long` holds two slower proofs outside CI. `event_order` (the
+timer's event order and hit-store buffer hand-out) passed at k = 3 in 592 s.
+`bank_tables` (a bank's tables change only after a write to that bank) ran
+out of its 15 minutes without a verdict, so that property is checked only in
+simulation.
+
 ### Area and timing
 
 The full design was synthesized with the committed configuration and
-constraints (`make synth`, about 3 h 30 min here with other jobs running,
-5.6 GB), on a tree whose RTL differs from this one only in comments and the
-name of a table enum. Timing is OpenSTA on the synthesized netlist at
-the slow corner, data pins only, before placement (`syn/sta_synth.tcl`), and
-a path is listed under the unit of its end point. Area is the synthesis cell
-area, macros included.
+constraints (`make synth`, about 4 h 15 min here with other jobs running,
+at most 6.8 GB) on the tree whose only RTL change from the run before was the
+fitter's fix: the r-phi chi-square sum is now held in a register that is
+zeroed outside its cycle, so the fit token no longer selects in front of the
+final adder. The seed generator's cot(theta) test, the in-order close, the
+duplicate-removal late check, the shared minmax lane and the selector's
+parameters came after that run, so `wac_seed_gen`, `wac_ingest`,
+`wac_dedupe`, `wac_rphi`, `wac_rz` and `wac_select` have not been
+synthesized in their present form. Timing is OpenSTA on the synthesized
+netlist at the slow corner, data pins only, before placement
+(`syn/sta_synth.tcl`), and a path is listed under the unit of its end point.
+Area is the synthesis cell area, macros included.
 
 | Unit | Area (um2) | Macros | Worst slack (ps) | Worst path |
 |---|---|---|---|---|
-| `wac_rphi` | 133,606 | 12 fakeregfile_64x64 | 441.6 | cot(theta) pick, stage 5 to 6 |
+| `wac_rphi` | 133,606 | 12 fakeregfile_64x64 | 441.6 | cot(theta) pick at entry |
 | `wac_hit_store` | 83,865 | 136 fakeregfile_64x64 | 281.9 | event timer index to the bin index |
 | `wac_config` | 27,396 | 12 fakeram7_256x32 | 523.2 | APB write data to the fit slot |
-| `wac_fit` | 11,745 | | -28.0 | `token_q` to `chi2_q` |
-| `wac_seed_gen` | 10,923 | | 669.0 | |
+| `wac_fit` | 11,770 | | 122.9 | `token_q` to the parameter stage |
+| `wac_seed_gen` | 10,754 | | 669.0 | |
 | `wac_rz` | 8,282 | | 748.4 | |
 | `wac_dedupe` | 3,515 | 4 fakeregfile_128x64 | 626.8 | |
 | `wac_ingest` | 2,656 | | 129.9 | input word to the event timer |
 | `wac_out_sched` | 2,243 | 4 fakeregfile_128x64 | 576.7 | |
-| 8 x `wac_edge_former` | 14,509 | | 876.7 | |
-| `wac_select` | 1,629 | 2 fakeregfile_64x64 | 682.1 | |
+| 8 x `wac_edge_former` | 14,508 | | 876.7 | |
+| `wac_select` | 1,657 | 2 fakeregfile_64x64 | 684.9 | |
 | `wac_top` (counter increments) | 389 | | 683.5 | |
 | ports | | | 334.4 | APB address to read data |
-| total | 300,756 | 170 | -28.0 (total negative slack -279 ps) | |
+| total | 300,639 | 170 | 122.9 (no negative slack) | |
 
 Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
-(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). The earlier full run, before
-the eight-bank hit store, the z windows at r-phi entry and table 7, gave
-252,848 um2 and failed in the fitter's accumulation (-112 ps) and the
-counter increments (-87 ps). Both paths were fixed and now pass.
+(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). The run before this one
+missed the clock by 28 ps on the fitter path that the fix changed.
 
-The mutant table `dv/mutants.tsv` holds 68 deliberate test bugs, each
+### Mutants
+
+The mutant table `dv/mutants.tsv` holds 69 deliberate test bugs, each
 applied by `tools/mutants.py` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (`dv/equiv/`).
-Rows 18, 24 and 26 left the table because their lines are gone. Rows 55 to
-71 were drawn with `tools/mutants.py draw --files`, two for `wac_rphi_cot.sv`
-and one for every other RTL file with logic and no row. Each row runs in a
-job of its own. The top-level rows reuse the unchanged design's build through
-ccache, so only the mutated module recompiles.
+Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows 72 and
+73 were drawn with `tools/mutants.py draw --files` for the two RTL files
+that are new (`wac_seed_cot.sv`, `wac_minmax_lane.sv`). Each row runs in a
+job of its own, and every row's build reuses the objects of `make test`
+through one ccache folder.
 
-`make mutants-ci` (in CI) runs every row. Its last full run, which still left
-out row 27, on a clean clone (8 cores, 1,012 s, with a synthesis run beside
-it) gave:
+`make mutants-ci` (in CI) runs every row. Its run in the final check of
+this tree (a clean clone, 6 cores, 1,497 s) gave 54 killed, 12 proved
+equivalent, 2 waived and 2 not killed. Row 32 was one of the two, because
+its line is gone, and it has since left the table. Row 30 was the other: its
+test, `many_tracks_noise`, no longer kills it under the new seed order. The row now names `cover_three_new_seqs`,
+which kills it (`tools/mutants.py run --only 30`, 132 s).
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
-| 66 rows (every row but 27) | 54 | 10 (7, 10, 17, 44, 48, 55, 60, 62, 68, 69) | 2 (31, 35) | 1 (40, see below) |
-
-Row 40 survived in that run because the unit testbench copies were built
-with the top-level copies' flags. They now keep the flags of `make test`.
-The 27 rows of the seed generator, r-phi, duplicate removal and fitter, row
-40 among them, were run again that way (`tools/mutants.py run --units
-dedupe,fit,seed,rphi --skip 27`, 6 jobs, 579 s): 22 killed, 3 proved, 2
-waived, none survived.
+| 69 | 55 | 12 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72) | 2 (31, 35) | 0 |
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
-69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44 and 55 by SymbiYosys
-on a miter. Row 27 changes the lookup point only at zero, where both arms
-give zero. Its miter holds the whole entry stage with the flops split into
-single bits, so that the two copies merge everywhere but in the lookup point
-(`tools/mutants.py run --only 27`, proved in 65 s).
+69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44, 55 and 72 by
+SymbiYosys on a miter. Row 27 changes the lookup point only at zero, where
+both arms give zero. Its miter holds the whole entry stage with the flops
+split into single bits, so that the two copies merge everywhere but in the
+lookup point. Row 72 changes a clamp at the clamp limit, where both arms
+give the limit.
 
 ## Known issues
 
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
-  970, 1,054, 2,030, 2,034, 1,283 and 751 roads in layers 0 to 5. With fewer
-  than 1,000 roads in layers 0 and 5, one miss there would already exceed
-  the specification's 10^-3, so the measurement is coarse in those layers. A
-  longer run outside CI (2,400 events) missed one true hit in about 9,400
-  roads, in layer 1.
+  2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
+  in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
+  confidence, so in layers 0 and 5 the measurement alone does not show the
+  specification's 10^-3.
 - Near the left sector edge the eight left-neighbor hits lie below the home
   hits in address order, so a road that starts in the neighbor's region can
   spend all eight reads on them. An earlier version of `road_reads_at_caps`
   that packed the neighbor clusters more densely near the boundary missed 5
   to 9 true hits per run, all there. Nothing in the road read avoids it.
-- At the caps the 64-step seed budget leaves most anchors unexamined (about
-  100 per event in `random_caps_back_end`), and most candidates there end in
-  r-z, so that test carries only 6 tracks over 24 events. The back end at
-  full load is exercised by `tracks_32_on_time`, which narrows the seeding to
-  fit the budget.
+- The 64-step seed budget still limits efficiency at high noise. The scan
+  gives 88 % at a mean of 16 noise clusters per layer and 34 % at 32, with
+  `seed_cut` in most events. The requirements give no noise level, and the
+  targets are met at three and at eight.
 - The reference tables set the high-pT half width to 16, so every grid point
   uses the 5-of-6 threshold. The 6-of-6 class is exercised only by
   `high_pt_class_six_of_six`, which loads a half width of 8.
-- The worst case of the candidate drain leaves 7 cycles before S_FIT
-  (`cand_drain_worst_case`). A candidate that arrived later than two cycles
-  before its event's S_FIT would be dropped with `late_cand` and counter 23.
-  Only the duplicate-removal unit testbench reaches that rule.
-- Events now close in t0 order. A newer event whose window runs out, or
-  whose shares all end, while an older one is open closes in the cycle after
-  the older one, so `window_shrink_close_order` no longer stops at
-  `EndOfOtherShare` and passes. The reference model still closes such an
-  event at its own window. The two agree in that test, because no word of
-  the newer event arrives in the extra cycle, but they would differ where
-  one does.
+- Late candidates (`late_cand`, counter 23) cannot occur with legal input,
+  because the worst case of the candidate drain leaves 7 cycles before S_FIT
+  (`cand_drain_worst_case`). Only the duplicate-removal unit testbench
+  reaches the rule.
 - In the cycle in which arming completes, a tag pushed out of the four-entry
   record by a lower link is missed, so a higher link's word with that tag is
   dropped. This needs traffic that breaks the link contract.
-- The efficiency targets are met at the occupancy of the efficiency tests
-  (four tracks and a mean of three noise clusters per layer). With five
-  tracks and a mean of eight noise clusters per layer, a first version of the
-  tests measured about 90.7 % with all layers hit and 88.9 % with one layer
-  missing (61 % when layer 5 was missing), with `seed_cut` set on the missed
-  events. RTL and model agree, so this is the 64-step seed budget walking
-  anchors in address order, not a fault of the RTL. The requirements give no
-  noise level.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
-  into a struct field (it zero-extends). `wac_rz` repeats the sign bits by
-  hand to avoid it. Other units were checked only by their tests.
-- The clock misses 1,875 ps by 28 ps in the fitter, on a path from the beat
-  token `token_q` to `chi2_q` (total negative slack -279 ps, `make synth`).
-  This is the second full run. The first failed on two other paths, which
-  were fixed. The fitter synthesized alone on the tree before met the clock
-  with 165 ps. `make pnr` has not been run.
-- The hit-store buffer proof covers the bin index's sealed and ready
-  flags. The timer's buffer hand-out and the event order are proved in
-  `make formal-long`, outside CI (about 4.5 minutes of CPU time). The table
-  hold proof there ran out of its 15 minutes on a loaded machine. That no
-  hit is written into a buffer while it is readable is checked only in
-  simulation, by the assertions `CountAfterSeal` and `WriteAfterSeal`. The
-  candidate FIFO's order proof is bounded at depth 10, because read_slang
-  cannot name the RAM contents that an induction needs. read_slang accepts
-  only boolean properties with `$past`, so every property is written that
-  way.
+  into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
+  `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
+  checked only by their tests.
+- The full synthesis that meets the clock ran on an earlier tree (see Area
+  and timing). Six units have changed since and have not been synthesized
+  in their present form, so the area and slack of the seed generator's
+  cot(theta) test (2,688 flops of spread constants and its compares) are not
+  measured. `make pnr` and the gate-level runs have not been run.
+- A hit-store buffer can still take neighbor writes for up to seven cycles
+  after its index strobe, while the bin index is built from counts that are
+  already complete. The `hit_writes` proof therefore shows that no write
+  lands once the buffer is ready for reads (eight cycles after the strobe),
+  not that none lands after the strobe.
+- The selector's proof and the candidate FIFO's order proof are bounded at
+  depth 10. The selector's covers one event of three tracks with a class
+  limit of two, from reset to its summary. An event that waits for the
+  readout of the one before it is checked only in simulation.
 - The cover point `LostNoBuffer` cannot be reached with legal input (see the
   interface note, "Output"). It is listed in `dv/tests/known_failures.txt`.
-- Branch coverage counts points from time zero. Seven arms are hit only by
-  the random state before the first reset, which puts branch coverage at
-  about 98.0 % without them.
+- Branch coverage counts points from time zero, so arms that only the
+  random state before the first reset reaches count too. When this was last
+  counted, on an earlier tree, seven arms were hit only that way.
 - The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
   at -O1, so that ccache reuses every module that a row leaves alone.
   `make test` and the unit testbench copies run with unique X values.
-- CI was not timed in full on 2 cores. With every step pinned to two cores
-  (`JOBS=2`) on a machine busy with other jobs, `make lint` took 38 s,
-  `make elab` 99 s, `make formal` 6 minutes for 2 minutes of CPU time, and
-  `make test` 70 minutes for 42 minutes of CPU time. Of `make test`, the
-  top-level testbench build took 18 minutes and the four unit testbench
-  builds 11. `make mutants-ci` was stopped after its build of the original
-  design, which took 11 minutes. From these CPU times and those of the
-  8-core run, CI on 2 cores is still above 60 minutes, against an aim of 30.
-  Most of it goes to the top-level testbench builds (one in `make test`, one
-  of the original design and a verilation per top-level row in
-  `make mutants-ci`) and to the long top-level tests that rows rerun. The
-  unit rows of `make mutants-ci` now start from the objects that `make test`
-  left in the cache, so the first duplicate-removal row took 17 s instead of
-  126 s (`tools/mutants.py run --only 33`, one core).
+- CI on two cores is far over the aim of 60 minutes. `.ci/run` on a clean
+  clone pinned to two cores (`taskset -c 0,1`, with other jobs on the other
+  cores) took 35 s for `make lint`, 86 s for `make elab`, 45 minutes for
+  `make test` and 4 minutes for `make formal`. `make mutants-ci` spent
+  11 minutes on its build of the original design and had finished 8 of its
+  70 rows (row 32 was still in the table) after 18 minutes, when these
+  figures were taken. From the same rows on
+  six cores (1,497 s), the whole run on two cores is estimated at about two
+  hours, which is at the 120-minute limit of one CI run. Most of it is the
+  top-level testbench builds, one in `make test` and one of the original
+  design plus a verilation per top-level row in `make mutants-ci`. The unit
+  rows now start from the objects that `make test` left in a shared ccache
+  folder. On six cores the whole `.ci/run` took 63 minutes, with a synthesis
+  run beside it.
