@@ -9,13 +9,18 @@ rm -f "$build/coverage/"*.dat
 cover=()
 [[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
+# The tests run for seconds, so the C++ is not optimized. The group count is
+# fixed because it otherwise follows the job count, and the mutant copies,
+# which build with one job, would then miss the objects of make test in ccache.
+build_flags=(--output-groups 4 -MAKEFLAGS "OPT_FAST=-O0")
+
 if ! python3 "$WAC_ROOT/tools/wac_tables.py" --out "$build/tables" >"$build/tables.log" 2>&1; then
   echo "FAIL fit_tables: table generator failed (see $build/tables.log)"
   exit 1
 fi
 
 if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -j 4 --top-module tb_fit -Mdir "$build/obj" \
+    -Wno-fatal -Wno-lint -Wno-style -j 4 "${build_flags[@]}" --top-module tb_fit -Mdir "$build/obj" \
     -o tb_fit -f "$here/fit.f" >"$build/build.log" 2>&1; then
   echo "FAIL fit_build: Verilator build failed (see $build/build.log)"
   exit 1

@@ -9,8 +9,13 @@ rm -f "$build/coverage/"*.dat
 cover=()
 [[ "${COVERAGE:-1}" == 0 ]] || cover=(--coverage-line --coverage-user)
 
+# The tests run for seconds, so the C++ is not optimized. The group count is
+# fixed because it otherwise follows the job count, and the mutant copies,
+# which build with one job, would then miss the objects of make test in ccache.
+build_flags=(--output-groups 4 -MAKEFLAGS "OPT_FAST=-O0")
+
 if ! verilator --binary --timing --assert "${cover[@]}" --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-0}" --top-module tb_seed_gen -Mdir "$build/obj" \
+    -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-0}" "${build_flags[@]}" --top-module tb_seed_gen -Mdir "$build/obj" \
     -o tb_seed_gen -f "$here/seed_gen.f" >"$build/build.log" 2>&1; then
   echo "FAIL seed_gen_build: Verilator build failed (see $build/build.log)"
   exit 1
