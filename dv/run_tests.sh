@@ -44,9 +44,15 @@ echo "counter check: $([ "$counters" = 0 ] && echo off || echo on)"
 cover=()
 [ "$coverage" = 0 ] || cover+=(--coverage-line --coverage-user)
 
+# Modules stay out of line and the C++ goes into a fixed number of groups,
+# whatever the job count. Inlined, the whole design lands in the root class,
+# and one group then needs more than 20 minutes of CPU time. The hot code is
+# built at -O1 instead of the default -Os to save compile time.
+build_flags=(-fno-inline --output-groups 12 -MAKEFLAGS "OPT_FAST=-O1")
+
 if ! verilator --binary --timing --assert -j "$jobs" "${defines[@]}" "${cover[@]}" \
     --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
-    --top-module wac_tb_top -Mdir "$build/obj" -o wac_tb \
+    "${build_flags[@]}" --top-module wac_tb_top -Mdir "$build/obj" -o wac_tb \
     -f "$root/rtl/wac.f" -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f" \
     > "$build/build.log" 2>&1; then
   echo "FAIL build: see $build/build.log"
