@@ -107,7 +107,7 @@ requirements.
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.6 % of lines (3,548 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
 | unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
@@ -273,19 +273,40 @@ give the limit.
   random state before the first reset reaches count too. When this was last
   counted, on an earlier tree, seven arms were hit only that way.
 - The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
-  at -O1, so that ccache reuses every module that a row leaves alone.
-  `make test` and the unit testbench copies run with unique X values.
-- CI on two cores is far over the aim of 60 minutes. `.ci/run` on a clean
-  clone pinned to two cores (`taskset -c 0,1`, with other jobs on the other
-  cores) took 35 s for `make lint`, 86 s for `make elab`, 45 minutes for
+  one file per module at -O1, so that ccache reuses every module that a row
+  leaves alone. `make test` and the unit testbench copies run with unique X
+  values. `make test` also builds the top-level testbench with modules out of
+  line (`-fno-inline`), but in twelve groups of files with only the hot code
+  at -O1. The unit testbenches compile their generated C++ without
+  optimization.
+- CI on two cores is over the aim of 60 minutes. `.ci/run` on a clean clone
+  pinned to two cores (`taskset -c 0,1`, with other jobs on the other cores)
+  took 35 s for `make lint`, 86 s for `make elab`, 45 minutes for
   `make test` and 4 minutes for `make formal`. `make mutants-ci` spent
   11 minutes on its build of the original design and had finished 8 of its
   70 rows (row 32 was still in the table) after 18 minutes, when these
-  figures were taken. From the same rows on
-  six cores (1,497 s), the whole run on two cores is estimated at about two
-  hours, which is at the 120-minute limit of one CI run. Most of it is the
-  top-level testbench builds, one in `make test` and one of the original
-  design plus a verilation per top-level row in `make mutants-ci`. The unit
-  rows now start from the objects that `make test` left in a shared ccache
-  folder. On six cores the whole `.ci/run` took 63 minutes, with a synthesis
-  run beside it.
+  figures were taken. From the same rows on six cores (1,497 s), the whole
+  run on two cores is estimated at about two hours. The unit rows start from
+  the objects that `make test` left in a shared ccache folder. On six cores
+  the whole `.ci/run` took 63 minutes, with a synthesis run beside it.
+- Since then `make test` builds faster (see the note on the mutant copies
+  above) and starts the longest top-level tests first. Pinned to two cores
+  (`taskset -c 2,3`, `JOBS=2`) that other jobs shared throughout, it took
+  43.5 minutes of wall time and 49.6 minutes of CPU time, with 60 of 60 unit
+  results and 69 of 69 top-level results. Half the CPU time is 25 minutes,
+  so on two free cores it should take a little more than that, which has not
+  been measured. The same run on the tree before the change, on the same
+  shared cores, was stopped after 70 minutes in its top-level C++ build.
+  `make coverage` after the run counted 3,547 of 3,564 lines, one fewer than
+  before, and the same 864 of 877 branches and 44 of 45 cover points. The
+  missing line has not been identified. A likely cause is the random state
+  before the first reset, which Verilator draws per scope and name, so it
+  changes with the inlining. `.ci/run` as a whole has not been run on two
+  cores since.
+
+  | Phase of `make test` | Before, CPU | After, CPU | After, wall |
+  |---|---|---|---|
+  | unit testbenches | 583 s | 484 s | 9.6 min |
+  | top-level verilation | not recorded | 65 s | 1.1 min |
+  | top-level C++ | more than 1,920 s (2 groups of 147 MB, one stopped unfinished at 1,258 s) | 570 s (24 groups of 90 MB, largest 95 s) | 9.6 min |
+  | top-level tests | not reached | 1,777 s (longest `road_reads_at_caps`, 237 s) | 23.2 min |
