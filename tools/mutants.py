@@ -157,29 +157,41 @@ def run(args):
     build.mkdir(parents=True, exist_ok=True)
     env = build_env(build)
 
-    # The original design first, built the way the rows are, so that the cache
-    # holds every unchanged module and a test that fails without a mutant is known.
-    top = [row for row in rows if row["test"].startswith("top:")]
-    failing = set()
-    if top:
-        names = list(dict.fromkeys(name for row in top for name in row["test"][4:].split("+")))
-        failing = baseline(names, build, env, args)
-        if failing is None:
-            sys.exit("mutants: the original design does not build, see "
-                     f"{build / 'original/build/mutant/build.log'}")
+    # Rows without a build
+    verdicts = {}
+    for row in rows:
+        if row["test"] == "" or row["test"].startswith("waived"):
+            print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run", flush=True)
+            verdicts[row["id"]] = "waived" if row["test"] else "no test"
 
-    # One row per job, since most of a row is Verilator on one thread. Rows
-    # take turns by testbench, so that the first build of each fills the cache
-    # before the next row of that testbench starts.
+    # Groups by testbench
     groups = {}
+    proofs = []
     for row in rows:
         kind = row["test"].partition(":")[0]
-        groups.setdefault(row["test"] if kind == "unit" else kind, []).append(row)
-    order = [group[i] for i in range(max(map(len, groups.values()))) for group in groups.values()
-             if i < len(group)]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.workers or args.jobs)) as pool:
-        verdicts = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: run_row(row, build, env, args.timeout, failing), order)))
+        if kind == "equiv":
+            proofs.append(row)
+        elif kind in ("top", "unit"):
+            groups.setdefault("top" if kind == "top" else row["test"], []).append(row)
+        elif row["id"] not in verdicts:
+            command_of(row["test"])
+    plans = {key: plan_group(key, members) for key, members in groups.items()}
+    for key, plan in plans.items():
+        for row, reason in plan["alone"]:
+            print(f"mutant {row['id']} runs alone in its own copy: {reason}", flush=True)
+
+    # The top-level group goes first, because its build and its rows take longest.
+    workers = max(1, args.workers or args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        extra = []
+        futures = [pool.submit(run_group, key, plans[key], build, env, args, pool, extra)
+                   for key in sorted(plans, key=lambda key: key != "top")]
+        futures += [pool.submit(run_row, row, build, env, args.timeout, set()) for row in proofs]
+        results = [future.result() for future in futures]
+        while extra:
+            results.append(extra.pop(0).result())
+    for result in results:
+        verdicts.update(result)
 
     passed = ("killed", "waived", "proved")
     survivors = [row["id"] for row in rows if verdicts[row["id"]] not in passed]
@@ -190,15 +202,13 @@ def run(args):
 
 
 def build_env(build):
-    """Environment of every copy. Verilator reads the sources by relative path
-    and, with module inlining, DFG and file grouping off, writes the same C++
-    for every module that a row leaves alone, so ccache compiles only the
-    mutated module. Coverage is off in the top-level copies. The cache is the
-    one that make sets for the whole build folder, if any, so that the unit
-    rows start from the objects of make test."""
+    """Environment of every copy. Verilator reads the sources by relative path,
+    and the cache is the one that make sets for the whole build folder, if any,
+    so that a copy can start from the objects of make test."""
     if not shutil.which("ccache"):
         sys.exit("mutants: ccache not found")
-    env = {key: value for key, value in os.environ.items() if key != "CCACHE_DISABLE"}
+    env = {key: value for key, value in os.environ.items()
+           if key not in ("CCACHE_DISABLE", "WAC_MUTANT")}
     cache = os.environ.get("CCACHE_DIR") or str(build / "ccache")
     env.update({"WAC_ROOT": ".", "WAC_GOLD": str(ROOT), "JOBS": "1", "OBJCACHE": "ccache",
                 "COVERAGE": "0", "CCACHE_DIR": cache, "CCACHE_BASEDIR": str(build),
@@ -211,17 +221,301 @@ def copy_tree(target):
     """Copies the repository. The top-level testbench of the copy compiles at -O1, which
     takes about two thirds of the compile time of -Os. At -O0 the top-level
     tests ran about ten times slower, which cost more than it saved.
-    X assignments are zero in the top-level copies. With unique values
-    Verilator numbers its random temporaries across the design, so an edit in
-    one module renames members of others, the precompiled header changes and
-    no file hits the cache. The unit testbenches keep every flag of make test,
-    coverage included, because with the top-level copies' flags row 40
-    survives in the seed generator's testbench, and because the same flags let
-    them reuse the objects that make test left in the cache."""
+    X assignments are zero in the top-level copies, and module inlining, DFG
+    and file grouping are off, the flags with which the table's verdicts were
+    taken. A row that runs alone then recompiles only its own module, because
+    Verilator writes the same C++ for every module it leaves alone. The unit
+    testbenches keep every flag of make test, coverage included, because with
+    the top-level copies' flags row 40 survives in the seed generator's
+    testbench."""
     shutil.rmtree(target, ignore_errors=True)
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
     with (target / "dv/tb/tb.f").open("a") as handle:
         handle.write("-fno-inline\n-fno-dfg\n--output-groups\n0\n--x-assign\n0\n-CFLAGS\n-O1\n")
+
+
+# MUTANT SCHEMATA
+# Every row of one testbench is compiled into one copy, where each row's
+# expression becomes a choice on the mutant number that WAC_MUTANT gives at
+# run time.
+
+SCHEMA_PACKAGE = """package wac_mutant_pkg;
+  import "DPI-C" function int wac_mutant_from_env();
+  int mutant_id = wac_mutant_from_env();
+endpackage
+"""
+
+SCHEMA_SOURCE = """#include <cstdlib>
+
+extern "C" int wac_mutant_from_env() {
+  const char* value = std::getenv("WAC_MUTANT");
+  return value ? std::atoi(value) : 0;
+}
+"""
+
+RUNTIME_BLOCKS = {"AlwaysBlock", "AlwaysCombBlock", "AlwaysFFBlock", "AlwaysLatchBlock", "InitialBlock",
+                  "FinalBlock", "ContinuousAssign", "FunctionDeclaration", "TaskDeclaration"}
+CONSTANT_PLACES = {
+    "DataDeclaration": "a declaration", "NetDeclaration": "a declaration",
+    "LocalVariableDeclaration": "a declaration", "ForVariableDeclaration": "a declaration",
+    "PortDeclaration": "a declaration", "TypedefDeclaration": "a declaration",
+    "ParameterDeclaration": "a parameter", "ParameterDeclarationStatement": "a parameter",
+    "TypeParameterDeclaration": "a parameter", "ParameterValueAssignment": "a parameter",
+    "VariableDimension": "a range", "SimpleRangeSelect": "a range",
+    "GenvarDeclaration": "a genvar loop header",
+    "ConcurrentAssertionMember": "a concurrent assertion outside any procedural block",
+}
+ASSIGNMENTS = {"AssignmentExpression", "NonblockingAssignmentExpression", "AddAssignmentExpression",
+               "SubtractAssignmentExpression", "MultiplyAssignmentExpression", "DivideAssignmentExpression",
+               "ModAssignmentExpression", "AndAssignmentExpression", "OrAssignmentExpression",
+               "XorAssignmentExpression", "LogicalLeftShiftAssignmentExpression",
+               "LogicalRightShiftAssignmentExpression", "ArithmeticLeftShiftAssignmentExpression",
+               "ArithmeticRightShiftAssignmentExpression"}
+
+
+def parse(text, rel):
+    """Syntax tree of one RTL file and its parse errors."""
+    try:
+        import pyslang
+    except ImportError:
+        sys.exit("mutants: pyslang not found (pip install pyslang)")
+    manager = pyslang.SourceManager()
+    manager.addUserDirectories(str(ROOT / "rtl"))
+    tree = pyslang.syntax.SyntaxTree.fromText(text, manager, pathlib.Path(rel).name, str(ROOT / rel))
+    errors = [diagnostic for diagnostic in tree.diagnostics if diagnostic.isError()]
+    return tree, errors
+
+
+def within(node, outer, manager):
+    """True when node lies inside outer in the file's text."""
+    if outer is None or not hasattr(outer, "sourceRange"):
+        return False
+    inner, outer = (manager.getFullyOriginalRange(item.sourceRange) for item in (node, outer))
+    return inner.start.buffer == outer.start.buffer and \
+        outer.start.offset <= inner.start.offset and inner.end.offset <= outer.end.offset
+
+
+def smallest_expression(tree, path, start, end):
+    """Smallest expression that covers start..end of the file's own text, with
+    its span there. The argument of a macro counts as the file's text."""
+    import pyslang
+    manager = tree.sourceManager
+    best = []
+
+    def visit(node):
+        if isinstance(node, pyslang.syntax.ExpressionSyntax):
+            where = manager.getFullyOriginalRange(node.sourceRange)
+            if where.start.buffer == where.end.buffer and str(manager.getFullPath(where.start.buffer)) == path:
+                node_start, node_end = where.start.offset, where.end.offset
+                if node_start <= start and end <= node_end and \
+                        (not best or node_end - node_start < best[1] - best[0]):
+                    best[:] = [node_start, node_end, node]
+        return True
+
+    tree.root.visit(visit)
+    return (best[2], (best[0], best[1])) if best else (None, (None, None))
+
+
+def runtime_reason(node, manager):
+    """Why the expression can't carry a run-time choice, or None when it can."""
+    kind = node.kind.name
+    if kind in ASSIGNMENTS or "Increment" in kind or "Decrement" in kind:
+        return "the change is an assignment"
+    child, index = node, False
+    parent = node.parent
+    while parent is not None:
+        kind = parent.kind.name
+        if kind in RUNTIME_BLOCKS:
+            return None
+        if kind in CONSTANT_PLACES:
+            return f"the expression is in {CONSTANT_PLACES[kind]}"
+        if kind in ("AscendingRangeSelect", "DescendingRangeSelect") and within(child, parent.right, manager):
+            return "the expression is a part-select width"
+        if kind == "CastExpression" and within(child, parent.left, manager):
+            return "the expression is a cast width"
+        if kind == "MultipleConcatenationExpression" and within(child, parent.expression, manager):
+            return "the expression is a replication count"
+        if kind in ("IfGenerate", "CaseGenerate") and within(child, parent.condition, manager):
+            return "the expression is a generate condition"
+        if kind == "LoopGenerate" and not within(child, parent.block, manager):
+            return "the expression is in a genvar loop header"
+        if kind == "ElementSelectExpression" and within(child, parent.select, manager):
+            index = True
+        if kind in ASSIGNMENTS and within(child, parent.left, manager) and not index:
+            return "the expression is an assignment target"
+        child, parent = parent, parent.parent
+    return "the expression is not in a procedural block, a continuous assignment or a function"
+
+
+def schema_edit(text, tree, rel, row):
+    """Rewrite of one row in the original text of its file, as the span of the
+    expression, its replacement and the span of its lines, or None and the
+    reason."""
+    lines = text.splitlines(keepends=True)
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
+        return None, "its line is gone"
+    line = lines[index]
+    line_start = sum(len(earlier) for earlier in lines[:index])
+    body = line.rstrip("\n")
+    new_body = body[:len(body) - len(body.lstrip())] + row["new"]
+    mutated = text[:line_start] + new_body + text[line_start + len(body):]
+    delta = len(new_body) - len(body)
+    prefix = len(os.path.commonprefix([body, new_body]))
+    suffix = len(os.path.commonprefix([body[prefix:][::-1], new_body[prefix:][::-1]]))
+    start, end = line_start + prefix, line_start + len(body) - suffix
+    mutated_tree, errors = parse(mutated, rel)
+    if errors:
+        return None, "the mutated file does not parse"
+
+    # Grow the span until the old and the new expression have the same ends.
+    path = str(ROOT / rel)
+    while True:
+        old_node, (old_start, old_end) = smallest_expression(tree, path, start, end)
+        new_node, (new_start, new_end) = smallest_expression(mutated_tree, path, start, end + delta)
+        if old_node is None or new_node is None:
+            return None, "no expression of the file holds the change"
+        grown = min(old_start, new_start), max(old_end, new_end - delta)
+        done = grown == (old_start, old_end) == (new_start, new_end - delta)
+        start, end = grown
+        if done:
+            break
+    reason = runtime_reason(old_node, tree.sourceManager) or runtime_reason(new_node, mutated_tree.sourceManager)
+    if reason:
+        return None, reason
+
+    old_text, new_text = text[start:end], mutated[start:end + delta]
+    schema = f"((wac_mutant_pkg::mutant_id == {int(row['id'])}) ? ({new_text}) : ({old_text}))"
+    first = text.rfind("\n", 0, start) + 1
+    last = text.find("\n", end)
+    last = len(text) if last < 0 else last
+    rewritten = text[first:start] + schema + text[end:last]
+    if rewritten.replace(schema, old_text) != text[first:last] or \
+            rewritten.replace(schema, new_text) != mutated[first:last + delta]:
+        sys.exit(f"mutants: row {row['id']}: the rewritten line does not give back the original "
+                 f"and the mutated line:\n  {rewritten}")
+    return (start, end, schema, first, last), None
+
+
+def plan_group(key, members):
+    """Splits a group into rows whose change is chosen at run time, with the
+    rewritten text of each file, and rows that run alone, with the reason."""
+    plan = {"key": key, "schema": [], "alone": [], "files": {}}
+    for rel in dict.fromkeys(row["file"] for row in members):
+        text = (ROOT / rel).read_text()
+        tree, errors = parse(text, rel)
+        edits = []
+        for row in (row for row in members if row["file"] == rel):
+            if errors:
+                plan["alone"].append((row, "the file does not parse"))
+                continue
+            edit, reason = schema_edit(text, tree, rel, row)
+            if edit:
+                shared = [other for other, taken in edits if taken[3] <= edit[4] and edit[3] <= taken[4]]
+                if shared:
+                    edit, reason = None, f"its lines overlap those of row {shared[0]['id']}"
+            if edit:
+                edits.append((row, edit))
+                plan["schema"].append(row)
+            else:
+                plan["alone"].append((row, reason))
+        if not edits:
+            continue
+        rewritten = text
+        for row, (start, end, schema, _, _) in sorted(edits, key=lambda item: -item[1][0]):
+            rewritten = rewritten[:start] + schema + rewritten[end:]
+        _, errors = parse(rewritten, rel)
+        if errors:
+            sys.exit(f"mutants: {rel} does not parse once its rows are rewritten")
+        plan["files"][rel] = rewritten
+    return plan
+
+
+def schema_copy(copy, plan):
+    """Copies the repository for one group and compiles every row of the
+    group into it, with the mutant number read from WAC_MUTANT."""
+    copy_tree(copy)
+    for rel, text in plan["files"].items():
+        (copy / rel).write_text(text)
+    extra = copy / "build/schema"
+    extra.mkdir(parents=True, exist_ok=True)
+    (extra / "wac_mutant_pkg.sv").write_text(SCHEMA_PACKAGE)
+    (extra / "wac_mutant.cpp").write_text(SCHEMA_SOURCE)
+    package, source = "${WAC_ROOT}/build/schema/wac_mutant_pkg.sv\n", "${WAC_ROOT}/build/schema/wac_mutant.cpp\n"
+    if plan["key"] == "top":
+        lists = [copy / "rtl/wac.f"]
+        (copy / "dv/tb/tb.f").open("a").write(source)
+    else:
+        name = plan["key"].partition(":")[2]
+        lists = [copy / f"dv/unit/{name}/{name}.f"]
+        lists[0].open("a").write(source)
+    for path in lists:
+        path.write_text(package + path.read_text())
+
+
+def binaries(copy):
+    """Modification times of the executables of a copy's build."""
+    folder = copy / "build/mutant/obj"
+    return {path.name: path.stat().st_mtime_ns for path in folder.glob("*")
+            if path.is_file() and os.access(path, os.X_OK) and path.suffix not in (".sh", ".pl", ".py")}
+
+
+def run_group(key, plan, build, env, args, pool, extra):
+    """Builds the group's copy once with its original behaviour, then runs each
+    row of the group there with its mutant number."""
+    verdicts = {}
+    if not plan["schema"] and not plan["alone"]:
+        return verdicts
+    copy = build / f"group_{key.replace(':', '_')}"
+    schema_copy(copy, plan)
+    members = plan["schema"] + [row for row, _ in plan["alone"]]
+    if key == "top":
+        names = list(dict.fromkeys(name for row in members for name in row["test"][4:].split("+")))
+        test = "top:" + "+".join(names)
+    else:
+        test = key
+    group_env = {**env, "JOBS": str(args.jobs), "COVERAGE": "0" if key == "top" else "1"}
+
+    # Original behaviour
+    began = time.monotonic()
+    try:
+        result = subprocess.run(["bash", "-c", command_of(test)], cwd=copy, capture_output=True, text=True,
+                                timeout=args.timeout, env={**group_env, "WAC_MUTANT": "0"})
+        output = result.stdout + result.stderr
+        built = not re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M)
+        results = test_results(output)
+        failing = {name for name, verdict in results.items() if verdict != "passed"}
+        if key != "top":
+            failing = set(re.findall(r"^FAIL (\S+?):? ", output, re.M))
+            if result.returncode and not failing:
+                failing = {f"{key} (exit {result.returncode})"}
+    except subprocess.TimeoutExpired:
+        built, failing = False, set()
+    first = binaries(copy)
+    print(f"original {key}: " + (f"{len(failing) or 'no'} failing test{'s' * (len(failing) != 1)}"
+                                 + (f" ({' '.join(sorted(failing))})" if failing else "") if built else
+                                 f"does not build or ran out of time, see {copy / 'build/mutant'}")
+          + f", {len(plan['schema'])} rows in its build, in {time.monotonic() - began:.0f} s", flush=True)
+    if not built:
+        for row in members:
+            print(f"mutant {row['id']} {row['file']}:{row['line']}: no build", flush=True)
+            verdicts[row["id"]] = "no build"
+        return verdicts
+
+    # A row that runs alone starts from a copy of the group's copy, whose
+    # rewritten lines keep their original behaviour with no mutant number, so
+    # that its build finds every module but its own in the cache.
+    for row, _ in plan["alone"]:
+        alone = build / f"mutant_{row['id']}"
+        shutil.rmtree(alone, ignore_errors=True)
+        shutil.copytree(copy, alone, ignore=lambda folder, names: ["mutant"] if folder == str(copy / "build") else [])
+        extra.append(pool.submit(run_row, row, build, group_env, args.timeout, failing, alone))
+
+    for row in plan["schema"]:
+        verdicts[row["id"]] = verdict_of(row, copy, {**group_env, "WAC_MUTANT": row["id"]}, args.timeout,
+                                         failing, reused=first)
+    shutil.rmtree(copy, ignore_errors=True)
+    return verdicts
 
 
 def test_results(output):
@@ -239,23 +533,6 @@ def test_results(output):
     return results
 
 
-def baseline(names, build, env, args):
-    """Runs the named tests on the original design and returns those that fail."""
-    copy = build / "original"
-    copy_tree(copy)
-    began = time.monotonic()
-    result = subprocess.run(["bash", "-c", command_of("top:" + "+".join(names))], cwd=copy,
-                            capture_output=True, text=True, env={**env, "JOBS": str(args.jobs)})
-    results = test_results(result.stdout)
-    if any(name in results for name in ("build", "tables", "select")):
-        return None
-    failing = {name for name in names if results.get(name) != "passed"}
-    print(f"original design: {len(names) - len(failing)} of {len(names)} tests pass in "
-          f"{time.monotonic() - began:.0f} s" + (f", failing: {' '.join(sorted(failing))}" if failing else ""),
-          flush=True)
-    return failing
-
-
 def apply(lines, row):
     """Index of the row's line after putting the mutated text in its place."""
     index = locate(lines, int(row["line"]) - 1, row["old"])
@@ -265,51 +542,58 @@ def apply(lines, row):
     return index
 
 
-def run_row(row, build, env, timeout, failing):
+def run_row(row, build, env, timeout, failing, copy=None):
     """Applies one row to its own copy, runs its test there and returns the verdict."""
-    if row["test"] == "" or row["test"].startswith("waived"):
-        print(f"mutant {row['id']}: {row['test'] or 'no test'}: not run", flush=True)
-        return "waived" if row["test"] else "no test"
-    copy = build / f"mutant_{row['id']}"
-    copy_tree(copy)
+    if copy is None:
+        copy = build / f"mutant_{row['id']}"
+        copy_tree(copy)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    began = time.monotonic()
     if apply(lines, row) is None:
+        print(f"mutant {row['id']} {row['file']}:{row['line']}: line gone", flush=True)
         verdict = "line gone"
     else:
         target.write_text("".join(lines))
-        try:
-            coverage = "1" if row["test"].startswith("unit:") else "0"
-            result = subprocess.run(["bash", "-c", command_of(row["test"])], cwd=copy,
-                                    capture_output=True, text=True, timeout=timeout,
-                                    env={**env, "COVERAGE": coverage})
-            output = result.stdout + result.stderr
-            results = test_results(output)
-            named = set(row["test"][4:].split("+"))
-            if re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M):
-                verdict = "no build"
-            elif row["test"].startswith("equiv:"):
-                verdict = "proved" if result.returncode == 0 and "passed" in results.values() \
-                    else "not proved"
-            elif row["test"].startswith("top:") and failing & named:
-                verdict = "original fails " + " ".join(sorted(failing & named))
-            elif row["test"].startswith("top:"):
-                verdict = "killed" if "failed" in results.values() else \
-                    "no verdict" if "no verdict" in results.values() else "survived"
-            else:
-                # A unit test without a result was stopped by an assertion or by the time limit.
-                stopped = [(copy / log).read_text(errors="replace") if (copy / log).exists() else ""
-                           for log in re.findall(r"^FAIL \S+: no result \(see (\S+)\)", output, re.M)]
-                verdict = "killed" if re.search(r"^FAIL \S+: (?!no result)", output, re.M) \
-                    or any("%Error" in log for log in stopped) else "survived"
-        except subprocess.TimeoutExpired:
-            verdict = "timed out"
-    killers = [name for name, result in (results.items() if verdict == "killed" else ()) if result == "failed"]
-    print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}"
-          + (f" by {' '.join(killers)}" if killers else "") + f" in {time.monotonic() - began:.0f} s",
-          flush=True)
+        verdict = verdict_of(row, copy, env, timeout, failing)
     shutil.rmtree(copy, ignore_errors=True)
+    return {row["id"]: verdict}
+
+
+def verdict_of(row, copy, env, timeout, failing, reused=None):
+    """Runs the row's test in a copy that holds the row and judges it."""
+    began = time.monotonic()
+    results = {}
+    try:
+        result = subprocess.run(["bash", "-c", command_of(row["test"])], cwd=copy,
+                                capture_output=True, text=True, timeout=timeout, env=env)
+        output = result.stdout + result.stderr
+        results = test_results(output)
+        named = set(row["test"][4:].split("+"))
+        if re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M):
+            verdict = "no build"
+        elif row["test"].startswith("equiv:"):
+            verdict = "proved" if result.returncode == 0 and "passed" in results.values() \
+                else "not proved"
+        elif row["test"].startswith("top:") and failing & named:
+            verdict = "original fails " + " ".join(sorted(failing & named))
+        elif row["test"].startswith("top:"):
+            verdict = "killed" if "failed" in results.values() else \
+                "no verdict" if "no verdict" in results.values() else "survived"
+        elif failing:
+            verdict = "original fails " + " ".join(sorted(failing))
+        else:
+            # A unit test without a result was stopped by an assertion or by the time limit.
+            stopped = [(copy / log).read_text(errors="replace") if (copy / log).exists() else ""
+                       for log in re.findall(r"^FAIL \S+: no result \(see (\S+)\)", output, re.M)]
+            verdict = "killed" if re.search(r"^FAIL \S+: (?!no result)", output, re.M) \
+                or any("%Error" in log for log in stopped) else "survived"
+    except subprocess.TimeoutExpired:
+        verdict = "timed out"
+    killers = [name for name, result in (results.items() if verdict == "killed" else ()) if result == "failed"]
+    rebuilt = reused is not None and binaries(copy) != reused
+    print(f"mutant {row['id']} {row['file']}:{row['line']}: {verdict}"
+          + (f" by {' '.join(killers)}" if killers else "") + f" in {time.monotonic() - began:.0f} s"
+          + (" (the build was redone)" if rebuilt else ""), flush=True)
     return verdict
 
 
