@@ -441,16 +441,14 @@ def schema_copy(copy, plan):
     extra.mkdir(parents=True, exist_ok=True)
     (extra / "wac_mutant_pkg.sv").write_text(SCHEMA_PACKAGE)
     (extra / "wac_mutant.cpp").write_text(SCHEMA_SOURCE)
-    package, source = "${WAC_ROOT}/build/schema/wac_mutant_pkg.sv\n", "${WAC_ROOT}/build/schema/wac_mutant.cpp\n"
+    # The package goes ahead of the RTL that reads it, and the C++ file with the testbench.
     if plan["key"] == "top":
-        lists = [copy / "rtl/wac.f"]
-        (copy / "dv/tb/tb.f").open("a").write(source)
+        first, last = copy / "rtl/wac.f", copy / "dv/tb/tb.f"
     else:
         name = plan["key"].partition(":")[2]
-        lists = [copy / f"dv/unit/{name}/{name}.f"]
-        lists[0].open("a").write(source)
-    for path in lists:
-        path.write_text(package + path.read_text())
+        first = last = copy / f"dv/unit/{name}/{name}.f"
+    first.write_text("${WAC_ROOT}/build/schema/wac_mutant_pkg.sv\n" + first.read_text())
+    last.write_text(last.read_text() + "${WAC_ROOT}/build/schema/wac_mutant.cpp\n")
 
 
 def binaries(copy):
@@ -469,11 +467,9 @@ def run_group(key, plan, build, env, args, pool, extra):
     copy = build / f"group_{key.replace(':', '_')}"
     schema_copy(copy, plan)
     members = plan["schema"] + [row for row, _ in plan["alone"]]
-    if key == "top":
-        names = list(dict.fromkeys(name for row in members for name in row["test"][4:].split("+")))
-        test = "top:" + "+".join(names)
-    else:
-        test = key
+    names = list(dict.fromkeys(name for row in members for name in row["test"][4:].split("+"))) \
+        if key == "top" else []
+    test = "top:" + "+".join(names) if key == "top" else key
     group_env = {**env, "JOBS": str(args.jobs), "COVERAGE": "0" if key == "top" else "1"}
 
     # Original behaviour
@@ -483,19 +479,21 @@ def run_group(key, plan, build, env, args, pool, extra):
                                 timeout=args.timeout, env={**group_env, "WAC_MUTANT": "0"})
         output = result.stdout + result.stderr
         built = not re.search(r"^FAIL (build|tables|select|\w+_build)\b", output, re.M)
-        results = test_results(output)
-        failing = {name for name, verdict in results.items() if verdict != "passed"}
-        if key != "top":
+        if key == "top":
+            results = test_results(output)
+            failing = {name for name in names if results.get(name) != "passed"}
+        else:
             failing = set(re.findall(r"^FAIL (\S+?):? ", output, re.M))
             if result.returncode and not failing:
                 failing = {f"{key} (exit {result.returncode})"}
     except subprocess.TimeoutExpired:
         built, failing = False, set()
     first = binaries(copy)
-    print(f"original {key}: " + (f"{len(failing) or 'no'} failing test{'s' * (len(failing) != 1)}"
-                                 + (f" ({' '.join(sorted(failing))})" if failing else "") if built else
-                                 f"does not build or ran out of time, see {copy / 'build/mutant'}")
-          + f", {len(plan['schema'])} rows in its build, in {time.monotonic() - began:.0f} s", flush=True)
+    state = f"failing: {' '.join(sorted(failing))}" if failing else "every test passes"
+    if not built:
+        state = f"does not build or ran out of time, see {copy / 'build/mutant'}"
+    print(f"original design in {key}: {state}, {len(plan['schema'])} rows in the build, "
+          f"{time.monotonic() - began:.0f} s", flush=True)
     if not built:
         for row in members:
             print(f"mutant {row['id']} {row['file']}:{row['line']}: no build", flush=True)
