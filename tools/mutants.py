@@ -265,6 +265,7 @@ CONSTANT_PLACES = {
     "GenvarDeclaration": "a genvar loop header",
     "ConcurrentAssertionMember": "a concurrent assertion outside any procedural block",
 }
+CONSTANT_FUNCTIONS = []
 ASSIGNMENTS = {"AssignmentExpression", "NonblockingAssignmentExpression", "AddAssignmentExpression",
                "SubtractAssignmentExpression", "MultiplyAssignmentExpression", "DivideAssignmentExpression",
                "ModAssignmentExpression", "AndAssignmentExpression", "OrAssignmentExpression",
@@ -316,6 +317,46 @@ def smallest_expression(tree, path, start, end):
     return (best[2], (best[0], best[1])) if best else (None, (None, None))
 
 
+def constant_functions():
+    """Names of the RTL functions that a parameter, a range or another such
+    function calls, which elaboration evaluates once."""
+    if CONSTANT_FUNCTIONS:
+        return CONSTANT_FUNCTIONS[0]
+    import pyslang
+    calls, constant = {}, set()
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        tree, _ = parse(path.read_text(), str(path.relative_to(ROOT)))
+        manager = tree.sourceManager
+
+        def visit(node):
+            if isinstance(node, pyslang.syntax.SyntaxNode) and node.kind.name == "InvocationExpression":
+                name = str(node.left).strip().split("::")[-1]
+                child, parent = node, node.parent
+                while parent is not None:
+                    kind = parent.kind.name
+                    if kind == "FunctionDeclaration":
+                        calls.setdefault(str(parent.prototype.name).strip(), set()).add(name)
+                        break
+                    if kind in RUNTIME_BLOCKS or kind == "ConcurrentAssertionMember":
+                        break
+                    if kind in CONSTANT_PLACES \
+                            or kind in ("IfGenerate", "CaseGenerate") and within(child, parent.condition, manager) \
+                            or kind == "LoopGenerate" and not within(child, parent.block, manager):
+                        constant.add(name)
+                        break
+                    child, parent = parent, parent.parent
+            return True
+
+        tree.root.visit(visit)
+    while True:
+        reached = constant | {name for caller in constant for name in calls.get(caller, ())}
+        if reached == constant:
+            break
+        constant = reached
+    CONSTANT_FUNCTIONS.append(constant)
+    return constant
+
+
 def runtime_reason(node, manager):
     """Why the expression can't carry a run-time choice, or None when it can."""
     kind = node.kind.name
@@ -325,6 +366,8 @@ def runtime_reason(node, manager):
     parent = node.parent
     while parent is not None:
         kind = parent.kind.name
+        if kind == "FunctionDeclaration" and str(parent.prototype.name).strip() in constant_functions():
+            return f"the expression is in {str(parent.prototype.name).strip()}(), which a parameter calls"
         if kind in RUNTIME_BLOCKS:
             return None
         if kind in CONSTANT_PLACES:
