@@ -69,8 +69,8 @@ elab:
 
 # MUTANTS
 # CI runs the rows of every unit whose rows are all killed, proved or waived.
-# Every row reuses the build of the original design through ccache (see
-# tools/mutants.py).
+# Each testbench is built once for all of its rows, and the row is chosen
+# when the test runs (see tools/mutants.py).
 MUTANT_CI_UNITS ?= edge_former,event_timer,ingest,hit,bin_index,out_sched,dedupe,fit,seed,rz,select,config,rphi,ram,top
 
 mutants:

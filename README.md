@@ -197,16 +197,44 @@ applied by `tools/mutants.py` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (`dv/equiv/`).
 Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows 72 and
 73 were drawn with `tools/mutants.py draw --files` for the two RTL files
-that are new (`wac_seed_cot.sv`, `wac_minmax_lane.sv`). Each row runs in a
-job of its own, and every row's build reuses the objects of `make test`
-through one ccache folder.
+that are new (`wac_seed_cot.sv`, `wac_minmax_lane.sv`).
 
-`make mutants-ci` (in CI) runs every row. Its run in the final check of
-this tree (a clean clone, 6 cores, 1,497 s) gave 54 killed, 12 proved
+The rows are run in groups, one for the top-level testbench and one for each
+unit testbench, and each group is built once:
+
+- The group gets one copy of the repository. In the copy, the smallest
+  expression that holds each row's change (found with pyslang) is replaced by
+  a choice between the new and the old expression on a mutant number.
+- The testbench reads the number from the environment variable `WAC_MUTANT`
+  through a DPI function. The package and the C++ file that do this are
+  written into the copy's build folder only, so the product carries no switch.
+- The copy is built and its tests run with the number at zero, which is the
+  run of the original design. A test that fails there marks its rows
+  "original fails".
+- Each row then reruns its test in the same build with its own number.
+  Verilator finds nothing changed and the make step has nothing to do.
+
+A row whose expression cannot carry a run-time choice runs alone, in a copy
+of its group's copy with the line changed, so that ccache rebuilds only its
+own module. The tool prints these rows and the reason. Rows 8, 21, 45 and 56
+are of this kind, because their lines are in concurrent assertions outside
+any procedural block, and so is row 36, whose function sets a parameter.
+The groups, the rows that run alone and the equivalence proofs run in
+parallel, as many at once as `JOBS`.
+
+`make mutants-ci` (in CI) runs every row. Its run in the final check of the
+tree before the grouping (a clean clone, 6 cores, 1,497 s) gave 54 killed, 12 proved
 equivalent, 2 waived and 2 not killed. Row 32 was one of the two, because
 its line is gone, and it has since left the table. Row 30 was the other: its
 test, `many_tracks_noise`, no longer kills it under the new seed order. The row now names `cover_three_new_seqs`,
 which kills it (`tools/mutants.py run --only 30`, 132 s).
+
+With one build per testbench, `make mutants-ci` was run on two cores
+(`taskset -c 0,1`, `JOBS=2`) after `make test-units`, with other jobs on
+the same cores. It gave 51 killed, 12 proved and 2 waived, and the four
+fitter rows did not build, because row 36 was then still compiled into the
+group. Once row 36 ran alone, `tools/mutants.py run --only 36,37,38,63`
+killed all four. Together these give the table below.
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
@@ -272,20 +300,29 @@ give the limit.
 - Branch coverage counts points from time zero, so arms that only the
   random state before the first reset reaches count too. When this was last
   counted, on an earlier tree, seven arms were hit only that way.
-- The top-level mutant copies assign zero to X (`--x-assign 0`) and compile
-  at -O1, so that ccache reuses every module that a row leaves alone.
-  `make test` and the unit testbench copies run with unique X values.
+- The top-level mutant copies assign zero to X (`--x-assign 0`), compile at
+  -O1 and build without module inlining, DFG and file grouping. These are
+  the flags with which the table's verdicts were taken, and they let a row
+  that runs alone reuse every other module from ccache. `make test` and the
+  unit testbench copies run with unique X values.
 - CI on two cores is far over the aim of 60 minutes. `.ci/run` on a clean
   clone pinned to two cores (`taskset -c 0,1`, with other jobs on the other
   cores) took 35 s for `make lint`, 86 s for `make elab`, 45 minutes for
-  `make test` and 4 minutes for `make formal`. `make mutants-ci` spent
-  11 minutes on its build of the original design and had finished 8 of its
-  70 rows (row 32 was still in the table) after 18 minutes, when these
-  figures were taken. From the same rows on
-  six cores (1,497 s), the whole run on two cores is estimated at about two
-  hours, which is at the 120-minute limit of one CI run. Most of it is the
-  top-level testbench builds, one in `make test` and one of the original
-  design plus a verilation per top-level row in `make mutants-ci`. The unit
-  rows now start from the objects that `make test` left in a shared ccache
-  folder. On six cores the whole `.ci/run` took 63 minutes, with a synthesis
-  run beside it.
+  `make test` and 4 minutes for `make formal`, before the mutant rows were
+  grouped by testbench. `make mutants-ci` with the groups has been measured
+  only on two cores that other jobs shared (load average 12 to 23 on the
+  eight cores), where it took 67 minutes (79 CPU minutes):
+
+  | Part | Wall time |
+  |---|---|
+  | top-level build (519 C++ files) and its 9 tests on the original design | 2,502 s |
+  | 32 top-level rows, one after the other in that build | 942 s (4 to 287 s each) |
+  | 12 equivalence proofs | 2,370 s (row 44 884 s, row 7 544 s) |
+  | r-phi unit build and 8 rows (the testbench is compiled at -O0) | 146 s and 1,025 s |
+  | seed generator, duplicate removal and fitter builds and rows | 327 + 22 s, 187 + 4 s, 124 + 14 s |
+  | rows 8, 21, 45 and 56 alone, and row 36 in the fitter run | 71 to 129 s each, 26 s |
+
+  The top-level build alone took about 11 minutes on the same two cores
+  before, with less load, so the aim of 20 minutes for `make mutants-ci`
+  has not been shown. On six cores the whole `.ci/run` took 63 minutes
+  before the grouping, with a synthesis run beside it.
