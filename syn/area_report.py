@@ -32,6 +32,9 @@ def main():
         cell = re.match(r"^\s+(\d+)\s+([0-9.]+(?:E[+-]?\d+)?)\s+(fake\w+)$", line)
         if cell and module != "design hierarchy":
             macros[module][cell.group(3)] += int(cell.group(1))
+    # A unit without sub-modules prints no total line of its own.
+    if total is None and design in areas:
+        total = areas[design]
     if not areas or total is None:
         sys.exit("area_report: no 'Chip area' lines found; the report format is not understood")
 
