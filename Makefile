@@ -89,8 +89,28 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "make synth-unit: UNIT must name a module" >&2; exit 1; }
 	DESIGN_NAME=$(UNIT) bash syn/run_flow.sh synth $(BUILD)/flow_$(UNIT)
 
+# Every unit is a flow run of its own in $(BUILD)/pnr_<unit>, with the same
+# configuration and constraints, and the report reads them all at the end
+# (make pnr PNR_UNITS=wac_select runs one).
+PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
+             wac_seed_gen wac_hit_store wac_rphi
+
+# Units past 40,000 cells are laid out as one representative sub-module.
+PNR_TOP_wac_rz          := wac_rz_step
+PNR_PARAMS_wac_rz       := Step 2
+PNR_TOP_wac_fit         := wac_fit_mac
+PNR_TOP_wac_seed_gen    := wac_seed_engine
+PNR_PARAMS_wac_seed_gen := Pairs 1 FirstPair 2 AnchorLayer 4
+PNR_TOP_wac_hit_store   := wac_hit_copy
+PNR_TOP_wac_rphi        := wac_rphi_stage
+PNR_PARAMS_wac_rphi     := Layer 2
+
 pnr:
-	bash syn/run_flow.sh route $(BUILD)/flow
+	@status=0; $(foreach unit,$(PNR_UNITS),\
+	  DESIGN_NAME=$(or $(PNR_TOP_$(unit)),$(unit)) VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(unit))' \
+	    bash syn/run_flow.sh finish $(BUILD)/pnr_$(unit) || status=1;) \
+	python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr_$(unit)) || status=1; \
+	exit $$status
 
 # COVERAGE
 # Merges the coverage files that make test left, and runs make test first

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow up to the given stage and reports the area and the synthesized slack per unit.
+# Runs the OpenROAD flow up to the given stage, then reports area and synthesized slack, or slack per corner after layout.
 set -euo pipefail
 stage="${1:-synth}"
 work="${2:-build/flow}"
@@ -8,8 +8,15 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 mkdir -p "$work"
 work="$(cd "$work" && pwd)"
 export WAC_ROOT="$root" TMPDIR=/tmp DESIGN_NAME="${DESIGN_NAME:-wac_top}"
-make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-4}" "$stage"
-python3 "$root/syn/area_report.py" "$work" "$DESIGN_NAME"
-WORK="$work" sta -no_splash -exit "$root/syn/sta_synth.tcl" 2>&1 | tee "$work/sta_synth.log" |
-  grep -v '^Warning'
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  NUM_CORES="${NUM_CORES:-4}")
+rm -f "$work/reports/asap7/$DESIGN_NAME/base/7_corners.rpt"
+"${flow[@]}" "$stage"
+
+if [ "$stage" = synth ]; then
+  python3 "$root/syn/area_report.py" "$work" "$DESIGN_NAME"
+  WORK="$work" sta -no_splash -exit "$root/syn/sta_synth.tcl" 2>&1 | tee "$work/sta_synth.log" |
+    grep -v '^Warning'
+else
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/sta_corners.tcl" RUN_LOG_NAME_STEM=7_corners
+fi
