@@ -80,7 +80,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
-| `make pnr` | place and route (outside CI) |
+| `make pnr` | place and route of every unit in a flow run of its own, with nets, router DRC and slack at WC and BC per unit (outside CI) |
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants-ci`.
@@ -190,6 +190,60 @@ Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
 (2,202 um2) and 12 fakeram7_256x32 (4,128 um2). The run before this one
 missed the clock by 28 ps on the fitter path that the fix changed.
 
+### Place and route
+
+The whole design is far past 40,000 cells, so `make pnr` lays it out unit
+by unit. Every unit is a run of the stock OpenROAD flow of its own in
+`$(BUILD)/pnr_<unit>`, with `syn/config.mk`, `syn/constraint.sdc` and the
+unit's own macros, from synthesis through detailed routing and the final
+report. `syn/sta_corners.tcl` then reads the final database with its
+extracted parasitics, counts the routed and unrouted nets, and reports the
+worst setup and hold slack at WC and at BC. `syn/pnr_report.py` prints one
+row per unit and fails on a missing report or figure, an unrouted net, a
+router DRC violation or a negative slack. `make pnr PNR_UNITS=wac_select`
+reruns one unit.
+
+The ports of a unit are timed against the input and output delays of the
+top (30 % of the period as maximum and 5 % as minimum), which assumes that
+the logic on the far side of every unit port fits in the rest of the cycle.
+
+`make synth-unit` gives 8,596 cells for `wac_select`, 8,488 for
+`wac_out_sched`, 16,397 for `wac_dedupe`, 17,588 for `wac_edge_former` (one
+instance) and 18,095 for `wac_ingest`, so these run at full size. A unit
+past 40,000 cells is set up to run as one representative
+sub-module, named in the Makefile (`PNR_TOP_<unit>`, with
+`PNR_PARAMS_<unit>` for its parameters). `wac_rphi` is the only one of
+these units with parameters of its own (`NumHyp`, `FifoDepth`). We did not
+expect one hypothesis to bring its 133,606 um2 near the limit, and did not
+try it. None of these sub-modules has been laid out yet.
+
+| Unit | Cells in `make synth-unit` | Sub-module |
+|---|---|---|
+| `wac_rz` | 61,751 | `wac_rz_step` with `Step` 2, one of six layer steps |
+| `wac_fit` | 106,003 | `wac_fit_mac`, the multiply-accumulate (26,334 of the cells) |
+| `wac_seed_gen` | 193,625 | `wac_seed_cot` at its defaults (pair P0), one of three cot(theta) tests (32,840 of the cells) |
+| `wac_hit_store` | not synthesized alone | `wac_hit_copy` at its defaults, one of 17 read copies, with its eight macros |
+| `wac_rphi` | not synthesized alone | `wac_rphi_stage` with `Layer` 2, one of twelve layer stages |
+
+The figures below were measured by `make pnr` on this tree, on three cores
+with other jobs running. Cells are the standard cells after layout, with
+taps, ties and buffers and without fillers. Runtime is the sum of the
+flow's steps.
+
+| Unit | Run | Cells | Macros | Routed nets | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Runtime |
+|---|---|---|---|---|---|---|---|---|
+| `wac_select` | full size | 10,117 | 2 | 9,960 (0 unrouted) | 0 | 247.8 / 10.7 | 830.6 / 14.5 | 77 min |
+| `wac_out_sched` | full size | 11,086 | 4 | 11,002 (0 unrouted) | 0 | 120.8 / 21.1 | 514.7 / 22.5 | 66 min |
+| `wac_dedupe` | not run, out of time | | | | | | | |
+| `wac_edge_former` | not run, out of time | | | | | | | |
+| `wac_ingest` | not run, out of time | | | | | | | |
+| `wac_rz` | not run, out of time | | | | | | | |
+| `wac_fit` | not run, out of time | | | | | | | |
+| `wac_seed_gen` | not run, out of time | | | | | | | |
+| `wac_hit_store` | not run, out of time | | | | | | | |
+| `wac_rphi` | not run, out of time | | | | | | | |
+| `wac_config` | not run, no layout setting | | | | | | | |
+
 ### Mutants
 
 The mutant table `dv/mutants.tsv` holds 69 deliberate test bugs, each
@@ -257,7 +311,25 @@ give the limit.
   and timing). Six units have changed since and have not been synthesized
   in their present form, so the area and slack of the seed generator's
   cot(theta) test (2,688 flops of spread constants and its compares) are not
-  measured. `make pnr` and the gate-level runs have not been run.
+  measured. The gate-level runs have not been run.
+- `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
+  took more than an hour on three cores shared with other jobs, most of it
+  in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
+  the sub-modules chosen for `wac_rz`, `wac_fit`, `wac_seed_gen`,
+  `wac_hit_store` and `wac_rphi` have not been laid out. Their settings were
+  only elaborated with slang.
+- `wac_config` has no layout setting and is not in `PNR_UNITS`. It is past
+  40,000 cells (27,396 um2 in the synthesis of the whole design), it has no
+  parameter, and no representative sub-module has been chosen for it.
+- The sub-modules chosen for `wac_rz`, `wac_seed_gen` and `wac_rphi` take
+  the table constants as ports (6,816, 6,326 and 8,711 port bits), so at a
+  core utilization of 45 % their die may be too small for the pins. This
+  has not been tried.
+- OpenSTA warns in every layout run that the XOR, XNOR and half-adder arcs
+  of the platform's FF library of simple cells do not match those of its SS
+  library. The BC corner still uses the FF tables for these cells
+  (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
+  72 ps at WC).
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
