@@ -3379,7 +3379,8 @@ package wac_tb_tests_pkg;
                            (name == "tready_low_before_slot") ? LowBeforeSlot : LowAcrossNextSlot;
         return ready;
       end
-      "lowest_pt_crosses_neighbor", "no_track_in_two_sectors": begin
+      "lowest_pt_crosses_neighbor", "no_track_in_two_sectors",
+      "no_track_in_two_sectors_overlap": begin
         sectors = new(name, vif, seed);
         sectors.crossing = (name == "lowest_pt_crosses_neighbor");
         return sectors;
