@@ -106,6 +106,9 @@ requirements.
 | area | below 0.5 mm2 | 0.301 mm2 with macros, on an earlier tree (see below) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
+| events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
+| reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
+| no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, but one track reported by this sector and sector +1 in `no_track_in_two_sectors_overlap` (see Known issues) | `make test` |
 | RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
@@ -125,6 +128,13 @@ hit, about 2,000 tracks per point):
 | 8 | 100.00 % (2,001 of 2,001) | 1 of 405 |
 | 16 | 88.10 % (1,762 of 2,000) | 273 of 406 |
 | 32 | 33.70 % (674 of 2,000) | 405 of 405 |
+
+A soak outside `make test` ran the randomized top-level tests on new seeds
+(7001 to 7021 and 9001 to 9021, some with `+EVENTS=200` or `+EVENTS=500`),
+565 runs with 38,403 events and 7.35 million cycles in all, from the
+binary that `dv/run_tests.sh` builds. Every run passed but for the two
+findings in Known issues: one track reported by two sectors, and a
+stimulus check of `random_caps_back_end` that some seeds miss.
 
 ### Formal
 
@@ -305,6 +315,20 @@ give the limit.
 
 ## Known issues
 
+- A track can be reported by two sectors, which breaks the invariant that no
+  track is reported twice. In `no_track_in_two_sectors_overlap` (seed 7007)
+  a P2 candidate of this sector takes a layer-5 hit of the right neighbor
+  whose phi lies below `home_hi`, while its layer-5 window ends below
+  `home_hi` too. The ownership rule of the algorithm note checks the right
+  neighbor only when the window reaches `home_hi`, so the candidate is kept
+  and the model of sector +1 reports the same track. The block and the
+  model agree beat for beat, so the fault is in the rule as written. The
+  same window test may miss a left-neighbor hit above `home_lo`, which no
+  test builds yet. The test is in `dv/tests/known_failures.txt`.
+- `random_caps_back_end` checks that its stimulus reaches 61 words per home
+  layer, and on 8 of 21 new seeds (7001 to 7021) the Poisson noise draw gave
+  only 53 to 60, so the test reported a stimulus failure with no scoreboard
+  error. Its committed seed passes the check.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
