@@ -215,7 +215,8 @@ sub-module, named in the Makefile (`PNR_TOP_<unit>`, with
 `PNR_PARAMS_<unit>` for its parameters). `wac_rphi` is the only one of
 these units with parameters of its own (`NumHyp`, `FifoDepth`). We did not
 expect one hypothesis to bring its 133,606 um2 near the limit, and did not
-try it. None of these sub-modules has been laid out yet.
+try it. Of these sub-modules only `wac_hit_copy` has been tried, and its
+run stopped in clock-tree synthesis (see Known issues).
 
 | Unit | Cells in `make synth-unit` | Sub-module |
 |---|---|---|
@@ -240,7 +241,7 @@ flow's steps.
 | `wac_rz` | not run, out of time | | | | | | | |
 | `wac_fit` | not run, out of time | | | | | | | |
 | `wac_seed_gen` | not run, out of time | | | | | | | |
-| `wac_hit_store` | not run, out of time | | | | | | | |
+| `wac_hit_store` | `wac_hit_copy`, stopped in clock-tree synthesis with 1,265 hold buffers and -90.5 ps hold | | 8 | | | | | |
 | `wac_rphi` | not run, out of time | | | | | | | |
 | `wac_config` | not run, no layout setting | | | | | | | |
 
@@ -315,9 +316,18 @@ give the limit.
 - `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
   took more than an hour on three cores shared with other jobs, most of it
   in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
-  the sub-modules chosen for `wac_rz`, `wac_fit`, `wac_seed_gen`,
-  `wac_hit_store` and `wac_rphi` have not been laid out. Their settings were
-  only elaborated with slang.
+  the sub-modules chosen for `wac_rz`, `wac_fit`, `wac_seed_gen` and
+  `wac_rphi` have not been laid out. Their settings were only elaborated
+  with slang.
+- The hit store's sub-module, `wac_hit_copy`, misses hold. Its write data
+  goes from the ports straight to the write-data pins of its eight macros,
+  with the minimum input delay of 5 % of the period. After clock-tree
+  synthesis 593 endpoints missed hold, the worst by 148.6 ps at the
+  write-data pin of a macro. Hold repair
+  stopped at the resizer's buffer limit after 1,265 buffers with -90.5 ps
+  left, and the run ended there, so the unit has no routed figures. The
+  fix has not been chosen. Note that in the hit store the data comes from
+  the layer store's flops through its bank select, not from a port.
 - `wac_config` has no layout setting and is not in `PNR_UNITS`. It is past
   40,000 cells (27,396 um2 in the synthesis of the whole design), it has no
   parameter, and no representative sub-module has been chosen for it.
