@@ -215,8 +215,8 @@ sub-module, named in the Makefile (`PNR_TOP_<unit>`, with
 `PNR_PARAMS_<unit>` for its parameters). `wac_rphi` is the only one of
 these units with parameters of its own (`NumHyp`, `FifoDepth`). We did not
 expect one hypothesis to bring its 133,606 um2 near the limit, and did not
-try it. Of these sub-modules only `wac_hit_copy` has been tried, and its
-run stopped in clock-tree synthesis (see Known issues).
+try it. Of these sub-modules only `wac_hit_copy` and `wac_rz_step` have
+been tried, and neither run reached routing (see Known issues).
 
 | Unit | Cells in `make synth-unit` | Sub-module |
 |---|---|---|
@@ -238,7 +238,7 @@ flow's steps.
 | `wac_dedupe` | not run, out of time | | | | | | | |
 | `wac_edge_former` | not run, out of time | | | | | | | |
 | `wac_ingest` | not run, out of time | | | | | | | |
-| `wac_rz` | not run, out of time | | | | | | | |
+| `wac_rz` | `wac_rz_step`, stopped in pin placement, 6,816 pins on a die perimeter of 192 um | 7,589 | | | | | | |
 | `wac_fit` | not run, out of time | | | | | | | |
 | `wac_seed_gen` | not run, out of time | | | | | | | |
 | `wac_hit_store` | `wac_hit_copy`, stopped in clock-tree synthesis with 1,265 hold buffers and -90.5 ps hold | | 8 | | | | | |
@@ -316,9 +316,8 @@ give the limit.
 - `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
   took more than an hour on three cores shared with other jobs, most of it
   in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
-  the sub-modules chosen for `wac_rz`, `wac_fit`, `wac_seed_gen` and
-  `wac_rphi` have not been laid out. Their settings were only elaborated
-  with slang.
+  the sub-modules chosen for `wac_fit`, `wac_seed_gen` and `wac_rphi` have
+  not been laid out. Their settings were only elaborated with slang.
 - The hit store's sub-module, `wac_hit_copy`, misses hold. Its write data
   goes from the ports straight to the write-data pins of its eight macros,
   with the minimum input delay of 5 % of the period. After clock-tree
@@ -332,9 +331,11 @@ give the limit.
   40,000 cells (27,396 um2 in the synthesis of the whole design), it has no
   parameter, and no representative sub-module has been chosen for it.
 - The sub-modules chosen for `wac_rz`, `wac_seed_gen` and `wac_rphi` take
-  the table constants as ports (6,816, 6,326 and 8,711 port bits), so at a
-  core utilization of 45 % their die may be too small for the pins. This
-  has not been tried.
+  the table constants as ports (6,816, 6,326 and 8,711 port bits). The run
+  of `wac_rz_step` stopped in pin placement, because at a core utilization
+  of 45 % its die has a perimeter of 192 um and its pins need 654 um. The
+  other two will meet the same limit. These runs need a larger die, passed
+  as a setting of the unit, and that has not been tried.
 - OpenSTA warns in every layout run that the XOR, XNOR and half-adder arcs
   of the platform's FF library of simple cells do not match those of its SS
   library. The BC corner still uses the FF tables for these cells
