@@ -334,8 +334,8 @@ give the limit.
   the table constants as ports (6,816, 6,326 and 8,711 port bits). The run
   of `wac_rz_step` stopped in pin placement, because at a core utilization
   of 45 % its die has a perimeter of 192 um and its pins need 654 um. The
-  other two will meet the same limit. These runs need a larger die, passed
-  as a setting of the unit, and that has not been tried.
+  other two are likely to meet the same limit. These runs need a larger
+  die, passed as a setting of the unit, and that has not been tried.
 - OpenSTA warns in every layout run that the XOR, XNOR and half-adder arcs
   of the platform's FF library of simple cells do not match those of its SS
   library. The BC corner still uses the FF tables for these cells
