@@ -103,8 +103,8 @@ requirements.
 | efficiency over noise | no target | see the scan below | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.301 mm2 with macros, on an earlier tree (see below) | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
+| area | below 0.5 mm2 | 0.314 mm2 with macros | `make synth` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack | `make synth` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
@@ -166,39 +166,36 @@ simulation.
 ### Area and timing
 
 The full design was synthesized with the committed configuration and
-constraints (`make synth`, about 4 h 15 min here with other jobs running,
-at most 6.8 GB) on the tree whose only RTL change from the run before was the
-fitter's fix: the r-phi chi-square sum is now held in a register that is
-zeroed outside its cycle, so the fit token no longer selects in front of the
-final adder. The seed generator's cot(theta) test, the in-order close, the
-duplicate-removal late check, the shared minmax lane and the selector's
-parameters came after that run, so `wac_seed_gen`, `wac_ingest`,
-`wac_dedupe`, `wac_rphi`, `wac_rz` and `wac_select` have not been
-synthesized in their present form. Timing is OpenSTA on the synthesized
-netlist at the slow corner, data pins only, before placement
-(`syn/sta_synth.tcl`), and a path is listed under the unit of its end point.
-Area is the synthesis cell area, macros included.
+constraints on the committed RTL (`make synth`, 3 h 32 min here with other
+jobs running, at most 8.3 GB, nearly three quarters of it in ABC). Timing
+is OpenSTA on the synthesized netlist at the slow corner, data pins only,
+before placement (`syn/sta_synth.tcl`), and a path is listed under the unit
+of its end point. Area is the synthesis cell area, macros included. Cells
+count the standard cells and macros of the unit. Every unit meets 1,875 ps,
+and the worst negative slack and total negative slack are both 0.
 
-| Unit | Area (um2) | Macros | Worst slack (ps) | Worst path |
-|---|---|---|---|---|
-| `wac_rphi` | 133,606 | 12 fakeregfile_64x64 | 441.6 | cot(theta) pick at entry |
-| `wac_hit_store` | 83,865 | 136 fakeregfile_64x64 | 281.9 | event timer index to the bin index |
-| `wac_config` | 27,396 | 12 fakeram7_256x32 | 523.2 | APB write data to the fit slot |
-| `wac_fit` | 11,770 | | 122.9 | `token_q` to the parameter stage |
-| `wac_seed_gen` | 10,754 | | 669.0 | |
-| `wac_rz` | 8,282 | | 748.4 | |
-| `wac_dedupe` | 3,515 | 4 fakeregfile_128x64 | 626.8 | |
-| `wac_ingest` | 2,656 | | 129.9 | input word to the event timer |
-| `wac_out_sched` | 2,243 | 4 fakeregfile_128x64 | 576.7 | |
-| 8 x `wac_edge_former` | 14,508 | | 876.7 | |
-| `wac_select` | 1,657 | 2 fakeregfile_64x64 | 684.9 | |
-| `wac_top` (counter increments) | 389 | | 683.5 | |
-| ports | | | 334.4 | APB address to read data |
-| total | 300,639 | 170 | 122.9 (no negative slack) | |
+| Unit | Area (um2) | Cells | Macros | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|
+| `wac_rphi` | 132,978 | 931,400 | 12 fakeregfile_64x64 | 408.2 | cot(theta) pick at entry |
+| `wac_hit_store` | 84,108 | 436,051 | 136 fakeregfile_64x64 | 283.0 | event timer index to the bin index |
+| `wac_config` | 27,432 | 173,169 | 12 fakeram7_256x32 | 547.1 | APB write data to the fit slot |
+| `wac_seed_gen` | 24,140 | 197,837 | | 469.2 | engine B item read to the left-drop flags |
+| `wac_fit` | 11,770 | 105,320 | | 122.9 | `token_q` to the parameter stage |
+| `wac_rz` | 8,623 | 61,852 | | 766.1 | |
+| `wac_dedupe` | 3,537 | 16,391 | 4 fakeregfile_128x64 | 755.5 | |
+| `wac_ingest` | 2,672 | 18,328 | | 148.7 | input word to the framer's history |
+| `wac_out_sched` | 2,261 | 8,584 | 4 fakeregfile_128x64 | 608.6 | |
+| 8 x `wac_edge_former` | 14,509 | 142,407 | | 876.7 | |
+| `wac_select` | 1,636 | 8,572 | 2 fakeregfile_64x64 | 667.7 | |
+| `wac_top` (counter increments) | 403 | 2,657 | | 709.0 | |
+| ports | | | | 262.7 | APB address to read data |
+| total | 314,069 | 2,102,568 | 170 | 122.9 (no negative slack) | |
 
 Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
-(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). The run before this one
-missed the clock by 28 ps on the fitter path that the fix changed.
+(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the run before, on
+the tree before the seed generator's cot(theta) test, the seed generator
+grew from 10,754 to 24,140 um2 (its 2,688 flops of spread constants and
+their compares), and the total from 300,639 to 314,069 um2.
 
 ### Place and route
 
@@ -360,11 +357,6 @@ give the limit.
   into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
-- The full synthesis that meets the clock ran on an earlier tree (see Area
-  and timing). Six units have changed since and have not been synthesized
-  in their present form, so the area and slack of the seed generator's
-  cot(theta) test (2,688 flops of spread constants and its compares) are not
-  measured. The gate-level runs have not been run.
 - `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
   took more than an hour on three cores shared with other jobs, most of it
   in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
