@@ -78,6 +78,7 @@ module wac_bank_switch_props
 endmodule
 
 `ifndef FORMAL
+`ifndef WAC_GATE
 bind wac_top wac_bank_switch_props #(
     .TablesW($bits(
         params[0]
@@ -118,4 +119,5 @@ bind wac_top wac_bank_switch_props #(
     .alloc(u_ingest.alloc),
     .alloc_bank(u_ingest.in_bank_q)
 );
+`endif
 `endif

@@ -140,6 +140,7 @@ module wac_cand_fifo_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_cand_fifo wac_cand_fifo_props #(
     .Depth(Depth)
 ) u_cand_fifo_props (
@@ -154,3 +155,4 @@ bind wac_cand_fifo wac_cand_fifo_props #(
     .out_count_q(out_count_q),
     .in_flight_q(in_flight_q)
 );
+`endif

@@ -101,6 +101,7 @@ module wac_event_order_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_event_timer wac_event_order_props u_event_order_props (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -172,3 +173,4 @@ bind wac_event_timer wac_event_order_props u_event_order_props (
     .index_o(index_o),
     .release_o(release_o)
 );
+`endif

@@ -95,6 +95,7 @@ module wac_event_timer_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_event_timer wac_event_timer_props u_event_timer_props (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -159,3 +160,4 @@ bind wac_event_timer wac_event_timer_props u_event_timer_props (
     .fit_start_o(fit_start_o),
     .release_o(release_o)
 );
+`endif

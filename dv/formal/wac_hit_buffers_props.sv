@@ -94,6 +94,7 @@ module wac_hit_buffers_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_bin_index wac_hit_buffers_props u_hit_buffers_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -105,3 +106,4 @@ bind wac_bin_index wac_hit_buffers_props u_hit_buffers_props (
     .chunk_q    (chunk_q),
     .build_buf_q(build_buf_q)
 );
+`endif

@@ -269,6 +269,7 @@ module wac_hit_writes_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_hit_layer wac_hit_writes_props u_hit_writes_props (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -390,3 +391,4 @@ bind wac_hit_layer wac_hit_writes_props u_hit_writes_props (
       {gen_queue[0].u_right_fifo.mem_q[1].buffer, gen_queue[0].u_right_fifo.mem_q[0].buffer}
     })
 );
+`endif

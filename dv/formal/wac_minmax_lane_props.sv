@@ -66,6 +66,7 @@ module wac_minmax_lane_props #(
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_minmax_lane wac_minmax_lane_props #(
     .Width(Width)
 ) u_minmax_lane_props (
@@ -79,3 +80,4 @@ bind wac_minmax_lane wac_minmax_lane_props #(
     .lower_o(lower_o),
     .width_o(width_o)
 );
+`endif

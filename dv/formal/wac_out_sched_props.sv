@@ -111,6 +111,7 @@ module wac_out_sched_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_out_sched wac_out_sched_props #(
     .NumReq(NumReq)
 ) u_out_sched_props (
@@ -130,3 +131,4 @@ bind wac_out_sched wac_out_sched_props #(
     .buf_freed    (buf_freed),
     .req_alloc    (req_alloc)
 );
+`endif

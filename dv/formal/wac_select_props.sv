@@ -330,6 +330,7 @@ module wac_select_props
 
 endmodule
 
+`ifndef WAC_GATE
 bind wac_select wac_select_props #(
     .NumTracks(NumTracks),
     .Keep     (Keep)
@@ -346,3 +347,4 @@ bind wac_select wac_select_props #(
     .beat_valid_q (beat_valid_q),
     .table_end_q  (table_end_q)
 );
+`endif

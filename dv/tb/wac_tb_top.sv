@@ -37,6 +37,10 @@ module wac_tb_top;
     .pslverr_o    (tb_if.pslverr)
   );
 
+  // The gate-level build has no internal nets by these names, so it leaves
+  // out the monitor, the cover probes and the counter preload below.
+`ifndef WAC_GATE
+
   // ==========================================================================
   // R-Z TO FIT MARGIN
   // ==========================================================================
@@ -127,6 +131,10 @@ module wac_tb_top;
     if (tb_if.lost_preload === 1'b1)
       u_dut.u_config.count_q[wac_pkg::CntLost] <= tb_if.lost_preload_value;
   end
+
+`else
+  assign tb_if.cover_probe = '0;
+`endif
 
   // ==========================================================================
   // TEST
