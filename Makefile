@@ -21,7 +21,7 @@ TOP       := wac_top
 RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
-        mutants mutants-ci synth synth-unit pnr coverage formal formal-long clean
+        mutants mutants-ci synth synth-unit pnr gate coverage formal formal-long clean
 
 all: lint elab test
 
@@ -110,6 +110,14 @@ pnr:
 	    bash syn/run_flow.sh finish $(BUILD)/pnr_$(unit) || status=1;) \
 	python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr_$(unit)) || status=1; \
 	exit $$status
+
+# GATE-LEVEL SIMULATION (outside CI)
+# The top-level test and the reset check from X, on the netlist of make synth.
+GATE_NETLIST ?= $(BUILD)/flow/results/asap7/wac_top/base/1_2_yosys.v
+GATE_STEPS   ?= gate_top gate_reset_x
+
+gate:
+	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(BUILD)/gate "$(GATE_STEPS)"
 
 # COVERAGE
 # Merges the coverage files that make test left, and runs make test first

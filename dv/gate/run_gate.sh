@@ -1,0 +1,151 @@
+#!/usr/bin/env bash
+# Usage: dv/gate/run_gate.sh netlist [build folder] [steps]
+set -u
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+export WAC_ROOT="$root"
+netlist="${1:-}"
+build="$(mkdir -p "${2:-$root/build/gate}" && cd "${2:-$root/build/gate}" && pwd)"
+steps="${3:-gate_top gate_reset_x}"
+test_name=smoke_single_track
+timeout_s="${GATE_TIMEOUT:-7200}"
+cells="${FLOW_HOME:-}/platforms/asap7/verilog/stdcell"
+jobs="${JOBS:-$(nproc)}"
+passed=0
+failed=0
+
+# The full design, or one unit synthesized alone (make synth-unit), which the
+# two steps then check in a narrower way.
+top=""
+if [ -f "$netlist" ]; then
+  top="$(grep -q '^module wac_top(' "$netlist" && echo wac_top ||
+         grep -m1 -oP '^module \K\w+(?=\()' "$netlist")"
+fi
+scope=""
+[ "$top" = wac_top ] || scope=" ($top netlist)"
+
+# Every tool and run stays under this much memory, so that a netlist too
+# large for the machine ends in a FAIL instead of starving other jobs.
+ulimit -v $(( ${GATE_MEMORY_GB:-8} * 1024 * 1024 ))
+
+pass() { echo "PASS $1$scope"; passed=$((passed + 1)); }
+fail() { echo "FAIL $1: $2"; failed=$((failed + 1)); }
+
+# Runs a command with a time limit and prints its wall time and peak memory.
+measure() {
+  local step="$1" what="$2" log="$3"
+  shift 3
+  /usr/bin/time -f "%e %M" -o "$log.time" timeout "$timeout_s" "$@" > "$log" 2>&1
+  local status=$?
+  read -r seconds kbytes 2> /dev/null < <(tail -n 1 "$log.time") || { seconds="?"; kbytes=0; }
+  echo "INFO $step: $what $seconds s, peak $((kbytes / 1024)) MB"
+  return $status
+}
+
+# The inputs both steps need.
+missing() {
+  local tool
+  [ -f "$netlist" ] || { echo "netlist '$netlist' not found"; return; }
+  [ -n "$top" ] || { echo "no module in '$netlist'"; return; }
+  [ -n "${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set"; return; }
+  compgen -G "$cells/*RVT*.v" > /dev/null || { echo "no ASAP7 cell models in $cells"; return; }
+  [ -f "$cells/empty.v" ] || { echo "$cells/empty.v not found"; return; }
+  [ -x /usr/bin/time ] || { echo "/usr/bin/time not found"; return; }
+  for tool in "$@"; do
+    command -v "$tool" > /dev/null || { echo "$tool not found"; return; }
+  done
+}
+
+# ==========================================================================
+# GATE_TOP
+# ==========================================================================
+# The top-level testbench with the netlist in place of the RTL. WAC_GATE
+# leaves out everything that reaches into the DUT. Only the packages of rtl/
+# are read, and rtl/ is not an include folder, because Verilator would load
+# a missing module from the RTL file of that name. A unit's netlist replaces
+# that unit alone, and the other units stay RTL.
+gate_top() {
+  local dir="$build/top" problem seed design
+  problem="$(missing verilator python3)"
+  [ -z "$problem" ] || { fail gate_top "$problem"; return; }
+  seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
+  [ -n "$seed" ] || { fail gate_top "$test_name is not in dv/tests/tests.list"; return; }
+  mkdir -p "$dir"
+  if [ "$top" = wac_top ]; then
+    design=("$root/rtl/wac_pkg.sv" "$root/rtl/wac_rphi_pkg.sv" "$root/rtl/wac_fit_pkg.sv")
+  else
+    grep -v "/$top.sv\$" "$root/rtl/wac.f" > "$dir/rtl.f"
+    design=(-f "$dir/rtl.f")
+  fi
+
+  if ! { python3 "$root/tools/wac_tables.py" --out "$dir/tables" &&
+         python3 "$root/tools/wac_tables.py" --out "$dir/tables/sector_m1" --sector=-1 &&
+         python3 "$root/tools/wac_tables.py" --out "$dir/tables/sector_p1" --sector=1; } \
+      > "$dir/tables.log" 2>&1; then
+    fail gate_top "tables, see $dir/tables.log"
+    return
+  fi
+
+  if ! measure gate_top "build" "$dir/build.log" \
+      verilator --binary --timing --assert -j "$jobs" +define+WAC_GATE +define+WAC_CHECK_COUNTERS \
+      --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
+      --top-module wac_tb_top -Mdir "$dir/obj" -o wac_tb \
+      "${design[@]}" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+      -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f"; then
+    fail gate_top "build, see $dir/build.log"
+    return
+  fi
+
+  measure gate_top "$test_name" "$dir/$test_name.log" \
+    "$dir/obj/wac_tb" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +TABLES="$dir/tables"
+  if grep -q "^PASS $test_name\$" "$dir/$test_name.log"; then
+    pass gate_top
+  else
+    fail gate_top "$(grep -m1 "^FAIL $test_name" "$dir/$test_name.log" ||
+                     echo "no verdict from $test_name, see $dir/$test_name.log")"
+  fi
+}
+
+# ==========================================================================
+# GATE_RESET_X
+# ==========================================================================
+# Icarus starts every flop and macro word at X. The cells' specify blocks are
+# skipped, because their timing checks drive the delayed data and clock nets.
+gate_reset_x() {
+  local dir="$build/reset_x" problem verdict unit=()
+  problem="$(missing iverilog vvp)"
+  [ -z "$problem" ] || { fail gate_reset_x "$problem"; return; }
+  case "$top" in
+    wac_top) ;;
+    wac_config) unit=(-DWAC_GATE_CONFIG) ;;
+    wac_out_sched) unit=(-DWAC_GATE_OUT_SCHED) ;;
+    *) fail gate_reset_x "the testbench takes no netlist of $top"; return ;;
+  esac
+  mkdir -p "$dir"
+
+  if ! measure gate_reset_x "build" "$dir/build.log" \
+      iverilog -g2012 -gno-specify "${unit[@]}" -s wac_gate_reset_tb -o "$dir/wac_gate_reset.vvp" \
+      "$root/dv/gate/wac_gate_reset_tb.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+      -c "$root/rtl/wac_macros.f"; then
+    fail gate_reset_x "build, see $dir/build.log"
+    return
+  fi
+
+  measure gate_reset_x "run" "$dir/run.log" vvp -n "$dir/wac_gate_reset.vvp"
+  verdict="$(grep -m1 -E '^(PASS|FAIL) gate_reset_x' "$dir/run.log")"
+  case "$verdict" in
+    PASS*) pass gate_reset_x ;;
+    FAIL*) fail gate_reset_x "${verdict#FAIL gate_reset_x: }" ;;
+    *) fail gate_reset_x "no verdict, see $dir/run.log" ;;
+  esac
+}
+
+for step in $steps; do
+  case "$step" in
+    gate_top | gate_reset_x) "$step" ;;
+    *) fail "$step" "no such step" ;;
+  esac
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
