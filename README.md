@@ -81,6 +81,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
 | `make pnr` | place and route of every unit in a flow run of its own, with nets, router DRC and slack at WC and BC per unit (outside CI) |
+| `make gate` | gate-level simulation of the `make synth` netlist, one top-level test in Verilator and the reset check from X in Icarus (outside CI) |
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants-ci`.
@@ -105,6 +106,8 @@ requirements.
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.301 mm2 with macros, on an earlier tree (see below) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | not run on the full netlist. `smoke_single_track` passes with the `wac_out_sched` netlist in place of its RTL (see below) | `make gate`, `gate_top` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | not run on the full netlist. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
@@ -244,6 +247,51 @@ flow's steps.
 | `wac_rphi` | not run, out of time | | | | | | | |
 | `wac_config` | not run, no layout setting | | | | | | | |
 
+### Gate-level simulation
+
+`make gate` simulates the netlist that `make synth` writes (`1_2_yosys.v`,
+or the file given as `GATE_NETLIST`) with the ASAP7 cell models of the
+platform and the macro models in `rtl/macros/`. The specify blocks of the
+cells are ignored, so both steps run without delays and check no timing.
+Each step prints one PASS or FAIL line after its build and run times and
+peak memory. A missing netlist, tool or cell model is a FAIL. Every tool
+runs under a limit of 8 GB of virtual memory (`GATE_MEMORY_GB`) and two
+hours (`GATE_TIMEOUT`), and `GATE_STEPS` can name one step alone.
+
+- `gate_top` builds the top-level testbench in Verilator with the netlist in
+  place of the RTL, starts it from random state as `make test` does, and runs
+  `smoke_single_track`. Its eight events of one track each pass the whole
+  chain from the links through the fitter and selector to the output, and
+  every beat and counter is compared with the reference model.
+- `gate_reset_x` runs `dv/gate/wac_gate_reset_tb.sv` in Icarus, where every
+  flop and RAM word starts at X. The inputs are idle, `rst_ni` is low for 4
+  cycles, and for 16 cycles after it rises `link_tready_o`, `out_tvalid_o`,
+  `out_tlast_o`, `pready_o` and `pslverr_o` must be 0 or 1 at every clock
+  edge. Then `ID` must read 0x5741_0100 with PSLVERR low.
+
+The testbench reaches into the DUT, and the define `WAC_GATE` leaves every
+such place out of the gate-level build. The gate-level run therefore does
+not check:
+
+- the margin from the last r-z output to S_FIT, which `smoke_single_track`
+  does not use,
+- the cover probes and the lost-counter preload of the cover tests,
+- the properties that `dv/formal/` binds into the units and `wac_top`.
+
+The netlist of one unit from `make synth-unit` can be given instead, which is
+how the steps were brought up. `gate_top` then puts that unit's netlist in
+place of its RTL inside the RTL design. `gate_reset_x` takes `wac_config` or
+`wac_out_sched` alone, and checks only the outputs that the unit has (the
+APB outputs and the `ID` read, or TVALID and TLAST of the output). The PASS
+line then names the unit. These runs were pinned to two cores with other jobs
+on the machine.
+
+| Netlist | Cells | Step | Result | Build (s) | Run (s) | Peak memory (MB) |
+|---|---|---|---|---|---|---|
+| `wac_out_sched` | 8,484 and 4 macros | `gate_top` | pass | 1,366 | 8.4 | 1,361 |
+| `wac_out_sched` | 8,484 and 4 macros | `gate_reset_x` | pass | 1.8 | 1.6 | 119 |
+| `wac_config` | 172,952 and 12 macros | `gate_reset_x` | pass | 245 | 15.4 | 1,703 |
+
 ### Mutants
 
 The mutant table `dv/mutants.tsv` holds 69 deliberate test bugs, each
@@ -339,7 +387,7 @@ give the limit.
   and timing). Six units have changed since and have not been synthesized
   in their present form, so the area and slack of the seed generator's
   cot(theta) test (2,688 flops of spread constants and its compares) are not
-  measured. The gate-level runs have not been run.
+  measured.
 - `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
   took more than an hour on three cores shared with other jobs, most of it
   in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
@@ -358,6 +406,14 @@ give the limit.
   library. The BC corner still uses the FF tables for these cells
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
+- `make gate` has not been run on the netlist of the full design, because
+  the `make synth` run of this tree had not written it in time. Both steps
+  ran only on unit netlists (see Gate-level simulation). The full design may
+  also be too large for them. Verilator had not finished verilating the
+  `wac_config` netlist alone after 35 minutes, and on generated netlists its
+  inlining took 3.3 s for 5,000 cells and 19.3 s for 10,000. Icarus needed
+  1.7 GB to build the `wac_config` netlist, and the last full synthesis had
+  about eleven times its standard-cell area.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
