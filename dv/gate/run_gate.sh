@@ -111,11 +111,14 @@ gate_top() {
 # GATE_RESET_X
 # ==========================================================================
 # Icarus starts every flop and macro word at X. The cells' specify blocks are
-# skipped, because their timing checks drive the delayed data and clock nets.
+# skipped. Icarus 13 then copies the pins onto the delayed nets of the timing
+# checks, and Icarus 12 leaves those nets at Z, so that no flop ever resets.
 gate_reset_x() {
   local dir="$build/reset_x" problem verdict unit=()
   problem="$(missing iverilog vvp)"
   [ -z "$problem" ] || { fail gate_reset_x "$problem"; return; }
+  iverilog -V 2>&1 | grep -qE 'version (1[3-9]|[2-9][0-9])\.' ||
+    { fail gate_reset_x "Icarus Verilog 13 or later is needed"; return; }
   case "$top" in
     wac_top) ;;
     wac_config) unit=(-DWAC_GATE_CONFIG) ;;

@@ -67,6 +67,7 @@ points in r-z, with loaded r-times-curvature and r-times-cot(theta) tables.
 
 The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, Python 3
 with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
+`make gate` also needs Icarus Verilog 13.
 
 | Command | What it does |
 |---|---|
@@ -267,7 +268,9 @@ hours (`GATE_TIMEOUT`), and `GATE_STEPS` can name one step alone.
   flop and RAM word starts at X. The inputs are idle, `rst_ni` is low for 4
   cycles, and for 16 cycles after it rises `link_tready_o`, `out_tvalid_o`,
   `out_tlast_o`, `pready_o` and `pslverr_o` must be 0 or 1 at every clock
-  edge. Then `ID` must read 0x5741_0100 with PSLVERR low.
+  edge. Then `ID` must read 0x5741_0100 with PSLVERR low. The step needs
+  Icarus 13, because Icarus 12 leaves the delayed nets of the cells' timing
+  checks undriven when it skips the specify blocks, and then no flop resets.
 
 The testbench reaches into the DUT, and the define `WAC_GATE` leaves every
 such place out of the gate-level build. The gate-level run therefore does
