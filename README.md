@@ -291,7 +291,7 @@ on the machine.
 
 | Netlist | Cells | Step | Result | Build (s) | Run (s) | Peak memory (MB) |
 |---|---|---|---|---|---|---|
-| `wac_out_sched` | 8,484 and 4 macros | `gate_top` | pass | 1,366 | 8.4 | 1,361 |
+| `wac_out_sched` | 8,484 and 4 macros | `gate_top` | pass | 1,366 (63 with the compiler cache filled) | 8.4 | 1,361 |
 | `wac_out_sched` | 8,484 and 4 macros | `gate_reset_x` | pass | 1.8 | 1.6 | 119 |
 | `wac_config` | 172,952 and 12 macros | `gate_reset_x` | pass | 245 | 15.4 | 1,703 |
 
