@@ -107,8 +107,8 @@ requirements.
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.301 mm2 with macros, on an earlier tree (see below) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, on an earlier tree (see below) | `make synth` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | not run on the full netlist. `smoke_single_track` passes with the `wac_out_sched` netlist in place of its RTL (see below) | `make gate`, `gate_top` |
-| gate-level reset from X | started from X in Icarus, every control output known after reset | not run on the full netlist. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the `wac_out_sched` netlist in place of its RTL (see below) | `make gate`, `gate_top` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build reaches the 8 GB limit after 78 s. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
@@ -294,6 +294,11 @@ on the machine.
 | `wac_out_sched` | 8,484 and 4 macros | `gate_top` | pass | 1,366 (63 with the compiler cache filled) | 8.4 | 1,361 |
 | `wac_out_sched` | 8,484 and 4 macros | `gate_reset_x` | pass | 1.8 | 1.6 | 119 |
 | `wac_config` | 172,952 and 12 macros | `gate_reset_x` | pass | 245 | 15.4 | 1,703 |
+| `wac_top` | 2,102,398 and 170 macros | `gate_top` | fail, out of memory in the build | 64 | | 8,122 |
+| `wac_top` | 2,102,398 and 170 macros | `gate_reset_x` | fail, out of memory in the build | 78 | | 8,189 |
+
+The `wac_top` netlist is that of a `make synth` run of the committed tree,
+which took about 3 h 25 min to write it with other jobs running.
 
 ### Mutants
 
@@ -409,14 +414,15 @@ give the limit.
   library. The BC corner still uses the FF tables for these cells
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
-- `make gate` has not been run on the netlist of the full design, because
-  the `make synth` run of this tree had not written it in time. Both steps
-  ran only on unit netlists (see Gate-level simulation). The full design may
-  also be too large for them. Verilator had not finished verilating the
-  `wac_config` netlist alone after 35 minutes, and on generated netlists its
-  inlining took 3.3 s for 5,000 cells and 19.3 s for 10,000. Icarus needed
-  1.7 GB to build the `wac_config` netlist, and the last full synthesis had
-  about eleven times its standard-cell area.
+- Neither step of `make gate` passes on the netlist of the full design
+  (2,102,398 cells). Both builds stop at the 8 GB memory limit, Verilator
+  after 64 s and Icarus after 78 s, so the gate-level test and the reset
+  check pass only on unit netlists (see Gate-level simulation). Verilator
+  would also be slow there. It had not finished verilating the `wac_config`
+  netlist alone (172,952 cells) after 35 minutes, and on generated netlists
+  its inlining took 3.3 s for 5,000 cells and 19.3 s for 10,000. A run of
+  the full design needs more memory than the 8 GB used here, or a split of
+  the netlist by unit.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
