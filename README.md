@@ -107,13 +107,15 @@ requirements.
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.314 mm2 with macros | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack | `make synth` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `wac_select` and `wac_out_sched` routed clean at full size. The hit store's sub-module misses hold and the r-z sub-module stops in pin placement, and the other units have not been laid out (see Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the `wac_out_sched` netlist in place of its RTL (see below) | `make gate`, `gate_top` |
-| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build reaches the 8 GB limit after 78 s. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, but one track reported by this sector and sector +1 in `no_track_in_two_sectors_overlap` (see Known issues) | `make test` |
-| RTL against the reference model | bit-exact | 69 of 69 top-level results pass, every beat and every counter compared | `make test` |
+| RTL against the reference model | bit-exact | 69 of 70 top-level results pass, every beat and every counter compared. The 70th, `no_track_in_two_sectors_overlap`, fails as a known failure (see Known issues) | `make test` |
+| CI on two cores | half an hour (the requirements' aim) | 54 minutes (3,257 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME: lint and elab 1.5 min, test 23 min, coverage and formal 4 min, mutants 26 min | `bash .ci/run` (`taskset -c 0,1`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
 | unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
@@ -304,6 +306,7 @@ on the machine.
 | `wac_config` | 172,952 and 12 macros | `gate_reset_x` | pass | 245 | 15.4 | 1,703 |
 | `wac_top` | 2,102,398 and 170 macros | `gate_top` | fail, out of memory in the build | 64 | | 8,122 |
 | `wac_top` | 2,102,398 and 170 macros | `gate_reset_x` | fail, out of memory in the build | 78 | | 8,189 |
+| `wac_top` | 2,102,398 and 170 macros | `gate_reset_x` with `GATE_MEMORY_GB=18` | fail, out of memory in the build (`std::bad_alloc` in `iverilog`) | 478 | | 18,414 |
 
 The `wac_top` netlist is that of a `make synth` run of the committed tree,
 which took about 3 h 25 min to write it with other jobs running.
@@ -340,19 +343,10 @@ any procedural block, and so is row 36, whose function sets a parameter.
 The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as `JOBS`.
 
-`make mutants-ci` (in CI) runs every row. Its run in the final check of the
-tree before the grouping (a clean clone, 6 cores, 1,497 s) gave 54 killed, 12 proved
-equivalent, 2 waived and 2 not killed. Row 32 was one of the two, because
-its line is gone, and it has since left the table. Row 30 was the other: its
-test, `many_tracks_noise`, no longer kills it under the new seed order. The row now names `cover_three_new_seqs`,
-which kills it (`tools/mutants.py run --only 30`, 132 s).
-
-With one build per testbench, `make mutants-ci` was run on two cores
-(`taskset -c 0,1`, `JOBS=2`) after `make test-units`, with other jobs on
-the same cores. It gave 51 killed, 12 proved and 2 waived, and the four
-fitter rows did not build, because row 36 was then still compiled into the
-group. Once row 36 ran alone, `tools/mutants.py run --only 36,37,38,63`
-killed all four. Together these give the table below.
+`make mutants-ci` (in CI) runs every row. In `.ci/run` on a clean clone
+pinned to two cores it took 1,559 s and gave the table below. Its
+top-level group built once in 479 s with its nine tests, and its 32 rows
+then took 2 to 167 s each.
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
@@ -368,6 +362,11 @@ lookup point. Row 72 changes a clamp at the clamp limit, where both arms
 give the limit.
 
 ## Known issues
+
+This tree is not release 1.0, although the `ID` register already reads
+0x5741_0100 (version 1.0). The items below that stand in the way are the
+track reported by two sectors, the layout of the units not yet routed and
+the gate-level runs of the full netlist.
 
 - A track can be reported by two sectors, which breaks the invariant that no
   track is reported twice. In `no_track_in_two_sectors_overlap` (seed 7007)
@@ -443,13 +442,14 @@ give the limit.
   72 ps at WC).
 - Neither step of `make gate` passes on the netlist of the full design
   (2,102,398 cells). Both builds stop at the 8 GB memory limit, Verilator
-  after 64 s and Icarus after 78 s, so the gate-level test and the reset
+  after 64 s and Icarus after 78 s, and Icarus also ran out of memory at
+  18 GB after 478 s, so the gate-level test and the reset
   check pass only on unit netlists (see Gate-level simulation). Verilator
   would also be slow there. It had not finished verilating the `wac_config`
   netlist alone (172,952 cells) after 35 minutes, and on generated netlists
   its inlining took 3.3 s for 5,000 cells and 19.3 s for 10,000. A run of
-  the full design needs more memory than the 8 GB used here, or a split of
-  the netlist by unit.
+  the full design needs more memory than the 18 GB tried here, or a split
+  of the netlist by unit.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
@@ -473,4 +473,8 @@ give the limit.
   line (`-fno-inline`) in twelve groups of files, with the hot code at -O1,
   and the unit testbenches compile their generated C++ without
   optimization.
-- CI_TWO_CORES_PLACEHOLDER
+- `.ci/run` on two cores takes 54 minutes, over the requirements' aim of
+  half an hour, though inside the hour that a CI run on two cores is given. Most of
+  it is `make test` (23 minutes) and `make mutants-ci` (26 minutes, of which
+  the top-level build of the mutant copy is 8 minutes and the proof of row
+  44 9 minutes).
