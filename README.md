@@ -474,7 +474,7 @@ the gate-level runs of the full netlist.
   and the unit testbenches compile their generated C++ without
   optimization.
 - `.ci/run` on two cores takes 54 minutes, over the requirements' aim of
-  half an hour, though inside the hour that a CI run on two cores is given. Most of
+  half an hour. Most of
   it is `make test` (23 minutes) and `make mutants-ci` (26 minutes, of which
   the top-level build of the mutant copy is 8 minutes and the proof of row
   44 9 minutes).
