@@ -309,11 +309,17 @@ Ownership across sectors
 
 A track belongs to the sector of its anchor hit, and two sectors must never
 report the same track. Every candidate is checked against each neighbor X
-that its layer-5 window reaches. The window reaches the left neighbor when
-win_lo[5] < home_lo and the right neighbor when win_hi[5] >= home_hi. For
-P0 and P1 candidates, whose anchor is the layer-5 hit itself, the layer-5
-window and its eight reads are made at entry in the same way as for the other
-layers, and they serve only this rule.
+that it reaches in layer 5. It reaches the left neighbor when
+win_lo[5] < home_lo, or when one of the layer-5 hits read for the seed (up
+to eight) that overlap its window in phi came from the left neighbor, usable
+in z or not. It reaches the right neighbor in the same way, with
+win_hi[5] >= home_hi or such a hit from the right neighbor. The modules of
+two sectors overlap at their boundary, so a neighbor's layer-5 hit can lie
+inside home_lo to home_hi, and a window that stays inside can still hold a
+hit that the neighbor reports as its own. For P0 and P1 candidates, whose
+anchor is the layer-5 hit itself, the layer-5 window and its eight reads are
+made at entry in the same way as for the other layers, and they serve only
+this rule.
 
 Neighbor X can report the track when both of these hold:
 

@@ -218,3 +218,15 @@ and says so where it does not exist yet.
      - ``cand_drain_worst_case`` (margin at S_FIT) and the duplicate-removal
        unit tests ``late_two_before``, ``late_one_before``, ``late_at_fit``
        and ``late_after_fit``.
+   * - R4-5
+     - A P2 candidate takes a layer-5 hit of the right neighbor that lies
+       below home_hi, and its layer-5 window ends below home_hi. The rule
+       checked a neighbor only when the window crossed the boundary, so this
+       sector kept the track that the neighbor's P0 also reports. Found by a
+       soak of the randomized tests on new seeds.
+     - high
+     - A candidate also reaches a neighbor when one of its overlapping
+       layer-5 reads came from that neighbor, whatever its window.
+     - ``no_track_in_two_sectors_overlap`` (the soak's seed),
+       ``no_track_in_two_sectors_overlap_left`` (the left-side mirror) and
+       ``rphi_ownership`` (unit).

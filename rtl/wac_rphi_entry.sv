@@ -445,12 +445,16 @@ module wac_rphi_entry
   end
 
   // Neighbor sources and third hits come straight from the layer selects,
-  // which register them in the same cycle.
+  // which register them in the same cycle. The modules of two sectors overlap
+  // at the boundary, so an overlapping layer-5 read of a neighbor's hit
+  // reaches that neighbor even when the window stays inside the home range.
   always_comb begin
-    info_o           = info_q;
-    info_o.nbr_left  = from_left[5];
-    info_o.nbr_right = from_right[5];
-    info_o.third_hit = third;
+    info_o             = info_q;
+    info_o.nbr_left    = from_left[5];
+    info_o.nbr_right   = from_right[5];
+    info_o.reach_left  = info_q.reach_left || from_left[5];
+    info_o.reach_right = info_q.reach_right || ((info_q.pair == PairP2) && from_right[5]);
+    info_o.third_hit   = third;
   end
 
   assign hyp_o = hyp_q;

@@ -93,7 +93,7 @@ package wac_rphi_pkg;
     hit_addr_t            home_end5;
     logic                 cut_left;     // layer-5 overlap lists
     logic                 cut_right;
-    logic                 reach_left;   // layer-5 window crosses a home edge
+    logic                 reach_left;   // layer 5 reaches that neighbor (window or read)
     logic                 reach_right;
     logic                 nbr_left;     // an overlapping layer-5 hit came from that side
     logic                 nbr_right;
