@@ -96,6 +96,7 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
              wac_seed_gen wac_hit_store wac_rphi
 
 # Units past 40,000 cells are laid out as one representative sub-module.
+# PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 PNR_TOP_wac_fit         := wac_fit_mac
@@ -106,7 +107,8 @@ PNR_PARAMS_wac_rphi     := Layer 2
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
-	  DESIGN_NAME=$(or $(PNR_TOP_$(unit)),$(unit)) VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(unit))' \
+	  env $(PNR_FLOW_$(unit)) DESIGN_NAME=$(or $(PNR_TOP_$(unit)),$(unit)) \
+	    VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(unit))' \
 	    bash syn/run_flow.sh finish $(BUILD)/pnr_$(unit) || status=1;) \
 	python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr_$(unit)) || status=1; \
 	exit $$status

@@ -27,5 +27,5 @@ export ADDER_MAP_FILE       =
 export GDS_ALLOW_EMPTY      = fake.*
 export MACRO_PLACE_HALO     = 2 2
 
-export CORE_UTILIZATION     = 45
-export PLACE_DENSITY        = 0.60
+export CORE_UTILIZATION    ?= 45
+export PLACE_DENSITY       ?= 0.60
