@@ -1939,9 +1939,16 @@ package wac_tb_tests_pkg;
   // BACK END AT THE CAPS
   // ==========================================================================
   class wac_test_random_caps_back_end extends wac_test;
+    localparam int MaxAttempts = 100;  // draws of one event before the stimulus check fails
+
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
       num_events = 24;
+    endfunction
+
+    function bit below_cap(wac_gen_event ev);
+      for (int layer = 0; layer < NumHome; layer++) if (ev.words[layer].size() < MaxHome) return 1;
+      return 0;
     endfunction
 
     virtual function void configure();
@@ -1956,6 +1963,7 @@ package wac_tb_tests_pkg;
       longint min_margin = Latency;
       longint prev_last = -1;
       int     tracks = 0;
+      int     redraws = 0;
 
       setup();
       start = env.cycle + 8;
@@ -1964,7 +1972,16 @@ package wac_tb_tests_pkg;
         wac_traffic   shape = new();
         env.detector.num_tracks = $urandom_range(32, 8);
         env.detector.noise_per_layer = 72 - env.detector.num_tracks + $urandom_range(24);
+
+        // Noise is a Poisson draw per layer, and only tracks that cross this
+        // sector add words, so a home layer can come out below the cap. Such
+        // an event is drawn again with the same track count and noise level.
         ev = env.new_event(next_tag);
+        for (int attempt = 1; attempt < MaxAttempts && below_cap(ev); attempt++) begin
+          ev = env.new_event(next_tag);
+          redraws++;
+        end
+
         for (int link = 0; link < NumLinks; link++) begin
           if (link < NumHome) begin
             trim_share(ev.words[link], MaxHome - $urandom_range(3));
@@ -1992,6 +2009,7 @@ package wac_tb_tests_pkg;
               $sformatf("tag 0x%02h: early_prev or overrun_prev", rx_event.tag()));
         check_selection(rx_event, env.tables[active_bank]);
       end
+      $display("INFO %s: %0d events drawn again below the cap", name, redraws);
       $display("INFO %s: %0d tracks, smallest margin at release %0d cycles", name, tracks, min_margin);
       check(min_margin >= 0, $sformatf("negative margin at release (%0d)", min_margin));
       check(tracks > 0, "no track reported at the caps");
