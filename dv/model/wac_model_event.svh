@@ -687,21 +687,32 @@ class wac_event_proc;
   // the left one.
   function bit owned(wac_cand cand);
     bit keep = 1'b1;
-    if (cand.road.win_lo[5] < tables.home_lo()) keep &= owned_against(cand, SrcLeft);
-    if (cand.road.win_hi[5] >= tables.home_hi() && cand.pair == int'(PairP2))
+    if (reaches(cand, SrcLeft)) keep &= owned_against(cand, SrcLeft);
+    if (reaches(cand, SrcRight) && cand.pair == int'(PairP2))
       keep &= owned_against(cand, SrcRight);
     return keep;
   endfunction
 
+  // A neighbor's layer-5 hit can lie inside the home range, so a read from
+  // that side reaches it even when the window stays inside.
+  function bit reaches(wac_cand cand, src_e side);
+    if (side == SrcLeft && cand.road.win_lo[5] < tables.home_lo()) return 1'b1;
+    if (side == SrcRight && cand.road.win_hi[5] >= tables.home_hi()) return 1'b1;
+    return read_from(cand, side);
+  endfunction
+
   // Every layer-5 hit read for the seed that overlaps in phi counts, usable in
   // z or not.
+  function bit read_from(wac_cand cand, src_e side);
+    foreach (cand.road.overlap[5][i])
+      if (store[5][cand.road.overlap[5][i]].src == side) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function bit owned_against(wac_cand cand, src_e side);
-    bit list_clear = !cut[5][side];
+    bit list_clear = !cut[5][side] && !read_from(cand, side);
     bit inner_clear = !(cand.mask[0] && reached(cand, 0, side))
                    && !(cand.mask[1] && reached(cand, 1, side));
-
-    foreach (cand.road.overlap[5][i])
-      if (store[5][cand.road.overlap[5][i]].src == side) list_clear = 1'b0;
     return list_clear || inner_clear;
   endfunction
 
