@@ -15,6 +15,7 @@ int          wrap_percent;  // noise hits whose z_hi wraps past 2047
 typedef struct {
   pair_e pair;
   bit    right;
+  bit    road_inside;   // layer-5 window inside the home range
   bit    cut;
   bit    fillers;
   bit    neighbor_hit;
@@ -651,21 +652,33 @@ task automatic test_redundancy();
   end_test("redundancy");
 endtask
 
-// Tracks whose layer-5 road crosses a home bound. P0 is disabled in bank 0,
-// so that only the ownership rule applies to the P2 seeds there, and P0
-// seeds run in bank 1.
+// Tracks whose layer-5 road crosses a home bound, and tracks whose road stays
+// inside but reads a neighbor's layer-5 hit that lies inside the home range.
+// P0 is disabled in bank 0, so that only the ownership rule applies to the P2
+// seeds there, and P0 seeds run in bank 1.
 task automatic test_ownership();
-  owner_case_t cases [10] = '{
-    '{PairP2, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
-    '{PairP2, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
-    '{PairP2, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 0, 0, 1, 0, 0, "left layer-5 hit read, inner hits near the bound"},
-    '{PairP2, 0, 0, 0, 1, 1, 0, "left layer-5 hit read outside the z window"},
-    '{PairP2, 1, 1, 0, 0, 0, 0, "right list cut, inner hits near the bound"},
-    '{PairP2, 1, 1, 1, 0, 0, 1, "right list cut, inner hits beyond the eight nearest"},
-    '{PairP0, 0, 0, 0, 0, 0, 1, "P0, left list complete, no left hit"},
-    '{PairP0, 0, 0, 0, 1, 0, 0, "P0, left layer-5 hit read"},
-    '{PairP0, 0, 0, 0, 1, 1, 0, "P0, left layer-5 hit read outside the z window"}
+  owner_case_t cases [21] = '{
+    '{PairP2, 0, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
+    '{PairP2, 0, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
+    '{PairP2, 0, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
+    '{PairP2, 0, 0, 0, 0, 1, 0, 0, "left layer-5 hit read, inner hits near the bound"},
+    '{PairP2, 0, 0, 0, 0, 1, 1, 0, "left layer-5 hit read outside the z window"},
+    '{PairP2, 1, 0, 1, 0, 0, 0, 0, "right list cut, inner hits near the bound"},
+    '{PairP2, 1, 0, 1, 1, 0, 0, 1, "right list cut, inner hits beyond the eight nearest"},
+    '{PairP0, 0, 0, 0, 0, 0, 0, 1, "P0, left list complete, no left hit"},
+    '{PairP0, 0, 0, 0, 0, 1, 0, 0, "P0, left layer-5 hit read"},
+    '{PairP0, 0, 0, 0, 0, 1, 1, 0, "P0, left layer-5 hit read outside the z window"},
+    '{PairP2, 1, 1, 0, 0, 1, 0, 0, "window inside, right hit taken, inner hits near the bound"},
+    '{PairP2, 1, 1, 0, 1, 1, 0, 1, "window inside, right hit taken, inner hits beyond the eight nearest"},
+    '{PairP2, 0, 1, 0, 0, 1, 0, 0, "window inside, left hit taken, inner hits near the bound"},
+    '{PairP2, 0, 1, 0, 1, 1, 0, 1, "window inside, left hit taken, inner hits beyond the eight nearest"},
+    '{PairP2, 0, 1, 0, 0, 1, 1, 0, "window inside, left hit read outside the z window"},
+    '{PairP0, 0, 1, 0, 0, 1, 0, 0, "P0, window inside, left hit read, inner hits near the bound"},
+    '{PairP0, 0, 1, 0, 1, 1, 0, 1, "P0, window inside, left hit read, inner hits beyond the eight nearest"},
+    '{PairP1, 0, 1, 0, 0, 1, 0, 0, "P1, window inside, left hit read, inner hits near the bound"},
+    '{PairP0, 1, 1, 0, 0, 1, 0, 1, "P0, window inside, right hit read, inner hits near the bound"},
+    '{PairP1, 1, 1, 0, 0, 1, 0, 1, "P1, window inside, right hit read, inner hits near the bound"},
+    '{PairP0, 1, 1, 0, 1, 1, 0, 1, "P0, window inside, right hit read, inner hits beyond the eight nearest"}
   };
 
   begin_test("ownership");
@@ -676,7 +689,13 @@ task automatic test_ownership();
     int          buffer;
     int          bank;
     int          phi0;
+    int          centre;
+    int          win_lo;
+    int          win_hi;
     real         grid;
+    bit          own_hit;
+    src_e        side;
+    seed_t       s;
     test_track_t t;
     outcome_t    out;
 
@@ -684,10 +703,24 @@ task automatic test_ownership();
     buffer = seq % NumBufs;
     bank   = (cases[i].pair == PairP0) ? 1 : 0;
     grid   = cases[i].right ? 31.0 : 0.0;
-    phi0   = cases[i].right ? HomeHi - 6600 : HomeLo + 6600;
+    side   = cases[i].right ? SrcRight : SrcLeft;
+    if (cases[i].road_inside) begin
+      centre = cases[i].right ? HomeHi - 1000 : HomeLo + 1000;
+      phi0   = centre - track_bend(5, grid);
+    end else begin
+      phi0   = cases[i].right ? HomeHi - 6600 : HomeLo + 6600;
+      centre = phi0 + track_bend(5, grid);
+    end
+
+    // A P2 track inside the range takes the neighbor's layer-5 hit, so only
+    // that read can make it reach the neighbor. Every other track keeps its
+    // home hit and reads the neighbor's copy beside it.
+    own_hit = !(cases[i].road_inside && cases[i].pair == PairP2 && !cases[i].far_z);
+
+    // event
     flush_steps();
     clear_pending();
-    t = track(phi0, grid, 60, 6'b111111);
+    t = track(phi0, grid, 60, own_hit ? 6'b111111 : 6'b011111);
     if (cases[i].fillers) begin
       for (int layer = 0; layer < 2; layer++) begin
         for (int n = 0; n < 8; n++) begin
@@ -697,18 +730,33 @@ task automatic test_ownership();
         end
       end
     end
-    if (cases[i].neighbor_hit) begin
+    if (cases[i].neighbor_hit && !cases[i].road_inside) begin
       if (cases[i].far_z) add_hit_z(5, HomeLo - 20, HomeLo - 5, 600, 666, SrcLeft);
       else add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
+    end
+    if (cases[i].neighbor_hit && cases[i].road_inside) begin
+      if (!own_hit) add_hit(5, centre - 60, centre + 60, side);
+      else if (cases[i].far_z) add_hit_z(5, centre - 40, centre + 40, 600, 666, side);
+      else add_hit(5, centre - 40, centre + 40, side);
     end
     if (cases[i].right) pending_cut_right[5] = cases[i].cut;
     else pending_cut_left[5] = cases[i].cut;
     store_event(buffer);
 
-    out = add_one(track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].right ? 24 : 0));
+    // seed and verdict
+    s   = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].right ? 24 : 0);
+    out = add_one(s);
     check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
     if (cases[i].far_z) begin
       check(out.overlap[5] > out.usable[5], "neighbor hit read but not usable");
+    end
+    if (cases[i].road_inside) begin
+      window_of(s, 5, win_lo, win_hi);
+      check(win_lo >= HomeLo && win_hi < HomeHi,
+            $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
+                      win_hi));
+      check(out.overlap[5] == (own_hit ? 2 : 1),
+            $sformatf("%s: neighbor hit read (%0d overlapping)", cases[i].what, out.overlap[5]));
     end
   end
   end_test("ownership");
