@@ -107,6 +107,10 @@ Top-level tests
    * - ``boundary_layer5_both_sides``
      - a track with a fitting layer-5 hit on each side of the left boundary
        is reported once, by the left sector
+   * - ``no_track_in_two_sectors_overlap_left``
+     - a track whose layer-5 windows start at or above home_lo and still
+       overlap the left neighbor's last layer-5 strip is reported once, by
+       the left sector, and by this sector when that strip is absent
    * - ``z_noise_missing_layer``, ``z_noise_first_in_phi``
      - a noise hit that fits a road in phi and not in z, in a layer the track
        misses and ahead of the true hit in address order; the track is

@@ -3289,6 +3289,145 @@ package wac_tb_tests_pkg;
     endtask
   endclass
 
+  // The left-side mirror of a P2 road that ends below home_hi and still reads
+  // a right-neighbor hit. The track crosses layer 5 just inside home_lo, far
+  // enough that every seed's layer-5 window starts at or above home_lo, and
+  // the left neighbor's last layer-5 strip, widened by its tolerance, reaches
+  // into that window. Both sectors then see a fitting layer-5 hit, so the left
+  // sector must keep the track and this one must drop it.
+  class wac_test_overlap_left extends wac_test_boundary_layer5;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // In this sector every seed's layer-5 window starts at or above home_lo
+    // and overlaps the neighbor's cluster, and the six home hits make a track.
+    // In the left sector the cluster and the track's hits 0 to 4 make a track.
+    function bit inside_fit(wac_gen_event ev, output int window_start, output int cluster_end);
+      wac_table_set set = env.tables[active_bank];
+      int home_lo = set.param_field(ParHomeLo, 15, 0);
+      int lead[6], trail[6], z_lo[6], z_hi[6];
+      int x_lead[6], x_trail[6], x_lo[6], x_hi[6];
+      int base, mx[8], mn[8];
+      bit [5:0] kept;
+      bit [7:0] live;
+      bit seeded = 0;
+
+      // this sector
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (!link_points(set, ev.words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi)) return 0;
+      if (!link_points(set, ev.words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi)) return 0;
+      window_start = 1 << 20;
+      cluster_end = x_trail[5] - home_lo;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int win_lo, win_hi;
+        int inner = inner_of(pair);
+        int anchor = anchor_of(pair);
+        if (!seed_lanes(set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor], base, mx, mn,
+                        live) || live == '0)
+          continue;
+        seeded |= (pair == 0);
+        road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
+        if (win_lo < home_lo || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+        if (win_lo - home_lo < window_start) window_start = win_lo - home_lo;
+      end
+      if (!seeded || track_lanes(set, lead, trail, 6'h3f, base) == '0) return 0;
+      if (!set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) || kept != 6'h3f) return 0;
+
+      // the left sector
+      if (!link_points(left_tables, ev.left_words[5], 5, 6'h20, lead, trail, z_lo, z_hi)) return 0;
+      if (!link_points(left_tables, ev.left_words[LinkRight], LinkRight, 6'h1f, lead, trail, z_lo,
+                       z_hi))
+        return 0;
+      return track_lanes(left_tables, lead, trail, 6'h3f, base) != '0;
+    endfunction
+
+    function wac_gen_event inside_event(bit [7:0] tag, output real pt, output int window_start,
+                                        output int cluster_end);
+      for (int tries = 0; tries < 4000; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        real phi5, rho;
+        int  zseg;
+        bit  ok = 1;
+        pt = 4.0 + $urandom_range(1600) / 100.0;
+        rho = -0.3 * FieldT / (2.0 * pt);
+        phi5 = real'(HomeLo + int'($urandom_range(180, 80)) - PhiCentre) / PhiScale;
+        env.detector.add_track(ev, pt, 1, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
+                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
+        for (int layer = 0; layer < NumLayers; layer++)
+          if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != 0) ok = 0;
+        if (!ok) continue;
+        zseg = $rtoi($floor((ev.truth[0].z_mm[5] - real'(ZOriginMm)) / real'(SegLenMm)));
+        env.detector.add_cluster(ev, -1, 5, modules_of(5) - 1, 0, Strips - 1, 0, zseg);
+        env.detector.finish_event(ev);
+        if (inside_fit(ev, window_start, cluster_end)) return ev;
+      end
+      return null;
+    endfunction
+
+    // Sectors -1 and +1 run through the model, this sector is the output.
+    virtual task body();
+      wac_gen_event pairs[$];
+      bit           alone_of[int];  // by tag
+      int           twice = 0;
+      if (failure != "") return;
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        real          pt;
+        int           window_start;
+        int           cluster_end;
+        wac_gen_event ev = inside_event(next_tag + 8'(2 * i), pt, window_start, cluster_end);
+        if (ev == null) begin
+          fail("stimulus: no track whose layer-5 windows start inside home_lo and reach the left cluster");
+          return;
+        end
+        $display("INFO %s: tag 0x%02h pT %0.2f, windows start %0d units above home_lo, left cluster ends %0d above",
+                 name, ev.tag, pt, window_start, cluster_end);
+        pairs.push_back(ev);
+        pairs.push_back(without_cluster(ev, next_tag + 8'(2 * i + 1)));
+        alone_of[ev.tag] = 0;
+        alone_of[ev.tag+1] = 1;
+      end
+      foreach (pairs[i]) void'(send_next(env.cycle + 8 + i * period, pairs[i]));
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_gen_event ev = env.sent[i].ev;
+        wac_rx_event  rx_event = header_of(env.sent[i]);
+        wac_result    left = env.probe(left_tables, ev.left_words);
+        wac_result    right = env.probe(right_tables, ev.right_words);
+        bit           alone = alone_of[ev.tag];
+        int           home = track_count(rx_event);
+        int           from_left = 0;
+        int           from_right = 0;
+        int           sectors;
+        string        what = alone ? "alone" : "with the left cluster";
+        foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
+        foreach (right.tracks[k]) if (is_truth(right.tracks[k], 1, ev.truth[0])) from_right++;
+        sectors = int'(home > 0) + int'(from_left > 0) + int'(from_right > 0);
+        $display("INFO %s: tag 0x%02h (%s) reported %0d times here, %0d on the left, %0d on the right",
+                 name, ev.tag, what, home, from_left, from_right);
+        if (sectors > 1) begin
+          twice++;
+          fail($sformatf("tag 0x%02h: track reported by %0d sectors", ev.tag, sectors));
+        end
+        check(home + from_left + from_right == 1,
+              $sformatf("tag 0x%02h: track reported %0d times over three sectors", ev.tag,
+                        home + from_left + from_right));
+        if (alone) begin
+          check(home == 1, $sformatf("tag 0x%02h: track without the left cluster not kept here",
+                                     ev.tag));
+        end else begin
+          check(from_left == 1, $sformatf("tag 0x%02h: the left sector does not keep the track", ev.tag));
+          if (rx_event != null && home == 0)
+            check(rx_event.flags()[FlagBitXsecDrop], $sformatf("tag 0x%02h: xsec_drop not set", ev.tag));
+        end
+      end
+      $display("INFO %s: %0d events, %0d tracks reported by two sectors", name, 2 * num_events, twice);
+    endtask
+  endclass
+
   `include "wac_tb_tests_entry.svh"
   `include "wac_tb_tests_mutants.svh"
   `include "wac_tb_tests_stress.svh"
@@ -3453,6 +3592,10 @@ package wac_tb_tests_pkg;
       end
       "boundary_layer5_both_sides": begin
         wac_test_boundary_layer5 test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_overlap_left": begin
+        wac_test_overlap_left test = new(name, vif, seed);
         return test;
       end
       default: begin
