@@ -566,4 +566,48 @@ package wac_pkg;
     logic [NumClasses-1:0][5:0] class_count;
   } sel_summary_t;
 
+  // ==========================================================================
+  // LANE PICK
+  // ==========================================================================
+  // eight lanes over the compatible grid points of a seed
+  typedef struct packed {
+    grid_t base;
+    logic  wide;  // lowest to highest compatible point spans more than eight
+  } lane_pick_t;
+
+  // A wide pick is centred on its span. A narrow one starts at its lowest
+  // point, held back to 24 so that all eight lanes stay on the grid.
+  function automatic lane_pick_t pick_lanes(logic [NumGrid-1:0] compat);
+    localparam int unsigned CountW = GridW + 1;
+    localparam int unsigned MaxBase = NumGrid - NumLanes;
+    grid_t                   lowest;
+    grid_t                   highest;
+    logic       [CountW-1:0] span;
+    lane_pick_t              pick;
+
+    lowest  = '0;
+    highest = '0;
+    for (int point = NumGrid - 1; point >= 0; point--) begin
+      if (compat[point]) begin
+        lowest = grid_t'(point);
+      end
+    end
+    for (int point = 0; point < NumGrid; point++) begin
+      if (compat[point]) begin
+        highest = grid_t'(point);
+      end
+    end
+
+    span      = CountW'(highest) - CountW'(lowest) + CountW'(1);
+    pick.wide = span > CountW'(NumLanes);
+    if (pick.wide) begin
+      pick.base = lowest + grid_t'((span - CountW'(NumLanes)) >> 1);
+    end else if (lowest > grid_t'(MaxBase)) begin
+      pick.base = grid_t'(MaxBase);
+    end else begin
+      pick.base = lowest;
+    end
+    return pick;
+  endfunction
+
 endpackage

@@ -21,7 +21,6 @@ module wac_rphi_cot
 );
 
   localparam int unsigned MaxBase = NumGrid - NumLanes;  // 24
-  localparam int unsigned CountW = GridW + 1;
   localparam int unsigned BoundW = ZW + 1;
   localparam int unsigned NumRows = 2 * NumBanksCfg;  // two seed-layer choices per bank
   localparam int unsigned NumHalves = NumLanes / 2;
@@ -178,37 +177,9 @@ module wac_rphi_cot
   // ==========================================================================
   // STAGE 2: LANE PICK
   // ==========================================================================
-  grid_t base_d;
-  logic  wide_d;
+  lane_pick_t pick_d;
 
-  always_comb begin
-    grid_t              lowest;
-    grid_t              highest;
-    logic  [CountW-1:0] span;
-
-    lowest  = '0;
-    highest = '0;
-    for (int point = NumGrid - 1; point >= 0; point--) begin
-      if (compat_q2[point]) begin
-        lowest = grid_t'(point);
-      end
-    end
-    for (int point = 0; point < NumGrid; point++) begin
-      if (compat_q2[point]) begin
-        highest = grid_t'(point);
-      end
-    end
-
-    span   = CountW'(highest) - CountW'(lowest) + CountW'(1);
-    wide_d = span > CountW'(NumLanes);
-    if (wide_d) begin
-      base_d = lowest + grid_t'((span - CountW'(NumLanes)) >> 1);
-    end else if (lowest > grid_t'(MaxBase)) begin
-      base_d = grid_t'(MaxBase);
-    end else begin
-      base_d = lowest;
-    end
-  end
+  assign pick_d = pick_lanes(compat_q2);
 
   logic  [NumGrid-1:0] compat_q3;
   grid_t               base_q3;
@@ -216,8 +187,8 @@ module wac_rphi_cot
 
   always_ff @(posedge clk_i) begin
     compat_q3 <= compat_q2;
-    base_q3   <= base_d;
-    wide_q3   <= wide_d;
+    base_q3   <= pick_d.base;
+    wide_q3   <= pick_d.wide;
   end
 
   // ==========================================================================

@@ -28,8 +28,6 @@ module wac_rz
   localparam int unsigned NumSteps = NumLayers;
   localparam int unsigned StepStart = 4;  // stage of step 0
   localparam int unsigned LastStage = StepStart + NumSteps;  // best lane and threshold
-  localparam int unsigned MaxBase = NumGrid - NumLanes;  // 24
-  localparam int unsigned CountW = GridW + 1;
   localparam int unsigned BoundW = ZW + 1;
   localparam int unsigned HitCountW = $clog2(NumLayers + 1);
   localparam int unsigned LaneW = $clog2(NumLanes);
@@ -229,32 +227,13 @@ module wac_rz
   // ==========================================================================
   // STAGE 2: LANE PICK
   // ==========================================================================
+  // The wide bit is left unused, because a wide pick sets no flag in r-z.
   always_comb begin
-    grid_t              lowest;
-    grid_t              highest;
-    logic  [CountW-1:0] span;
-
-    lowest  = '0;
-    highest = '0;
-    for (int point = NumGrid - 1; point >= 0; point--) begin
-      if (compat_q2[point]) begin
-        lowest = grid_t'(point);
-      end
-    end
-    for (int point = 0; point < NumGrid; point++) begin
-      if (compat_q2[point]) begin
-        highest = grid_t'(point);
-      end
-    end
-
-    span = CountW'(highest) - CountW'(lowest) + CountW'(1);
-    if (span > CountW'(NumLanes)) begin
-      base_d = lowest + grid_t'((span - CountW'(NumLanes)) >> 1);
-    end else if (lowest > grid_t'(MaxBase)) begin
-      base_d = grid_t'(MaxBase);
-    end else begin
-      base_d = lowest;
-    end
+    // verilator lint_off UNUSEDSIGNAL
+    lane_pick_t pick;
+    // verilator lint_on UNUSEDSIGNAL
+    pick   = pick_lanes(compat_q2);
+    base_d = pick.base;
   end
 
   // ==========================================================================
