@@ -107,6 +107,12 @@ Top-level tests
    * - ``boundary_layer5_both_sides``
      - a track with a fitting layer-5 hit on each side of the left boundary
        is reported once, by the left sector
+   * - ``no_track_in_two_sectors_overlap``
+     - the randomized run of ``no_track_in_two_sectors`` on the seed on which
+       a P2 candidate takes a right-neighbor layer-5 hit below home_hi while
+       its window ends below home_hi. It counts double reports from the
+       model's run of this sector, so against the chip it relies on the
+       scoreboard
    * - ``no_track_in_two_sectors_overlap_left``
      - a track whose layer-5 windows start at or above home_lo and still
        overlap the left neighbor's last layer-5 strip is reported once, by
