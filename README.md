@@ -113,8 +113,8 @@ requirements.
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
-| no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, but one track reported by this sector and sector +1 in `no_track_in_two_sectors_overlap` (see Known issues) | `make test` |
-| RTL against the reference model | bit-exact | 69 of 70 top-level results pass, every beat and every counter compared. The 70th, `no_track_in_two_sectors_overlap`, fails as a known failure (see Known issues) | `make test` |
+| no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
+| RTL against the reference model | bit-exact | 71 of 71 top-level results pass, every beat and every counter compared | `make test` |
 | CI on two cores | half an hour (the requirements' aim) | 54 minutes (3,257 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME: lint and elab 1.5 min, test 23 min, coverage and formal 4 min, mutants 26 min | `bash .ci/run` (`taskset -c 0,1`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
@@ -138,9 +138,18 @@ hit, about 2,000 tracks per point):
 A soak outside `make test` ran the randomized top-level tests on new seeds
 (7001 to 7021 and 9001 to 9021, some with `+EVENTS=200` or `+EVENTS=500`),
 565 runs with 38,403 events and 7.35 million cycles in all, from the
-binary that `dv/run_tests.sh` builds. Every run passed but for the two
-findings in Known issues: one track reported by two sectors, and a
-stimulus check of `random_caps_back_end` that some seeds miss.
+binary that `dv/run_tests.sh` builds. It found one track reported by two
+sectors (seed 7007 of `no_track_in_two_sectors`, now the test
+`no_track_in_two_sectors_overlap`), which led to the ownership rule's reach
+by neighbor reads, and a stimulus of `random_caps_back_end` that fell below
+the caps on some seeds, now drawn again until every home layer reaches them.
+
+On the tree with both fixes a second soak ran 290 runs with 6,480 events and
+2.74 million cycles: `no_track_in_two_sectors`, `random_caps_back_end` and
+`back_to_back_caps` on seeds 7001 to 7040, the same three with
+`many_tracks_noise` and `lowest_pt_crosses_neighbor` on seeds 7101 to 7130,
+and `no_track_in_two_sectors_overlap_left` on seeds 7101 to 7120. Every run
+passed.
 
 ### Formal
 
@@ -368,20 +377,6 @@ This tree is not release 1.0, although the `ID` register already reads
 track reported by two sectors, the layout of the units not yet routed and
 the gate-level runs of the full netlist.
 
-- A track can be reported by two sectors, which breaks the invariant that no
-  track is reported twice. In `no_track_in_two_sectors_overlap` (seed 7007)
-  a P2 candidate of this sector takes a layer-5 hit of the right neighbor
-  whose phi lies below `home_hi`, while its layer-5 window ends below
-  `home_hi` too. The ownership rule of the algorithm note checks the right
-  neighbor only when the window reaches `home_hi`, so the candidate is kept
-  and the model of sector +1 reports the same track. The block and the
-  model agree beat for beat, so the fault is in the rule as written. The
-  same window test may miss a left-neighbor hit above `home_lo`, which no
-  test builds yet. The test is in `dv/tests/known_failures.txt`.
-- `random_caps_back_end` checks that its stimulus reaches 61 words per home
-  layer, and on 8 of 21 new seeds (7001 to 7021) the Poisson noise draw gave
-  only 53 to 60, so the test reported a stimulus failure with no scoreboard
-  error. Its committed seed passes the check.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
