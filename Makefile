@@ -99,6 +99,10 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
 # PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
+# The step has 6,816 port bits, and pins sit two M4 or M5 tracks (96 nm) apart,
+# so they need 654 um of edge. A 200 um square gives 800 um, with cells on
+# about 2.5 % of the core.
+PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 200 200' CORE_AREA='2 2 198 198'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
