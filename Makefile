@@ -106,6 +106,11 @@ PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 200 200' CORE_AREA='2
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
+# The copy's write port takes data straight to the macros, whose write pins
+# need 50 ps of hold, and the 5 % minimum input delay counts from the ideal
+# clock while the macros sit behind the clock tree. Hold repair there needs
+# more buffers than the default allowance, so syn/hit_copy_cts.tcl raises it.
+PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/hit_copy_cts.tcl
 PNR_TOP_wac_rphi        := wac_rphi_stage
 PNR_PARAMS_wac_rphi     := Layer 2
 
