@@ -99,18 +99,21 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
 # PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
-# The step has 6,816 port bits, and pins sit two M4 or M5 tracks (96 nm) apart,
-# so they need 654 um of edge. A 200 um square gives 800 um, with cells on
-# about 2.5 % of the core.
-PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 200 200' CORE_AREA='2 2 198 198'
+# The step has 6,816 port bits. At one M4 or M5 track (48 nm) apart they need
+# 327 um of edge, and a 120 um square gives 480 um. The default of two tracks
+# would need a die near 200 um, whose clock tree of 300 to 380 ps made every
+# input a hold chain that ran into the setup paths sharing it.
+PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 120 120' CORE_AREA='2 2 118 118' \
+                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+                           SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
 # The copy's write port takes data straight to the macros, whose write pins
 # need 50 ps of hold, and the 5 % minimum input delay counts from the ideal
 # clock while the macros sit behind the clock tree. Hold repair there needs
-# more buffers than the default allowance, so syn/hit_copy_cts.tcl raises it.
-PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/hit_copy_cts.tcl
+# more buffers than the default allowance, so syn/cts_repair.tcl raises it.
+PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 PNR_TOP_wac_rphi        := wac_rphi_stage
 PNR_PARAMS_wac_rphi     := Layer 2
 

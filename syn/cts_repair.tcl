@@ -1,7 +1,7 @@
 # Timing repair after clock-tree synthesis, in place of the flow's own, with
-# the buffer allowance raised from 20 % to 100 % of the instances. The read
-# copy is mostly macros, so its few thousand cells would cap hold repair at
-# about 1,300 buffers, while each of its 560 write pins needs a chain of them.
+# the buffer allowance raised from 20 % to 100 % of the instances. It is meant
+# for a unit whose port hold fixes outnumber its cells (see the Makefile), where
+# the default cap stops hold repair part way.
 repair_timing_helper -max_buffer_percent 100
 
 set result [catch { detailed_placement } message]
