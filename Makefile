@@ -104,8 +104,7 @@ PNR_PARAMS_wac_rz       := Step 2
 # would need a die near 200 um, whose clock tree of 300 to 380 ps made every
 # input a hold chain that ran into the setup paths sharing it.
 PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 120 120' CORE_AREA='2 2 118 118' \
-                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
-                           SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
