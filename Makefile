@@ -97,6 +97,11 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
 
 # Units past 40,000 cells are laid out as one representative sub-module.
 # PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
+# The former takes its geometry tables as ports, 9,961 bits. At one M4 or M5
+# track apart they need 478 um of edge, and a 130 um square gives 520 um.
+PNR_FLOW_wac_edge_former := CORE_UTILIZATION= DIE_AREA='0 0 130 130' CORE_AREA='2 2 128 128' \
+                            PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+                            SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step has 6,816 port bits. At one M4 or M5 track (48 nm) apart they need
