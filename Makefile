@@ -102,6 +102,10 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
 PNR_FLOW_wac_edge_former := CORE_UTILIZATION= DIE_AREA='0 0 130 130' CORE_AREA='2 2 128 128' \
                             PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
                             SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+# Hold is repaired at WC only. The macro models have the same 50 ps write hold
+# at both corners while the flops are faster at BC, so the flop-to-macro paths
+# of the payload RAM need a margin to hold at BC as well.
+PNR_FLOW_wac_dedupe     := HOLD_SLACK_MARGIN=20
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step has 6,816 port bits. At one M4 or M5 track (48 nm) apart they need
