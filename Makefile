@@ -84,10 +84,11 @@ mutants-ci:
 synth:
 	bash syn/run_flow.sh synth $(BUILD)/flow
 
-# One unit alone, with the same configuration and constraints (UNIT=wac_fit).
+# One unit alone, with the same configuration and constraints (UNIT=wac_fit),
+# and its parameters as name and value pairs (PARAMS='Layer 2').
 synth-unit:
 	@test -n "$(UNIT)" || { echo "make synth-unit: UNIT must name a module" >&2; exit 1; }
-	DESIGN_NAME=$(UNIT) bash syn/run_flow.sh synth $(BUILD)/flow_$(UNIT)
+	DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS='$(PARAMS)' bash syn/run_flow.sh synth $(BUILD)/flow_$(UNIT)
 
 # Every unit is a flow run of its own in $(BUILD)/pnr_<unit>, with the same
 # configuration and constraints, and the report reads them all at the end
