@@ -94,7 +94,7 @@ synth-unit:
 # configuration and constraints, and the report reads them all at the end
 # (make pnr PNR_UNITS=wac_select runs one).
 PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
-             wac_seed_gen wac_hit_store wac_rphi
+             wac_seed_gen wac_hit_store wac_rphi wac_config
 
 # Units past 40,000 cells are laid out as one representative sub-module.
 # PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
@@ -105,6 +105,10 @@ PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
 PNR_TOP_wac_rphi        := wac_rphi_stage
 PNR_PARAMS_wac_rphi     := Layer 2
+# The flop tables of both banks are one module without parameters, so the
+# configuration unit runs as the fit-constant RAM of one bank and its six macros.
+PNR_TOP_wac_config      := wac_ram_1rw
+PNR_PARAMS_wac_config   := Depth 176 Width 192
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
