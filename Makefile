@@ -86,9 +86,13 @@ synth:
 
 # One unit alone, with the same configuration and constraints (UNIT=wac_fit),
 # and its parameters as name and value pairs (PARAMS='Layer 2').
+# The parameters go into the folder name, because the flow does not notice a
+# change of parameters and would keep the netlist of the last run.
+SYNTH_UNIT_WORK = $(BUILD)/flow_$(UNIT)$(subst $() ,,$(foreach word,$(PARAMS),_$(word)))
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "make synth-unit: UNIT must name a module" >&2; exit 1; }
-	DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS='$(PARAMS)' bash syn/run_flow.sh synth $(BUILD)/flow_$(UNIT)
+	DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS='$(PARAMS)' bash syn/run_flow.sh synth $(SYNTH_UNIT_WORK)
 
 # Every unit is a flow run of its own in $(BUILD)/pnr_<unit>, with the same
 # configuration and constraints, and the report reads them all at the end
