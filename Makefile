@@ -108,7 +108,11 @@ PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
 PNR_TOP_wac_hit_store   := wac_hit_copy
 PNR_TOP_wac_rphi        := wac_rphi_stage
-PNR_PARAMS_wac_rphi     := Layer 2
+# One hypothesis instead of two, because the stage has 46,005 cells at two
+# and 25,596 at one. Its 7,533 port bits need 723 um of edge at two M4 or M5
+# tracks (96 nm) a pin, so the die is a 220 um square with 880 um of edge.
+PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 1
+PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 220 220' CORE_AREA='2 2 218 218'
 # The flop tables of both banks are one module without parameters, so the
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.
 PNR_TOP_wac_config      := wac_ram_1rw
