@@ -106,6 +106,10 @@ PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
+# The test takes the r-z table of both banks, 6,326 port bits in all, which
+# need 607 um of edge. A 180 um square gives 720 um, with cells on about 12 %
+# of the core.
+PNR_FLOW_wac_seed_gen   := CORE_UTILIZATION= DIE_AREA='0 0 180 180' CORE_AREA='2 2 178 178'
 PNR_TOP_wac_hit_store   := wac_hit_copy
 PNR_TOP_wac_rphi        := wac_rphi_stage
 # One hypothesis instead of two, because the stage has 46,005 cells at two
