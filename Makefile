@@ -121,6 +121,9 @@ PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 220 220' CORE_AREA='2
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.
 PNR_TOP_wac_config      := wac_ram_1rw
 PNR_PARAMS_wac_config   := Depth 176 Width 192
+# Six macros of 8.36 by 42 um with their 2 um halos need 74 um side by side,
+# more than the 68 um core of 45 % utilization, so the core is set to 30 %.
+PNR_FLOW_wac_config     := CORE_UTILIZATION=30
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
