@@ -84,16 +84,21 @@ mutants-ci:
 synth:
 	bash syn/run_flow.sh synth $(BUILD)/flow
 
-# One unit alone, with the same configuration and constraints (UNIT=wac_fit).
+# One unit alone, with the same configuration and constraints (UNIT=wac_fit),
+# and its parameters as name and value pairs (PARAMS='Layer 2').
+# The parameters go into the folder name, because the flow does not notice a
+# change of parameters and would keep the netlist of the last run.
+SYNTH_UNIT_WORK = $(BUILD)/flow_$(UNIT)$(subst $() ,,$(foreach word,$(PARAMS),_$(word)))
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "make synth-unit: UNIT must name a module" >&2; exit 1; }
-	DESIGN_NAME=$(UNIT) bash syn/run_flow.sh synth $(BUILD)/flow_$(UNIT)
+	DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS='$(PARAMS)' bash syn/run_flow.sh synth $(SYNTH_UNIT_WORK)
 
 # Every unit is a flow run of its own in $(BUILD)/pnr_<unit>, with the same
 # configuration and constraints, and the report reads them all at the end
 # (make pnr PNR_UNITS=wac_select runs one).
 PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
-             wac_seed_gen wac_hit_store wac_rphi
+             wac_seed_gen wac_hit_store wac_rphi wac_config
 
 # Units past 40,000 cells are laid out as one representative sub-module.
 # PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
@@ -116,6 +121,10 @@ PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 120 120' CORE_AREA='2
                            PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
+# The test takes the r-z table of both banks, 6,326 port bits in all, which
+# need 607 um of edge. A 180 um square gives 720 um, with cells on about 12 %
+# of the core.
+PNR_FLOW_wac_seed_gen   := CORE_UTILIZATION= DIE_AREA='0 0 180 180' CORE_AREA='2 2 178 178'
 PNR_TOP_wac_hit_store   := wac_hit_copy
 # The copy's write port takes data straight to the macros, whose write pins
 # need 50 ps of hold, and the 5 % minimum input delay counts from the ideal
@@ -123,7 +132,18 @@ PNR_TOP_wac_hit_store   := wac_hit_copy
 # more buffers than the default allowance, so syn/cts_repair.tcl raises it.
 PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 PNR_TOP_wac_rphi        := wac_rphi_stage
-PNR_PARAMS_wac_rphi     := Layer 2
+# One hypothesis instead of two, because the stage has 46,005 cells at two
+# and 25,596 at one. Its 7,533 port bits need 723 um of edge at two M4 or M5
+# tracks (96 nm) a pin, so the die is a 220 um square with 880 um of edge.
+PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 1
+PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 220 220' CORE_AREA='2 2 218 218'
+# The flop tables of both banks are one module without parameters, so the
+# configuration unit runs as the fit-constant RAM of one bank and its six macros.
+PNR_TOP_wac_config      := wac_ram_1rw
+PNR_PARAMS_wac_config   := Depth 176 Width 192
+# Six macros of 8.36 by 42 um with their 2 um halos need 74 um side by side,
+# more than the 68 um core of 45 % utilization, so the core is set to 30 %.
+PNR_FLOW_wac_config     := CORE_UTILIZATION=30
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
