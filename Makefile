@@ -100,17 +100,18 @@ synth-unit:
 PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
              wac_seed_gen wac_hit_store wac_rphi wac_config
 
-# Units past 40,000 cells are laid out as one representative sub-module.
-# PNR_FLOW_<unit> holds flow variables of one unit's run, each with its reason.
+# A unit past 40,000 cells is laid out as one representative sub-module
+# (PNR_TOP_<unit>, with PNR_PARAMS_<unit> for its parameters). PNR_FLOW_<unit>
+# holds flow variables of one unit's run, each with its reason.
+# Without a margin the payload RAM's write pins missed hold at BC by 5.9 ps,
+# because the macro models keep the same 50 ps write hold at both corners while
+# the flops are faster at BC.
+PNR_FLOW_wac_dedupe     := HOLD_SLACK_MARGIN=20
 # The former takes its geometry tables as ports, 9,961 bits. At one M4 or M5
 # track apart they need 478 um of edge, and a 130 um square gives 520 um.
 PNR_FLOW_wac_edge_former := CORE_UTILIZATION= DIE_AREA='0 0 130 130' CORE_AREA='2 2 128 128' \
                             PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
                             SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
-# Hold is repaired at WC only. The macro models have the same 50 ps write hold
-# at both corners while the flops are faster at BC, so the flop-to-macro paths
-# of the payload RAM need a margin to hold at BC as well.
-PNR_FLOW_wac_dedupe     := HOLD_SLACK_MARGIN=20
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step has 6,816 port bits. At one M4 or M5 track (48 nm) apart they need
@@ -121,9 +122,9 @@ PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 120 120' CORE_AREA='2
                            PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
-# The test takes the r-z table of both banks, 6,326 port bits in all, which
-# need 607 um of edge. A 180 um square gives 720 um, with cells on about 12 %
-# of the core.
+# The cot(theta) test takes the r-z table of both banks, 6,326 port bits in all,
+# which need 607 um of edge. A 180 um square gives 720 um, with cells on about
+# 12 % of the core.
 PNR_FLOW_wac_seed_gen   := CORE_UTILIZATION= DIE_AREA='0 0 180 180' CORE_AREA='2 2 178 178'
 PNR_TOP_wac_hit_store   := wac_hit_copy
 # The copy's write port takes data straight to the macros, whose write pins
