@@ -114,12 +114,23 @@ pnr:
 	exit $$status
 
 # GATE-LEVEL SIMULATION (outside CI)
-# The top-level test and the reset check from X, on the netlist of make synth.
+# The top-level test and the reset check from X, on the netlist of make synth,
+# or unit by unit on the netlists of make synth-unit (GATE_UNITS="wac_select
+# wac_rz", where a name with a slash is taken as the netlist's path).
 GATE_NETLIST ?= $(BUILD)/flow/results/asap7/wac_top/base/1_2_yosys.v
+GATE_UNITS   ?=
 GATE_STEPS   ?= gate_top gate_reset_x
+gate_netlist  = $(if $(findstring /,$(1)),$(1),$(BUILD)/flow_$(1)/results/asap7/$(1)/base/1_2_yosys.v)
+
+# The left and right edge formers need netlists of their own, written by
+# DESIGN_NAME=wac_edge_former VERILOG_TOP_PARAMS='Source wac_pkg::SrcLeft'
+# bash syn/run_flow.sh synth $(BUILD)/flow_wac_edge_former_left (and SrcRight).
+export GATE_EDGE_LEFT  ?= $(BUILD)/flow_wac_edge_former_left/results/asap7/wac_edge_former/base/1_2_yosys.v
+export GATE_EDGE_RIGHT ?= $(BUILD)/flow_wac_edge_former_right/results/asap7/wac_edge_former/base/1_2_yosys.v
 
 gate:
-	bash dv/gate/run_gate.sh $(GATE_NETLIST) $(BUILD)/gate "$(GATE_STEPS)"
+	bash dv/gate/run_gate.sh $(BUILD)/gate "$(GATE_STEPS)" \
+	  $(or $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit))),$(GATE_NETLIST))
 
 # COVERAGE
 # Merges the coverage files that make test left, and runs make test first

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Usage: dv/gate/run_gate.sh netlist [build folder] [steps]
+# Usage: dv/gate/run_gate.sh build-folder "steps" netlist...
 set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 export WAC_ROOT="$root"
-netlist="${1:-}"
-build="$(mkdir -p "${2:-$root/build/gate}" && cd "${2:-$root/build/gate}" && pwd)"
-steps="${3:-gate_top gate_reset_x}"
+build="$(mkdir -p "$1" && cd "$1" && pwd)"
+steps="$2"
+shift 2
+[ $# -gt 0 ] || { echo "FAIL gate: no netlist given"; exit 1; }
 test_name=smoke_single_track
 timeout_s="${GATE_TIMEOUT:-7200}"
 cells="${FLOW_HOME:-}/platforms/asap7/verilog/stdcell"
@@ -14,22 +15,12 @@ jobs="${JOBS:-$(nproc)}"
 passed=0
 failed=0
 
-# The full design, or one unit synthesized alone (make synth-unit), which the
-# two steps then check in a narrower way.
-top=""
-if [ -f "$netlist" ]; then
-  top="$(grep -q '^module wac_top(' "$netlist" && echo wac_top ||
-         grep -m1 -oP '^module \K\w+(?=\()' "$netlist")"
-fi
-scope=""
-[ "$top" = wac_top ] || scope=" ($top netlist)"
-
 # Every tool and run stays under this much memory, so that a netlist too
 # large for the machine ends in a FAIL instead of starving other jobs.
 ulimit -v $(( ${GATE_MEMORY_GB:-8} * 1024 * 1024 ))
 
-pass() { echo "PASS $1$scope"; passed=$((passed + 1)); }
-fail() { echo "FAIL $1: $2"; failed=$((failed + 1)); }
+pass() { echo "PASS $1 $label"; passed=$((passed + 1)); }
+fail() { echo "FAIL $1 $label: $2"; failed=$((failed + 1)); }
 
 # Runs a command with a time limit and prints its wall time and peak memory.
 measure() {
@@ -38,7 +29,7 @@ measure() {
   /usr/bin/time -f "%e %M" -o "$log.time" timeout "$timeout_s" "$@" > "$log" 2>&1
   local status=$?
   read -r seconds kbytes 2> /dev/null < <(tail -n 1 "$log.time") || { seconds="?"; kbytes=0; }
-  echo "INFO $step: $what $seconds s, peak $((kbytes / 1024)) MB"
+  echo "INFO $step $label: $what $seconds s, peak $((kbytes / 1024)) MB"
   return $status
 }
 
@@ -56,6 +47,26 @@ missing() {
   done
 }
 
+# The eight edge formers differ in their Source parameter, which a netlist
+# fixes. The three netlists are renamed after their Source, with the
+# submodules they hold, and dv/gate/wac_gate_edge_former.sv picks one.
+gate_files() {
+  local dir="$1" side file
+  files=("$netlist")
+  [ "$top" = wac_edge_former ] || return 0
+  files=("$root/dv/gate/wac_gate_edge_former.sv")
+  for side in home left right; do
+    case "$side" in
+      home) file="$netlist" ;;
+      left) file="${GATE_EDGE_LEFT:-}" ;;
+      right) file="${GATE_EDGE_RIGHT:-}" ;;
+    esac
+    [ -f "$file" ] || { problem="no netlist of the $side edge former ('$file')"; return 1; }
+    sed -E "s/\<wac_edge_former\>/wac_edge_former_$side/g" "$file" > "$dir/wac_edge_former_$side.v"
+    files+=("$dir/wac_edge_former_$side.v")
+  done
+}
+
 # ==========================================================================
 # GATE_TOP
 # ==========================================================================
@@ -65,12 +76,13 @@ missing() {
 # a missing module from the RTL file of that name. A unit's netlist replaces
 # that unit alone, and the other units stay RTL.
 gate_top() {
-  local dir="$build/top" problem seed design
+  local dir="$work/top" problem seed design files
   problem="$(missing verilator python3)"
   [ -z "$problem" ] || { fail gate_top "$problem"; return; }
   seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
   [ -n "$seed" ] || { fail gate_top "$test_name is not in dv/tests/tests.list"; return; }
   mkdir -p "$dir"
+  gate_files "$dir" || { fail gate_top "$problem"; return; }
   if [ "$top" = wac_top ]; then
     design=("$root/rtl/wac_pkg.sv" "$root/rtl/wac_rphi_pkg.sv" "$root/rtl/wac_fit_pkg.sv")
   else
@@ -90,7 +102,7 @@ gate_top() {
       verilator --binary --timing --assert -j "$jobs" +define+WAC_GATE +define+WAC_CHECK_COUNTERS \
       --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
       --top-module wac_tb_top -Mdir "$dir/obj" -o wac_tb \
-      "${design[@]}" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+      "${design[@]}" "${files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
       -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f"; then
     fail gate_top "build, see $dir/build.log"
     return
@@ -113,23 +125,25 @@ gate_top() {
 # Icarus starts every flop and macro word at X. The cells' specify blocks are
 # skipped. Icarus 13 then copies the pins onto the delayed nets of the timing
 # checks, and Icarus 12 leaves those nets at Z, so that no flop ever resets.
+# A unit's netlist is checked alone, because Icarus does not read the RTL.
 gate_reset_x() {
-  local dir="$build/reset_x" problem verdict unit=()
+  local dir="$work/reset_x" problem verdict files unit=()
   problem="$(missing iverilog vvp)"
   [ -z "$problem" ] || { fail gate_reset_x "$problem"; return; }
   iverilog -V 2>&1 | grep -qE 'version (1[3-9]|[2-9][0-9])\.' ||
     { fail gate_reset_x "Icarus Verilog 13 or later is needed"; return; }
-  case "$top" in
-    wac_top) ;;
-    wac_config) unit=(-DWAC_GATE_CONFIG) ;;
-    wac_out_sched) unit=(-DWAC_GATE_OUT_SCHED) ;;
-    *) fail gate_reset_x "the testbench takes no netlist of $top"; return ;;
-  esac
+  if [ "$top" != wac_top ]; then
+    unit=("-DWAC_GATE_$(echo "${top#wac_}" | tr a-z A-Z)")
+    grep -qE "^\`(ifdef|elsif) ${unit#-D}\$" "$root/dv/gate/wac_gate_reset_tb.sv" ||
+      { fail gate_reset_x "the testbench takes no netlist of $top"; return; }
+  fi
   mkdir -p "$dir"
+  gate_files "$dir" || { fail gate_reset_x "$problem"; return; }
 
   if ! measure gate_reset_x "build" "$dir/build.log" \
       iverilog -g2012 -gno-specify "${unit[@]}" -s wac_gate_reset_tb -o "$dir/wac_gate_reset.vvp" \
-      "$root/dv/gate/wac_gate_reset_tb.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+      -I "$root/rtl" "$root/rtl/wac_pkg.sv" "$root/rtl/wac_fit_pkg.sv" \
+      "$root/dv/gate/wac_gate_reset_tb.sv" "${files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
       -c "$root/rtl/wac_macros.f"; then
     fail gate_reset_x "build, see $dir/build.log"
     return
@@ -144,11 +158,27 @@ gate_reset_x() {
   esac
 }
 
-for step in $steps; do
-  case "$step" in
-    gate_top | gate_reset_x) "$step" ;;
-    *) fail "$step" "no such step" ;;
-  esac
+# ==========================================================================
+# NETLISTS
+# ==========================================================================
+# The full design, or units from make synth-unit, each in a folder of its own.
+for netlist in "$@"; do
+  top=""
+  if [ -f "$netlist" ]; then
+    top="$(grep -q '^module wac_top(' "$netlist" && echo wac_top ||
+           grep -m1 -oP '^module \K\w+(?=\()' "$netlist")"
+    echo "INFO $top: $(grep -cE '^ +\w+_ASAP7_\w+ ' "$netlist") cells," \
+         "$(grep -cE '^ +fake\w+ ' "$netlist") macros in $netlist"
+  fi
+  label="${top:-$(echo "$netlist" | sed -nE 's|.*/flow_(\w+)/results/.*|\1|p')}"
+  label="${label:-$netlist}"
+  work="$build/${top:-missing}"
+  for step in $steps; do
+    case "$step" in
+      gate_top | gate_reset_x) "$step" ;;
+      *) fail "$step" "no such step" ;;
+    esac
+  done
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,6 +1,12 @@
 `timescale 1ns / 100fs
 
-module wac_gate_reset_tb;
+// A control output that is X or Z fails the run, once.
+`define WAC_GATE_KNOWN(signal) \
+  if ($isunknown(signal)) fail($sformatf("%s is %b %s", `"signal`", signal, when));
+
+module wac_gate_reset_tb
+  import wac_pkg::*;
+;
 
   localparam realtime HalfPeriod = 0.9375ns;
   localparam int ResetCycles = 4;
@@ -18,51 +24,40 @@ module wac_gate_reset_tb;
 
   always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
-  // IDLE INPUTS
-  logic [  7:0] link_tvalid = '0;
-  logic [511:0] link_tdata = '0;
-  logic [  7:0] link_tlast = '0;
-  logic         out_tready = 1'b1;
-  logic         psel = 1'b0;
-  logic         penable = 1'b0;
-  logic         pwrite = 1'b0;
-  logic [ 11:0] paddr = '0;
-  logic [ 31:0] pwdata = '0;
-  logic [  3:0] pstrb = '0;
-  logic [  2:0] pprot = '0;
-
-  wire  [  7:0] link_tready;
-  wire          out_tvalid;
-  wire  [127:0] out_tdata;
-  wire          out_tlast;
-  wire  [ 31:0] prdata;
-  wire          pready;
-  wire          pslverr;
+  // APB MASTER
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic [11:0] paddr = '0;
+  wire  [31:0] prdata_o;
+  wire         pready_o;
+  wire         pslverr_o;
 
   // ==========================================================================
   // DUT
   // ==========================================================================
-  // The netlist of the full design is the normal DUT. A netlist of
-  // wac_config or wac_out_sched alone can be checked before the full one
-  // exists, and then only the outputs that the unit has are checked.
+  // The netlist of the full design is the normal DUT. A unit's netlist is
+  // checked alone, with its inputs idle, on the control outputs it has.
 `ifdef WAC_GATE_CONFIG
-  localparam bit HasLinks = 1'b0, HasOutput = 1'b0, HasApb = 1'b1;
+  localparam bit HasApb = 1'b1;
+
+  wire enable_o;
+  wire active_bank_o;
 
   wac_config u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .psel_i       (psel),
     .penable_i    (penable),
-    .pwrite_i     (pwrite),
+    .pwrite_i     (1'b0),
     .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .prdata_o     (prdata),
-    .pready_o     (pready),
-    .pslverr_o    (pslverr),
-    .enable_o     (),
-    .active_bank_o(),
+    .pwdata_i     ('0),
+    .pstrb_i      ('0),
+    .pprot_i      ('0),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .enable_o     (enable_o),
+    .active_bank_o(active_bank_o),
     .armed_i      (1'b0),
     .bank_busy_i  ('0),
     .in_flight_i  ('0),
@@ -77,49 +72,345 @@ module wac_gate_reset_tb;
     .fitc_data_o  (),
     .cnt_inc_i    ('0)
   );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(pready_o)
+    `WAC_GATE_KNOWN(pslverr_o)
+    `WAC_GATE_KNOWN(enable_o)
+    `WAC_GATE_KNOWN(active_bank_o)
+  endtask
+
+`elsif WAC_GATE_INGEST
+  localparam bit HasApb = 1'b0;
+
+  wire         [NumLinks-1:0] link_tready_o;
+  wire                        armed_o;
+  wire      [NumBanksCfg-1:0] bank_busy_o;
+  wire         [         3:0] in_flight_o;
+  wire         [NumLinks-1:0] word_valid_o;
+  wire         [NumLinks-1:0] word_end_o;
+  buf_strobe_t                evt_open_o;
+  buf_strobe_t                index_o;
+  evt_strobe_t                seed_start_o;
+  evt_strobe_t                fit_start_o;
+  evt_strobe_t                release_o;
+  cnt_inc_t                   cnt_inc_o;
+
+  wac_ingest u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .link_tvalid_i ('0),
+    .link_tready_o (link_tready_o),
+    .link_tdata_i  ('0),
+    .link_tlast_i  ('0),
+    .enable_i      (1'b0),
+    .active_bank_i (1'b0),
+    .params_i      ('0),
+    .armed_o       (armed_o),
+    .bank_busy_o   (bank_busy_o),
+    .in_flight_o   (in_flight_o),
+    .word_valid_o  (word_valid_o),
+    .word_o        (),
+    .word_end_o    (word_end_o),
+    .word_end_seq_o(),
+    .word_end_buf_o(),
+    .word_seq_o    (),
+    .word_buf_o    (),
+    .word_bank_o   (),
+    .evt_open_o    (evt_open_o),
+    .index_o       (index_o),
+    .seed_start_o  (seed_start_o),
+    .fit_start_o   (fit_start_o),
+    .release_o     (release_o),
+    .cnt_inc_o     (cnt_inc_o)
+  );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(link_tready_o)
+    `WAC_GATE_KNOWN(armed_o)
+    `WAC_GATE_KNOWN(bank_busy_o)
+    `WAC_GATE_KNOWN(in_flight_o)
+    `WAC_GATE_KNOWN(word_valid_o)
+    `WAC_GATE_KNOWN(word_end_o)
+    `WAC_GATE_KNOWN(evt_open_o.valid)
+    `WAC_GATE_KNOWN(index_o.valid)
+    `WAC_GATE_KNOWN(seed_start_o.valid)
+    `WAC_GATE_KNOWN(fit_start_o.valid)
+    `WAC_GATE_KNOWN(release_o.valid)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
+`elsif WAC_GATE_EDGE_FORMER
+  localparam bit HasApb = 1'b0;
+
+  ef_out_t home_hit_o;
+  ef_out_t left_hit_o;
+  ef_out_t right_hit_o;
+
+`define WAC_GATE_SIDE(side, source) \
+  wac_edge_former #( \
+    .Source(source) \
+  ) u_``side ( \
+    .clk_i         (clk), \
+    .rst_ni        (rst_n), \
+    .word_valid_i  (1'b0), \
+    .word_i        ('0), \
+    .word_end_i    (1'b0), \
+    .word_end_seq_i('0), \
+    .word_end_buf_i('0), \
+    .word_seq_i    ('0), \
+    .word_buf_i    ('0), \
+    .word_bank_i   (1'b0), \
+    .geom_i        ('0), \
+    .params_i      ('0), \
+    .nbr_i         ('0), \
+    .hit_o         (side``_hit_o) \
+  );
+
+  `WAC_GATE_SIDE(home, SrcHome)
+  `WAC_GATE_SIDE(left, SrcLeft)
+  `WAC_GATE_SIDE(right, SrcRight)
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(home_hit_o.valid)
+    `WAC_GATE_KNOWN(home_hit_o.last)
+    `WAC_GATE_KNOWN(left_hit_o.valid)
+    `WAC_GATE_KNOWN(left_hit_o.last)
+    `WAC_GATE_KNOWN(right_hit_o.valid)
+    `WAC_GATE_KNOWN(right_hit_o.last)
+  endtask
+
+`elsif WAC_GATE_SEED_GEN
+  localparam bit HasApb = 1'b0;
+
+  range_req_t   [ NumRanges-1:0] range_req_o;
+  quad_req_t    [NumSgQuads-1:0] quad_req_o;
+  wire          [           1:0] seed_valid_o;
+  flag_report_t                  flag_o;
+  cnt_inc_t                      cnt_inc_o;
+  logic         [ NumRanges-1:0] range_valid;
+  logic         [NumSgQuads-1:0] quad_valid;
+
+  wac_seed_gen u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .seed_start_i('0),
+    .params_i    ('0),
+    .seedc_i     ('0),
+    .rz_i        ('0),
+    .run_i       ('0),
+    .range_req_o (range_req_o),
+    .range_rsp_i ('0),
+    .quad_req_o  (quad_req_o),
+    .quad_rsp_i  ('0),
+    .seed_valid_o(seed_valid_o),
+    .seed_o      (),
+    .flag_o      (flag_o),
+    .cnt_inc_o   (cnt_inc_o)
+  );
+
+  always_comb begin
+    for (int i = 0; i < NumRanges; i++) range_valid[i] = range_req_o[i].valid;
+    for (int i = 0; i < NumSgQuads; i++) quad_valid[i] = quad_req_o[i].valid;
+  end
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(range_valid)
+    `WAC_GATE_KNOWN(quad_valid)
+    `WAC_GATE_KNOWN(seed_valid_o)
+    `WAC_GATE_KNOWN(flag_o.valid)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
+`elsif WAC_GATE_RZ
+  localparam bit HasApb = 1'b0;
+
+  wire          cand_ready_o;
+  wire          out_valid_o;
+  flag_report_t flag_o;
+  cnt_inc_t     cnt_inc_o;
+
+  wac_rz u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .cand_valid_i(1'b0),
+    .cand_i      ('0),
+    .cand_ready_o(cand_ready_o),
+    .params_i    ('0),
+    .rz_i        ('0),
+    .out_valid_o (out_valid_o),
+    .out_o       (),
+    .flag_o      (flag_o),
+    .cnt_inc_o   (cnt_inc_o)
+  );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(cand_ready_o)
+    `WAC_GATE_KNOWN(out_valid_o)
+    `WAC_GATE_KNOWN(flag_o.valid)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
+`elsif WAC_GATE_DEDUPE
+  localparam bit HasApb = 1'b0;
+
+  wire          [NumBufs-1:0][MaxTracks-1:0] kept_o;
+  flag_report_t                              flag_o;
+  cnt_inc_t                                  cnt_inc_o;
+
+  wac_dedupe u_dut (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .in_valid_i (1'b0),
+    .in_i       ('0),
+    .params_i   ('0),
+    .kept_o     (kept_o),
+    .fit_start_i('0),
+    .clear_i    ('0),
+    .req_i      ('0),
+    .payload_o  (),
+    .flag_o     (flag_o),
+    .cnt_inc_o  (cnt_inc_o)
+  );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(kept_o)
+    `WAC_GATE_KNOWN(flag_o.valid)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
+`elsif WAC_GATE_FIT
+  localparam bit HasApb = 1'b0;
+
+  buf_strobe_t clear_o;
+  kept_req_t   req_o;
+  fitc_req_t   fitc_req_o;
+  wire         out_valid_o;
+  cnt_inc_t    cnt_inc_o;
+
+  wac_fit u_dut (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .fit_start_i('0),
+    .kept_i     ('0),
+    .clear_o    (clear_o),
+    .req_o      (req_o),
+    .payload_i  ('0),
+    .fitc_req_o (fitc_req_o),
+    .fitc_data_i('0),
+    .rphi_i     ('0),
+    .rz_i       ('0),
+    .aux_i      ('0),
+    .out_valid_o(out_valid_o),
+    .out_o      (),
+    .cnt_inc_o  (cnt_inc_o)
+  );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(clear_o.valid)
+    `WAC_GATE_KNOWN(req_o.valid)
+    `WAC_GATE_KNOWN(fitc_req_o.valid)
+    `WAC_GATE_KNOWN(out_valid_o)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
+`elsif WAC_GATE_SELECT
+  localparam bit HasApb = 1'b0;
+
+  wire          track_valid_o;
+  sel_summary_t summary_o;
+  flag_report_t flag_o;
+  cnt_inc_t     cnt_inc_o;
+
+  wac_select u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .in_valid_i   (1'b0),
+    .in_i         ('0),
+    .params_i     ('0),
+    .track_valid_o(track_valid_o),
+    .track_o      (),
+    .track_ready_i(1'b1),
+    .summary_o    (summary_o),
+    .flag_o       (flag_o),
+    .cnt_inc_o    (cnt_inc_o)
+  );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(track_valid_o)
+    `WAC_GATE_KNOWN(summary_o)
+    `WAC_GATE_KNOWN(flag_o.valid)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
 `elsif WAC_GATE_OUT_SCHED
-  localparam bit HasLinks = 1'b0, HasOutput = 1'b1, HasApb = 1'b0;
+  localparam bit HasApb = 1'b0;
+
+  wire      track_ready_o;
+  wire      out_tvalid_o;
+  wire      out_tlast_o;
+  cnt_inc_t cnt_inc_o;
 
   wac_out_sched u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .track_valid_i(1'b0),
     .track_i      ('0),
-    .track_ready_o(),
+    .track_ready_o(track_ready_o),
     .summary_i    ('0),
     .flag_i       ('0),
     .release_i    ('0),
-    .out_tvalid_o (out_tvalid),
-    .out_tready_i (out_tready),
-    .out_tdata_o  (out_tdata),
-    .out_tlast_o  (out_tlast),
-    .cnt_inc_o    ()
+    .out_tvalid_o (out_tvalid_o),
+    .out_tready_i (1'b1),
+    .out_tdata_o  (),
+    .out_tlast_o  (out_tlast_o),
+    .cnt_inc_o    (cnt_inc_o)
   );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(track_ready_o)
+    `WAC_GATE_KNOWN(out_tvalid_o)
+    `WAC_GATE_KNOWN(out_tlast_o)
+    `WAC_GATE_KNOWN(cnt_inc_o)
+  endtask
+
 `else
-  localparam bit HasLinks = 1'b1, HasOutput = 1'b1, HasApb = 1'b1;
+  localparam bit HasApb = 1'b1;
+
+  wire [7:0] link_tready_o;
+  wire       out_tvalid_o;
+  wire       out_tlast_o;
 
   wac_top u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
-    .link_tvalid_i(link_tvalid),
-    .link_tready_o(link_tready),
-    .link_tdata_i (link_tdata),
-    .link_tlast_i (link_tlast),
-    .out_tvalid_o (out_tvalid),
-    .out_tready_i (out_tready),
-    .out_tdata_o  (out_tdata),
-    .out_tlast_o  (out_tlast),
+    .link_tvalid_i('0),
+    .link_tready_o(link_tready_o),
+    .link_tdata_i ('0),
+    .link_tlast_i ('0),
+    .out_tvalid_o (out_tvalid_o),
+    .out_tready_i (1'b1),
+    .out_tdata_o  (),
+    .out_tlast_o  (out_tlast_o),
     .psel_i       (psel),
     .penable_i    (penable),
-    .pwrite_i     (pwrite),
+    .pwrite_i     (1'b0),
     .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .prdata_o     (prdata),
-    .pready_o     (pready),
-    .pslverr_o    (pslverr)
+    .pwdata_i     ('0),
+    .pstrb_i      ('0),
+    .pprot_i      ('0),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o)
   );
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(link_tready_o)
+    `WAC_GATE_KNOWN(out_tvalid_o)
+    `WAC_GATE_KNOWN(out_tlast_o)
+    `WAC_GATE_KNOWN(pready_o)
+    `WAC_GATE_KNOWN(pslverr_o)
+  endtask
 `endif
 
   // ==========================================================================
@@ -128,17 +419,6 @@ module wac_gate_reset_tb;
   task automatic fail(input string reason);
     if (!failed) $display("FAIL gate_reset_x: %s", reason);
     failed = 1'b1;
-  endtask
-
-  task automatic check_known(input string when);
-    if (HasLinks && $isunknown(link_tready))
-      fail($sformatf("link_tready_o is %b %s", link_tready, when));
-    if (HasOutput && $isunknown(out_tvalid))
-      fail($sformatf("out_tvalid_o is %b %s", out_tvalid, when));
-    if (HasOutput && $isunknown(out_tlast))
-      fail($sformatf("out_tlast_o is %b %s", out_tlast, when));
-    if (HasApb && $isunknown(pready)) fail($sformatf("pready_o is %b %s", pready, when));
-    if (HasApb && $isunknown(pslverr)) fail($sformatf("pslverr_o is %b %s", pslverr, when));
   endtask
 
   // Outputs are sampled 0.1 ns before each clock edge, when the cells have
@@ -150,8 +430,8 @@ module wac_gate_reset_tb;
   always @(clk) begin
     if (checking && !failed) begin
       #(Settle);
-      check_known($sformatf("at the %s edge of cycle %0d after rst_ni rose",
-                            clk ? "falling" : "rising", clk ? cycle : cycle + 1));
+      check_outputs($sformatf("at the %s edge of cycle %0d after rst_ni rose",
+                              clk ? "falling" : "rising", clk ? cycle : cycle + 1));
     end
   end
 
@@ -173,13 +453,13 @@ module wac_gate_reset_tb;
       penable = 1'b1;
       waited  = 0;
       #(Settle);
-      while (pready !== 1'b1 && waited < ApbTimeout) begin
+      while (pready_o !== 1'b1 && waited < ApbTimeout) begin
         waited++;
         #(2 * HalfPeriod);
       end
-      if (pready !== 1'b1) fail($sformatf("no PREADY in %0d cycles of the ID read", ApbTimeout));
-      else if (pslverr !== 1'b0) fail($sformatf("ID read with PSLVERR %b", pslverr));
-      else if (prdata !== IdValue) fail($sformatf("ID reads %h, expected %h", prdata, IdValue));
+      if (pready_o !== 1'b1) fail($sformatf("no PREADY in %0d cycles of the ID read", ApbTimeout));
+      else if (pslverr_o !== 1'b0) fail($sformatf("ID read with PSLVERR %b", pslverr_o));
+      else if (prdata_o !== IdValue) fail($sformatf("ID reads %h, expected %h", prdata_o, IdValue));
       @(negedge clk);
       psel    = 1'b0;
       penable = 1'b0;
