@@ -67,6 +67,27 @@ gate_files() {
   done
 }
 
+# Verilator updates the outputs of the platform's UDP flops before a
+# behavioral flop or macro on the same clock edge has sampled them, so data
+# leaving the netlist arrived a cycle early. The flip-flops are modeled with
+# nonblocking assignments in dv/gate/wac_gate_flops.sv instead, and a netlist
+# with any other sequential cell fails.
+flop_models() {
+  local dir="$1" modeled used
+  modeled="$(grep -oP '^`WAC_GATE_FLOP\(\K\w+|^module \K\w+' "$root/dv/gate/wac_gate_flops.sv")"
+  awk -v skip="$modeled" '
+    BEGIN { split(skip, names); for (i in names) modeled[names[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); drop = (name in modeled) }
+    !drop { print }
+    /^endmodule/ { drop = 0 }' "$cells"/*SEQ_RVT*.v > "$dir/seq_cells.v"
+  used="$(grep -oP '^module \K\w+' "$dir/seq_cells.v" | grep -ohwFf - "${files[@]}" | sort -u)"
+  [ -z "$used" ] || { problem="no model in wac_gate_flops.sv for $(echo $used)"; return 1; }
+  models=("$root/dv/gate/wac_gate_flops.sv" "$dir/seq_cells.v")
+  for file in "$cells"/*RVT*.v; do
+    [[ "$file" == *SEQ_RVT* ]] || models+=("$file")
+  done
+}
+
 # ==========================================================================
 # GATE_TOP
 # ==========================================================================
@@ -74,15 +95,17 @@ gate_files() {
 # leaves out everything that reaches into the DUT. Only the packages of rtl/
 # are read, and rtl/ is not an include folder, because Verilator would load
 # a missing module from the RTL file of that name. A unit's netlist replaces
-# that unit alone, and the other units stay RTL.
+# that unit alone, and the other units stay RTL. Inlining is off, because
+# its time grows faster than the netlist (3.3 s for 5,000 cells and 19.3 s
+# for 10,000).
 gate_top() {
-  local dir="$work/top" problem seed design files
+  local dir="$work/top" problem seed design files models file
   problem="$(missing verilator python3)"
   [ -z "$problem" ] || { fail gate_top "$problem"; return; }
   seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
   [ -n "$seed" ] || { fail gate_top "$test_name is not in dv/tests/tests.list"; return; }
   mkdir -p "$dir"
-  gate_files "$dir" || { fail gate_top "$problem"; return; }
+  gate_files "$dir" && flop_models "$dir" || { fail gate_top "$problem"; return; }
   if [ "$top" = wac_top ]; then
     design=("$root/rtl/wac_pkg.sv" "$root/rtl/wac_rphi_pkg.sv" "$root/rtl/wac_fit_pkg.sv")
   else
@@ -101,8 +124,8 @@ gate_top() {
   if ! measure gate_top "build" "$dir/build.log" \
       verilator --binary --timing --assert -j "$jobs" +define+WAC_GATE +define+WAC_CHECK_COUNTERS \
       --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
-      --top-module wac_tb_top -Mdir "$dir/obj" -o wac_tb \
-      "${design[@]}" "${files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
+      -fno-inline -MAKEFLAGS OPT_FAST=-O1 --top-module wac_tb_top -Mdir "$dir/obj" -o wac_tb \
+      "${design[@]}" "${files[@]}" "${models[@]}" "$cells/empty.v" \
       -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f"; then
     fail gate_top "build, see $dir/build.log"
     return
