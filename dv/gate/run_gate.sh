@@ -69,7 +69,7 @@ gate_files() {
 
 # Verilator updates the outputs of the platform's UDP flops before a
 # behavioral flop or macro on the same clock edge has sampled them, so data
-# leaving the netlist arrived a cycle early. The flip-flops are modeled with
+# leaving the netlist arrives a cycle early. The flip-flops are modeled with
 # nonblocking assignments in dv/gate/wac_gate_flops.sv instead, and a netlist
 # with any other sequential cell fails.
 flop_models() {

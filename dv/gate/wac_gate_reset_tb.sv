@@ -1,6 +1,6 @@
 `timescale 1ns / 100fs
 
-// A control output that is X or Z fails the run, once.
+// Known-value check of one control output
 `define WAC_GATE_KNOWN(signal) \
   if ($isunknown(signal)) fail($sformatf("%s is %b %s", `"signal`", signal, when));
 
