@@ -3136,9 +3136,18 @@ package wac_tb_tests_pkg;
   // fits, so the left sector must keep the track and this one must drop it.
   // The left sector runs through the model on its own links and tables.
   class wac_test_boundary_layer5 extends wac_test_sectors;
+    int phi_min = 2;  // track's layer-5 crossing above home_lo, in phi units
+    int phi_max = 40;
+    int max_tries = 2000;
+
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
       num_events = 8;
+    endfunction
+
+    // every seed's layer-5 window reaches across home_lo
+    virtual function bit window_placed(int win_lo, int home_lo);
+      return win_lo < home_lo;
     endfunction
 
     virtual function void configure();
@@ -3169,10 +3178,11 @@ package wac_tb_tests_pkg;
     endfunction
 
     // The spec's rules applied to the stimulus: in this sector every seed's
-    // layer-5 window reaches the left neighbor and overlaps the neighbor's
+    // layer-5 window is placed as the test wants and overlaps the neighbor's
     // cluster, and the six home hits make a track. In the left sector the
     // neighbor's cluster and the track's hits 0 to 4 make a track.
-    function bit both_fit(wac_gen_event ev, output int edge_offset);
+    function bit both_fit(wac_gen_event ev, output int edge_offset, output int window_start,
+                          output int cluster_end);
       wac_table_set set = env.tables[active_bank];
       int home_lo = set.param_field(ParHomeLo, 15, 0);
       int lead[6], trail[6], z_lo[6], z_hi[6];
@@ -3187,6 +3197,8 @@ package wac_tb_tests_pkg;
         if (!link_points(set, ev.words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi)) return 0;
       if (!link_points(set, ev.words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi)) return 0;
       edge_offset = lead[5] + set.tol(5) - home_lo;
+      window_start = 1 << 20;
+      cluster_end = x_trail[5] - home_lo;
       for (int pair = 0; pair < NumPairs; pair++) begin
         int win_lo, win_hi;
         int inner = inner_of(pair);
@@ -3196,7 +3208,8 @@ package wac_tb_tests_pkg;
           continue;
         seeded |= (pair == 0);
         road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
-        if (win_lo >= home_lo || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+        if (!window_placed(win_lo, home_lo) || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+        if (win_lo - home_lo < window_start) window_start = win_lo - home_lo;
       end
       if (!seeded || track_lanes(set, lead, trail, 6'h3f, base) == '0) return 0;
       if (!set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) || kept != 6'h3f) return 0;
@@ -3209,15 +3222,16 @@ package wac_tb_tests_pkg;
       return track_lanes(left_tables, lead, trail, 6'h3f, base) != '0;
     endfunction
 
-    function wac_gen_event straddle_event(bit [7:0] tag, output real pt, output int edge_offset);
-      for (int tries = 0; tries < 2000; tries++) begin
+    function wac_gen_event edge_event(bit [7:0] tag, output real pt, output int edge_offset,
+                                      output int window_start, output int cluster_end);
+      for (int tries = 0; tries < max_tries; tries++) begin
         wac_gen_event ev = blank_event(tag);
         real phi5, rho;
         int  zseg;
         bit  ok = 1;
         pt = 4.0 + $urandom_range(1600) / 100.0;
         rho = -0.3 * FieldT / (2.0 * pt);
-        phi5 = real'(HomeLo + int'($urandom_range(40, 2)) - PhiCentre) / PhiScale;
+        phi5 = real'(HomeLo + int'($urandom_range(phi_max, phi_min)) - PhiCentre) / PhiScale;
         env.detector.add_track(ev, pt, 1, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
                                (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
         for (int layer = 0; layer < NumLayers; layer++)
@@ -3226,7 +3240,7 @@ package wac_tb_tests_pkg;
         zseg = $rtoi($floor((ev.truth[0].z_mm[5] - real'(ZOriginMm)) / real'(SegLenMm)));
         env.detector.add_cluster(ev, -1, 5, modules_of(5) - 1, 0, Strips - 1, 0, zseg);
         env.detector.finish_event(ev);
-        if (both_fit(ev, edge_offset)) return ev;
+        if (both_fit(ev, edge_offset, window_start, cluster_end)) return ev;
       end
       return null;
     endfunction
@@ -3254,7 +3268,9 @@ package wac_tb_tests_pkg;
       for (int i = 0; i < num_events; i++) begin
         real          pt;
         int           edge_offset;
-        wac_gen_event ev = straddle_event(next_tag + 8'(2 * i), pt, edge_offset);
+        int           window_start;
+        int           cluster_end;
+        wac_gen_event ev = edge_event(next_tag + 8'(2 * i), pt, edge_offset, window_start, cluster_end);
         if (ev == null) begin
           fail("stimulus: no track with a fitting layer-5 hit on both sides of the edge");
           return;
@@ -3316,71 +3332,14 @@ package wac_tb_tests_pkg;
   class wac_test_overlap_left extends wac_test_boundary_layer5;
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
+      phi_min = 80;
+      phi_max = 180;
+      max_tries = 4000;
     endfunction
 
-    // In this sector every seed's layer-5 window starts at or above home_lo
-    // and overlaps the neighbor's cluster, and the six home hits make a track.
-    // In the left sector the cluster and the track's hits 0 to 4 make a track.
-    function bit inside_fit(wac_gen_event ev, output int window_start, output int cluster_end);
-      wac_table_set set = env.tables[active_bank];
-      int home_lo = set.param_field(ParHomeLo, 15, 0);
-      int lead[6], trail[6], z_lo[6], z_hi[6];
-      int x_lead[6], x_trail[6], x_lo[6], x_hi[6];
-      int base, mx[8], mn[8];
-      bit [5:0] kept;
-      bit [7:0] live;
-      bit seeded = 0;
-
-      // this sector
-      for (int layer = 0; layer < NumLayers; layer++)
-        if (!link_points(set, ev.words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi)) return 0;
-      if (!link_points(set, ev.words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi)) return 0;
-      window_start = 1 << 20;
-      cluster_end = x_trail[5] - home_lo;
-      for (int pair = 0; pair < NumPairs; pair++) begin
-        int win_lo, win_hi;
-        int inner = inner_of(pair);
-        int anchor = anchor_of(pair);
-        if (!seed_lanes(set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor], base, mx, mn,
-                        live) || live == '0)
-          continue;
-        seeded |= (pair == 0);
-        road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
-        if (win_lo < home_lo || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
-        if (win_lo - home_lo < window_start) window_start = win_lo - home_lo;
-      end
-      if (!seeded || track_lanes(set, lead, trail, 6'h3f, base) == '0) return 0;
-      if (!set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) || kept != 6'h3f) return 0;
-
-      // the left sector
-      if (!link_points(left_tables, ev.left_words[5], 5, 6'h20, lead, trail, z_lo, z_hi)) return 0;
-      if (!link_points(left_tables, ev.left_words[LinkRight], LinkRight, 6'h1f, lead, trail, z_lo,
-                       z_hi))
-        return 0;
-      return track_lanes(left_tables, lead, trail, 6'h3f, base) != '0;
-    endfunction
-
-    function wac_gen_event inside_event(bit [7:0] tag, output real pt, output int window_start,
-                                        output int cluster_end);
-      for (int tries = 0; tries < 4000; tries++) begin
-        wac_gen_event ev = blank_event(tag);
-        real phi5, rho;
-        int  zseg;
-        bit  ok = 1;
-        pt = 4.0 + $urandom_range(1600) / 100.0;
-        rho = -0.3 * FieldT / (2.0 * pt);
-        phi5 = real'(HomeLo + int'($urandom_range(180, 80)) - PhiCentre) / PhiScale;
-        env.detector.add_track(ev, pt, 1, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
-                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
-        for (int layer = 0; layer < NumLayers; layer++)
-          if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != 0) ok = 0;
-        if (!ok) continue;
-        zseg = $rtoi($floor((ev.truth[0].z_mm[5] - real'(ZOriginMm)) / real'(SegLenMm)));
-        env.detector.add_cluster(ev, -1, 5, modules_of(5) - 1, 0, Strips - 1, 0, zseg);
-        env.detector.finish_event(ev);
-        if (inside_fit(ev, window_start, cluster_end)) return ev;
-      end
-      return null;
+    // every seed's layer-5 window starts at or above home_lo
+    virtual function bit window_placed(int win_lo, int home_lo);
+      return win_lo >= home_lo;
     endfunction
 
     // Sectors -1 and +1 run through the model, this sector is the output.
@@ -3392,9 +3351,10 @@ package wac_tb_tests_pkg;
       setup();
       for (int i = 0; i < num_events; i++) begin
         real          pt;
+        int           edge_offset;
         int           window_start;
         int           cluster_end;
-        wac_gen_event ev = inside_event(next_tag + 8'(2 * i), pt, window_start, cluster_end);
+        wac_gen_event ev = edge_event(next_tag + 8'(2 * i), pt, edge_offset, window_start, cluster_end);
         if (ev == null) begin
           fail("stimulus: no track whose layer-5 windows start inside home_lo and reach the left cluster");
           return;
