@@ -82,7 +82,7 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
 | `make pnr` | place and route of every unit in a flow run of its own, with nets, router DRC and slack at WC and BC per unit (outside CI) |
-| `make gate` | gate-level simulation of the `make synth` netlist, one top-level test in Verilator and the reset check from X in Icarus (outside CI) |
+| `make gate` | gate-level simulation of the `make synth` netlist, or unit by unit of `make synth-unit` netlists (`GATE_UNITS`), one top-level test in Verilator and the reset check from X in Icarus (outside CI) |
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants-ci`.
@@ -105,11 +105,11 @@ requirements.
 | efficiency over noise | no target | see the scan below | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.314 mm2 with macros | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack | `make synth` |
+| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the last two changes (see Area and timing) | `make synth` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `wac_select` and `wac_out_sched` routed clean at full size. The hit store's sub-module misses hold and the r-z sub-module stops in pin placement, and the other units have not been laid out (see Place and route) | `make pnr` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the `wac_out_sched` netlist in place of its RTL (see below) | `make gate`, `gate_top` |
-| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on the `wac_out_sched` and `wac_config` netlists alone (see below) | `make gate`, `gate_reset_x` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest` or `wac_rz` in place of its RTL. The other six units have no result (see below) | `make gate`, `gate_top` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on the netlists of nine of the eleven units, each alone (all but `wac_rphi` and `wac_hit_store`, see below) | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
@@ -181,8 +181,12 @@ simulation.
 ### Area and timing
 
 The full design was synthesized with the committed configuration and
-constraints on the committed RTL (`make synth`, 3 h 32 min here with other
-jobs running, at most 8.3 GB, nearly three quarters of it in ABC). Timing
+constraints (`make synth`, 3 h 32 min here with other jobs running, at most
+8.3 GB, nearly three quarters of it in ABC) on the RTL before two later
+changes, and `make synth` has not been run since. One adds two OR terms to
+the ownership reach of `wac_rphi_entry`. The other moves the cot(theta) lane
+pick of `wac_rphi_cot` and `wac_rz` into one package function, which a miter
+proof found equivalent for both modules. Timing
 is OpenSTA on the synthesized netlist at the slow corner, data pins only,
 before placement (`syn/sta_synth.tcl`), and a path is listed under the unit
 of its end point. Area is the synthesis cell area, macros included. Cells
@@ -300,24 +304,61 @@ not check:
 - the cover probes and the lost-counter preload of the cover tests,
 - the properties that `dv/formal/` binds into the units and `wac_top`.
 
-The netlist of one unit from `make synth-unit` can be given instead, which is
-how the steps were brought up. `gate_top` then puts that unit's netlist in
-place of its RTL inside the RTL design. `gate_reset_x` takes `wac_config` or
-`wac_out_sched` alone, and checks only the outputs that the unit has (the
-APB outputs and the `ID` read, or TVALID and TLAST of the output). The PASS
-line then names the unit. These runs were pinned to two cores with other jobs
-on the machine.
+`make gate GATE_UNITS="wac_select wac_rz"` runs both steps on the netlists
+of `make synth-unit` instead, one unit at a time in `$(BUILD)/gate/<unit>`,
+and prints one PASS or FAIL line per unit and step. A name with a slash is
+taken as the path of a netlist.
+
+- `gate_top` puts the unit's netlist in place of its RTL inside the RTL
+  design. The eight edge formers need three netlists, because `Source`
+  changes the logic. The left and right ones are written by
+  `DESIGN_NAME=wac_edge_former VERILOG_TOP_PARAMS='Source wac_pkg::SrcLeft'
+  bash syn/run_flow.sh synth $(BUILD)/flow_wac_edge_former_left` (and
+  `SrcRight`), and `dv/gate/wac_gate_edge_former.sv` gives each instance the
+  netlist of its `Source`.
+- `gate_reset_x` checks the unit's netlist alone, because Icarus 13 does not
+  read the RTL of every unit. The inputs are idle, and the outputs checked are
+  the valid, ready, strobe and counter outputs that the unit's RTL asserts to
+  be known. With reset never asserted the check fails, as it should.
+
+Verilator updates the outputs of the platform's flip-flop primitives before
+an RTL flop or macro model on the same clock edge has sampled them. With
+those models `wac_select` failed, every track carrying the previous event's
+payload, so the Verilator build uses the nonblocking flip-flop models of
+`dv/gate/wac_gate_flops.sv`, and a netlist with any other sequential cell
+fails the step. Icarus uses the platform's models.
+
+The unit runs below were made with the machine heavily loaded (a load
+average near 30), so build times are long. The netlists are of this tree's
+RTL, except that `wac_rz` was synthesized before its lane pick moved into a
+package function, a change proved equivalent by a miter in SymbiYosys (the
+proof scripts were not kept). Synthesis is
+`make synth-unit` alone, with its time and peak memory.
+
+| Unit | Cells | Synthesis | `gate_top` (build s / run s / peak MB) | `gate_reset_x` (build s / run s / peak MB) |
+|---|---|---|---|---|
+| `wac_select` | 8,594 and 2 macros | 0:54, 304 MB | pass, 872 / 26.3 / 1,045 | pass, 4.3 / 3.3 / 110 |
+| `wac_out_sched` | 8,484 and 4 macros | 2:04, 304 MB | pass, 885 / 27.3 / 1,034 | pass, 4.2 / 3.1 / 120 |
+| `wac_dedupe` | 16,393 and 4 macros | 4:29, 323 MB | pass, 846 / 19.9 / 1,085 | pass, 5.1 / 5.1 / 191 |
+| `wac_ingest` | 18,095 | 5:35, 329 MB | pass, 850 / 19.8 / 986 | pass, 6.7 / 6.1 / 248 |
+| `wac_edge_former` (home, left, right) | 17,588, 18,956 and 17,781 | 3:35, 3:00 and 1:22 | no result, the build was killed three times when the machine ran out of memory | pass, 6.0 / 3.1 / 550 |
+| `wac_rz` | 61,751 | 17:43, 463 MB | pass, 1,308 / 23.5 / 2,061 | pass, 39.3 / 37.7 / 708 |
+| `wac_fit` | 106,003 | 21:41, 534 MB | no result, the build was killed after 2,635 s when the machine ran out of memory | pass, 52.4 / 35.1 / 1,064 |
+| `wac_seed_gen` | 193,625 | 51:00, 1,829 MB | not run, out of time | pass, 26.0 / 15.8 / 2,007 |
+| `wac_config` | 172,952 and 12 macros | 4:35, 728 MB | not run, out of time | pass, 82.0 / 14.1 / 1,703 |
+| `wac_rphi` | not synthesized alone | | not run | not run, no section in the reset testbench |
+| `wac_hit_store` | not synthesized alone | | not run | not run, no section in the reset testbench |
+
+The runs of the full netlist below are from the tree before this one, with
+the platform's flip-flop models in the Verilator build.
 
 | Netlist | Cells | Step | Result | Build (s) | Run (s) | Peak memory (MB) |
 |---|---|---|---|---|---|---|
-| `wac_out_sched` | 8,484 and 4 macros | `gate_top` | pass | 1,366 (63 with the compiler cache filled) | 8.4 | 1,361 |
-| `wac_out_sched` | 8,484 and 4 macros | `gate_reset_x` | pass | 1.8 | 1.6 | 119 |
-| `wac_config` | 172,952 and 12 macros | `gate_reset_x` | pass | 245 | 15.4 | 1,703 |
 | `wac_top` | 2,102,398 and 170 macros | `gate_top` | fail, out of memory in the build | 64 | | 8,122 |
 | `wac_top` | 2,102,398 and 170 macros | `gate_reset_x` | fail, out of memory in the build | 78 | | 8,189 |
 | `wac_top` | 2,102,398 and 170 macros | `gate_reset_x` with `GATE_MEMORY_GB=18` | fail, out of memory in the build (`std::bad_alloc` in `iverilog`) | 478 | | 18,414 |
 
-The `wac_top` netlist is that of a `make synth` run of the committed tree,
+The `wac_top` netlist is that of the `make synth` run in Area and timing,
 which took about 3 h 25 min to write it with other jobs running.
 
 ### Mutants
