@@ -134,10 +134,14 @@ PNR_TOP_wac_hit_store   := wac_hit_copy
 PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 PNR_TOP_wac_rphi        := wac_rphi_stage
 # One hypothesis instead of two, because the stage has 46,005 cells at two
-# and 25,596 at one. Its 7,533 port bits need 723 um of edge at two M4 or M5
-# tracks (96 nm) a pin, so the die is a 220 um square with 880 um of edge.
+# and 25,596 at one. Its 7,533 port bits need 362 um of edge at one M4 or M5
+# track apart, and a 110 um square gives 440 um. On a 220 um square with two
+# tracks a pin, hold repair of the inputs after clock-tree synthesis hit the
+# buffer limit after 6,446 buffers, so the limit is raised as for the hit copy.
 PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 1
-PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 220 220' CORE_AREA='2 2 218 218'
+PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 110 110' CORE_AREA='2 2 108 108' \
+                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+                           SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
 # The flop tables of both banks are one module without parameters, so the
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.
 PNR_TOP_wac_config      := wac_ram_1rw
