@@ -107,7 +107,7 @@ requirements.
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the last two changes (see Area and timing) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `wac_select` and `wac_out_sched` routed clean at full size. The hit store's sub-module misses hold and the r-z sub-module stops in pin placement, and the other units have not been laid out (see Place and route) | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` and `wac_dedupe` at full size and for the sub-modules of `wac_fit`, `wac_hit_store` and `wac_config`. The sub-modules of `wac_rz` (2 DRC violations) and `wac_seed_gen` (detailed routing out of memory) miss after two attempts, and `wac_edge_former` and the sub-module of `wac_rphi` have no result yet (see Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest` or `wac_rz` in place of its RTL. The other six units have no result (see below) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on the netlists of nine of the eleven units, each alone (all but `wac_rphi` and `wac_hit_store`, see below) | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
@@ -115,8 +115,8 @@ requirements.
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
 | RTL against the reference model | bit-exact | 71 of 71 top-level results pass, every beat and every counter compared | `make test` |
-| CI on two cores | half an hour (the requirements' aim) | 54 minutes (3,257 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME: lint and elab 1.5 min, test 23 min, coverage and formal 4 min, mutants 26 min | `bash .ci/run` (`taskset -c 0,1`) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,547 of 3,564) and 98.5 % of branches (864 of 877), every unit at 95.4 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| CI on two cores | half an hour (the requirements' aim) | 43 minutes (2,551 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME and layout runs on the other cores, of which 22 min in `make mutants-ci` | `bash .ci/run` (`taskset -c 0,1`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,514 of 3,531) and 98.5 % of branches (850 of 863), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
 | unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
@@ -236,13 +236,8 @@ the logic on the far side of every unit port fits in the rest of the cycle.
 `make synth-unit` gives 8,596 cells for `wac_select`, 8,488 for
 `wac_out_sched`, 16,397 for `wac_dedupe`, 17,588 for `wac_edge_former` (one
 instance) and 18,095 for `wac_ingest`, so these run at full size. A unit
-past 40,000 cells is set up to run as one representative
-sub-module, named in the Makefile (`PNR_TOP_<unit>`, with
-`PNR_PARAMS_<unit>` for its parameters). `wac_rphi` is the only one of
-these units with parameters of its own (`NumHyp`, `FifoDepth`). We did not
-expect one hypothesis to bring its 133,606 um2 near the limit, and did not
-try it. Of these sub-modules only `wac_hit_copy` and `wac_rz_step` have
-been tried, and neither run reached routing (see Known issues).
+past 40,000 cells runs as one representative sub-module, named in the
+Makefile (`PNR_TOP_<unit>`, with `PNR_PARAMS_<unit>` for its parameters).
 
 | Unit | Cells in `make synth-unit` | Sub-module |
 |---|---|---|
@@ -250,26 +245,58 @@ been tried, and neither run reached routing (see Known issues).
 | `wac_fit` | 106,003 | `wac_fit_mac`, the multiply-accumulate (26,334 of the cells) |
 | `wac_seed_gen` | 193,625 | `wac_seed_cot` at its defaults (pair P0), one of three cot(theta) tests (32,840 of the cells) |
 | `wac_hit_store` | not synthesized alone | `wac_hit_copy` at its defaults, one of 17 read copies, with its eight macros |
-| `wac_rphi` | not synthesized alone | `wac_rphi_stage` with `Layer` 2, one of twelve layer stages |
+| `wac_rphi` | not synthesized alone | `wac_rphi_stage` with `Layer` 2 and `NumHyp` 1 (25,596 cells), one of twelve layer stages at one hypothesis of two. At two hypotheses it has 46,005 cells |
+| `wac_config` | 172,952 | `wac_ram_1rw` with `Depth` 176 and `Width` 192, the fit-constant RAM of one bank with its six macros. The flop tables of both banks (`wac_config_tables`, 164,915 cells) are one module without parameters, and have not been laid out |
 
-The figures below were measured by `make pnr` on this tree, on three cores
-with other jobs running. Cells are the standard cells after layout, with
-taps, ties and buffers and without fillers. Runtime is the sum of the
-flow's steps.
+Several settings depart from `syn/config.mk`, each with its reason in the
+Makefile (`PNR_FLOW_<unit>`):
+
+- A sub-module whose ports carry a whole table needs more die edge than its
+  cells give. `wac_rz_step` (6,816 port bits) runs on a 120 um square and
+  `wac_edge_former` (9,961) on a 130 um square and `wac_rphi_stage` (7,533)
+  on a 110 um square, all with pins one M4 or M5 track apart, and
+  `wac_seed_cot` (6,326) on a 180 um square at the default two tracks. On
+  a 200 um square the clock tree of `wac_rz_step` reached 300 to 380 ps,
+  and hold repair at its inputs then broke setup paths that share them.
+- `wac_hit_copy` takes its write port straight to the write pins of its
+  eight macros, which need 50 ps of hold, while the clock reaches the macros
+  after about 180 ps. Hold repair needs 3,417 buffers, more than the
+  resizer's default limit of 20 % of the instances, so the run repairs after
+  clock-tree synthesis with a limit of 100 % (`syn/cts_repair.tcl`). In the
+  hit store the write port is driven by the bank select of `wac_hit_layer`
+  from flops on the same clock tree, so these buffers overstate what the
+  full design needs. The edge former and the r-phi stage use the same
+  repair.
+- `wac_dedupe` repairs hold with a margin of 20 ps, because its payload
+  RAM's write pins missed hold at BC by 5.9 ps without one. The macro models
+  keep the same hold time at both corners while the flops are faster at BC.
+- The six macros of `wac_ram_1rw` do not fit in a row in a core of 45 %
+  utilization, so it runs at 30 %.
+
+The figures below were measured by `make pnr` on two or three cores with
+other jobs running. `wac_select` and `wac_out_sched` were laid out on the
+tree before this one, whose RTL of those units is the same. The first
+attempt of `wac_dedupe` routed clean but missed hold at BC by 5.9 ps (WC
+160.1 / 37.3 ps, BC 845.1 / -5.9 ps). Its second attempt resumed from that
+placement with the margin, and `syn/pnr_report.py` could not read its
+synthesis log, which an aborted restart had overwritten, so its row was read
+from the same reports by hand and its runtime leaves out synthesis. Cells are the
+standard cells after layout, with taps, ties and buffers and without
+fillers. Runtime is the sum of the flow's steps.
 
 | Unit | Run | Cells | Macros | Routed nets | DRC | WC setup / hold (ps) | BC setup / hold (ps) | Runtime |
 |---|---|---|---|---|---|---|---|---|
 | `wac_select` | full size | 10,117 | 2 | 9,960 (0 unrouted) | 0 | 247.8 / 10.7 | 830.6 / 14.5 | 77 min |
 | `wac_out_sched` | full size | 11,086 | 4 | 11,002 (0 unrouted) | 0 | 120.8 / 21.1 | 514.7 / 22.5 | 66 min |
-| `wac_dedupe` | not run, out of time | | | | | | | |
-| `wac_edge_former` | not run, out of time | | | | | | | |
-| `wac_ingest` | not run, out of time | | | | | | | |
-| `wac_rz` | `wac_rz_step`, stopped in pin placement, 6,816 pins on a die perimeter of 192 um | 7,589 | | | | | | |
-| `wac_fit` | not run, out of time | | | | | | | |
-| `wac_seed_gen` | not run, out of time | | | | | | | |
-| `wac_hit_store` | `wac_hit_copy`, stopped in clock-tree synthesis with 1,265 hold buffers and -90.5 ps hold | | 8 | | | | | |
-| `wac_rphi` | not run, out of time | | | | | | | |
-| `wac_config` | not run, no layout setting | | | | | | | |
+| `wac_ingest` | full size | 24,200 | 0 | 23,595 (0 unrouted) | 0 | 39.0 / 29.8 | 572.0 / 20.6 | 139 min |
+| `wac_dedupe` | full size, second attempt with a hold margin of 20 ps | 20,073 | 4 | 19,553 (0 unrouted) | 0 | 158.3 / 59.3 | 828.1 / 1.8 | 70 min without synthesis |
+| `wac_edge_former` | full size, second attempt on a 130 um die with pins one track apart and the hold repair of the hit copy. The first stopped in pin placement (9,961 pins on a die perimeter of 261 um). The second has no result yet | | | | | | | |
+| `wac_rz` | `wac_rz_step`, second attempt, stopped in detailed routing at its 17th iteration with 2 violations | | 0 | | 2 | 46.1 / 30.7 after global routing | | |
+| `wac_fit` | `wac_fit_mac` | 31,774 | 0 | 30,959 (0 unrouted) | 0 | 15.9 / 48.1 | 725.8 / 36.9 | 87 min |
+| `wac_seed_gen` | `wac_seed_cot`, second attempt, stopped in detailed routing at 12.1 GB | | 0 | | | no violation after global routing | | |
+| `wac_hit_store` | `wac_hit_copy`, second attempt | 9,715 | 8 | 10,191 (0 unrouted) | 0 | 810.9 / 36.6 | 1,079.1 / 5.6 | 78 min |
+| `wac_rphi` | `wac_rphi_stage` at one hypothesis, first attempt on a 220 um die, stopped in clock-tree synthesis at the buffer limit after 6,446 hold buffers. The second attempt, on a 110 um die with pins one track apart and the hold repair of the hit copy, has no result yet | | | | | | | |
+| `wac_config` | `wac_ram_1rw` | 1,473 | 6 | 1,036 (0 unrouted) | 0 | 905.6 / 6.2 | 977.8 / 20.1 | 8 min |
 
 ### Gate-level simulation
 
@@ -363,12 +390,14 @@ which took about 3 h 25 min to write it with other jobs running.
 
 ### Mutants
 
-The mutant table `dv/mutants.tsv` holds 69 deliberate test bugs, each
+The mutant table `dv/mutants.tsv` holds 71 deliberate test bugs, each
 applied by `tools/mutants.py` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (`dv/equiv/`).
 Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows 72 and
 73 were drawn with `tools/mutants.py draw --files` for the two RTL files
-that are new (`wac_seed_cot.sv`, `wac_minmax_lane.sv`).
+that are new (`wac_seed_cot.sv`, `wac_minmax_lane.sv`). Rows 74 and 75
+change the two terms that a neighbor's layer-5 read adds to the ownership
+reach in `wac_rphi_entry.sv`.
 
 The rows are run in groups, one for the top-level testbench and one for each
 unit testbench, and each group is built once:
@@ -394,13 +423,13 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as `JOBS`.
 
 `make mutants-ci` (in CI) runs every row. In `.ci/run` on a clean clone
-pinned to two cores it took 1,559 s and gave the table below. Its
-top-level group built once in 479 s with its nine tests, and its 32 rows
+pinned to two cores it took 1,296 s and gave the table below. Its
+top-level group built once and ran its tests in 405 s, and its 32 rows
 then took 2 to 167 s each.
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
-| 69 | 55 | 12 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72) | 2 (31, 35) | 0 |
+| 71 | 57 | 12 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72) | 2 (31, 35) | 0 |
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
@@ -414,10 +443,17 @@ give the limit.
 ## Known issues
 
 This tree is not release 1.0, although the `ID` register already reads
-0x5741_0100 (version 1.0). The items below that stand in the way are the
-track reported by two sectors, the layout of the units not yet routed and
-the gate-level runs of the full netlist.
+0x5741_0100 (version 1.0). What stands in the way is the layout of the
+r-phi stage and of the edge former, which have no result yet. The layouts
+of `wac_rz_step` and `wac_seed_cot` and the gate-level runs of the full
+netlist missed after two attempts and are listed below with their best
+figures.
 
+- `no_track_in_two_sectors` and `no_track_in_two_sectors_overlap` count
+  double reports from the model's run of this sector, not from the block's
+  output, so against the block they rely on the scoreboard's beat
+  comparison. On the tree before the ownership fix the seed 7007 failed only
+  there. `no_track_in_two_sectors_overlap_left` counts from the output.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
@@ -448,44 +484,52 @@ the gate-level runs of the full netlist.
   into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
-- `make pnr` has laid out only `wac_select` and `wac_out_sched`. Each run
-  took more than an hour on three cores shared with other jobs, most of it
-  in detailed routing, so `wac_dedupe`, `wac_edge_former`, `wac_ingest` and
-  the sub-modules chosen for `wac_fit`, `wac_seed_gen` and `wac_rphi` have
-  not been laid out. Their settings were only elaborated with slang.
-- The hit store's sub-module, `wac_hit_copy`, misses hold. Its write data
-  goes from the ports straight to the write-data pins of its eight macros,
-  with the minimum input delay of 5 % of the period. After clock-tree
-  synthesis 593 endpoints missed hold, the worst by 148.6 ps at the
-  write-data pin of a macro. Hold repair
-  stopped at the resizer's buffer limit after 1,265 buffers with -90.5 ps
-  left, and the run ended there, so the unit has no routed figures. The
-  fix has not been chosen. Note that in the hit store the data comes from
-  the layer store's flops through its bank select, not from a port.
-- `wac_config` has no layout setting and is not in `PNR_UNITS`. It is past
-  40,000 cells (27,396 um2 in the synthesis of the whole design), it has no
-  parameter, and no representative sub-module has been chosen for it.
-- The sub-modules chosen for `wac_rz`, `wac_seed_gen` and `wac_rphi` take
-  the table constants as ports (6,816, 6,326 and 8,711 port bits). The run
-  of `wac_rz_step` stopped in pin placement, because at a core utilization
-  of 45 % its die has a perimeter of 192 um and its pins need 654 um. The
-  other two are likely to meet the same limit. These runs need a larger
-  die, passed as a setting of the unit, and that has not been tried.
+- The layout of `wac_rz_step` misses after two attempts. On a 200 um die
+  its clock tree made hold repair break setup, and on a 120 um die with pins
+  one track apart the detailed router was left with 2 M5 spacing violations
+  at the die edge, where `clk_i` sits one track from `pair_i[0]` and
+  `rz_i[1694]`. After global routing it met setup (46.1 ps) and hold
+  (30.7 ps) at WC. Keeping `clk_i` two tracks from its neighbors has not
+  been tried.
+- The layout of `wac_seed_cot` misses after two attempts. Its pins did not
+  fit the default die, and on a 180 um die global routing met setup and hold
+  with 410 mm of wire for about 39,000 cells, but the detailed router
+  reached 12.1 GB in its first pass and was stopped. Most of the wire comes
+  from 6,144 port bits of the r-z table spread around the die edge, of which
+  about 2,048 are used. A sub-module boundary with fewer ports would help.
+- The first layout attempt of `wac_rphi_stage`, at one hypothesis on a
+  220 um die, stopped in clock-tree synthesis when hold repair of its inputs
+  reached the buffer limit after 6,446 buffers. The second attempt, on a
+  110 um die with the hold repair of the hit copy, has no result yet. The
+  stage runs at one hypothesis of two, because it has 46,005 cells at two.
+- The first layout attempt of `wac_edge_former` stopped in pin placement,
+  with 9,961 pins on the default die's perimeter of 261 um. The second, on a
+  130 um die with pins one track apart, has no result yet.
+- The layout of `wac_config` covers only one bank's fit-constant RAM and its
+  macros. The flop tables of both banks (164,915 cells) are one module
+  without parameters and have not been laid out.
+- The port delays of the sub-modules assume that the logic beyond every port
+  fits in the rest of the cycle. For `wac_hit_copy` that covers the bank
+  select and its spread to 17 copies, which has not been measured. Its
+  leaf clock net to the macros has a slew of 262 ps at WC, above the 227 ps
+  top of the macro tables, and the report does not flag it.
+- A layout folder keeps its results, so after a change of
+  `PNR_PARAMS_<unit>` or `PNR_FLOW_<unit>` the unit's results from the
+  floorplan on must be deleted by hand, or the flow keeps the old ones.
 - OpenSTA warns in every layout run that the XOR, XNOR and half-adder arcs
   of the platform's FF library of simple cells do not match those of its SS
   library. The BC corner still uses the FF tables for these cells
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
 - Neither step of `make gate` passes on the netlist of the full design
-  (2,102,398 cells). Both builds stop at the 8 GB memory limit, Verilator
-  after 64 s and Icarus after 78 s, and Icarus also ran out of memory at
-  18 GB after 478 s, so the gate-level test and the reset
-  check pass only on unit netlists (see Gate-level simulation). Verilator
-  would also be slow there. It had not finished verilating the `wac_config`
-  netlist alone (172,952 cells) after 35 minutes, and on generated netlists
-  its inlining took 3.3 s for 5,000 cells and 19.3 s for 10,000. A run of
-  the full design needs more memory than the 18 GB tried here, or a split
-  of the netlist by unit.
+  (2,102,398 cells) after two attempts. Both builds stopped at the 8 GB
+  memory limit, Verilator after 64 s and Icarus after 78 s, and Icarus also
+  ran out of memory at 18 GB after 478 s. Run unit by unit, the reset check
+  passes on nine of the eleven units and the top-level test on five (see
+  Gate-level simulation). `gate_top` has no result for `wac_fit` and the
+  edge formers, whose builds were killed when the machine ran out of memory,
+  and was not run for `wac_seed_gen` and `wac_config`. Neither step has run
+  on `wac_rphi` or `wac_hit_store`, which are not synthesized alone.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
@@ -509,8 +553,7 @@ the gate-level runs of the full netlist.
   line (`-fno-inline`) in twelve groups of files, with the hot code at -O1,
   and the unit testbenches compile their generated C++ without
   optimization.
-- `.ci/run` on two cores takes 54 minutes, over the requirements' aim of
-  half an hour. Most of
-  it is `make test` (23 minutes) and `make mutants-ci` (26 minutes, of which
-  the top-level build of the mutant copy is 8 minutes and the proof of row
-  44 9 minutes).
+- `.ci/run` on two cores takes 43 minutes, over the requirements' aim of
+  half an hour. About half of it is `make mutants-ci` (22 minutes, of which
+  the top-level build of the mutant copy is 7 minutes and the proof of row
+  44 7 minutes), and most of the rest is `make test`.
