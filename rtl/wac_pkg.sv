@@ -361,6 +361,19 @@ package wac_pkg;
   typedef logic signed [Z0W-1:0] z0_t;
   typedef logic [SlotW-1:0] slot_t;
 
+  // Each r-z step has one layer, or a second one for one pair: P0 (0, 5)
+  // takes 0 5 1 2 3 4, P1 (1, 5) takes 1 5 0 2 3 4 and P2 (0, 4) takes 0 4 1 2 3 5.
+  localparam logic [NumLayers-1:0][2:0] RzMainLayers = {3'd4, 3'd3, 3'd2, 3'd1, 3'd5, 3'd0};
+  localparam logic [NumLayers-1:0][2:0] RzAltLayers = {3'd5, 3'd3, 3'd2, 3'd0, 3'd4, 3'd1};
+  localparam logic [NumLayers-1:0][1:0] RzAltPairs = {
+    PairP2, PairP1, PairP1, PairP1, PairP2, PairP1
+  };
+
+  // r-z table rows read by a step, the main layer and then the other
+  function automatic int unsigned rz_step_rows(int unsigned step);
+    return (RzMainLayers[step] == RzAltLayers[step]) ? 1 : 2;
+  endfunction
+
   // candidate after r-z, mask without the hits dropped there
   typedef struct packed {
     seq_t                        seq;

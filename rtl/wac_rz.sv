@@ -268,12 +268,23 @@ module wac_rz
   end
 
   for (genvar step = 0; step < NumSteps; step++) begin : gen_step
+    localparam int unsigned NumStepRows = rz_step_rows(step);
+
+    const_t [NumBanksCfg-1:0][NumStepRows-1:0][NumGrid-1:0] step_rows;  // main row, then the other
+
+    for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
+      assign step_rows[bank][0] = rz_i[bank][RzMainLayers[step]];
+      if (NumStepRows > 1) begin : gen_alt
+        assign step_rows[bank][1] = rz_i[bank][RzAltLayers[step]];
+      end
+    end
+
     wac_rz_step #(
         .Step(step)
     ) u_step (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .rz_i   (rz_i),
+        .rows_i (step_rows),
         .bank_i (payload_q[StepStart+step-2].bank),
         .pair_i (payload_q[StepStart+step-2].pair),
         .base_i (base_q[StepStart+step-1]),

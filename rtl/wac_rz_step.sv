@@ -4,11 +4,12 @@
 module wac_rz_step
   import wac_pkg::*;
 #(
-    parameter int unsigned Step = 0  // 0 inner, 1 anchor, 2 to 5 the other layers in order
+    parameter int unsigned Step = 0,  // 0 inner, 1 anchor, 2 to 5 the other layers in order
+    localparam int unsigned NumStepRows = rz_step_rows(Step)
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+    input const_t [NumBanksCfg-1:0][NumStepRows-1:0][NumGrid-1:0] rows_i,  // main row, then the other
 
     // candidate two cycles ahead of the lanes, for the row select
     input logic  bank_i,
@@ -39,19 +40,16 @@ module wac_rz_step
   // ==========================================================================
   // STEP LAYER
   // ==========================================================================
-  // Each step has one layer, or a second one for one pair: P0 (0, 5) takes
-  // 0 5 1 2 3 4, P1 (1, 5) takes 1 5 0 2 3 4 and P2 (0, 4) takes 0 4 1 2 3 5.
-  localparam logic [NumLayers-1:0][2:0] MainLayers = {3'd4, 3'd3, 3'd2, 3'd1, 3'd5, 3'd0};
-  localparam logic [NumLayers-1:0][2:0] AltLayers = {3'd5, 3'd3, 3'd2, 3'd0, 3'd4, 3'd1};
-  localparam logic [NumLayers-1:0][1:0] AltPairs = {PairP2, PairP1, PairP1, PairP1, PairP2, PairP1};
-
-  localparam layer_t MainLayer = layer_t'(MainLayers[Step]);
-  localparam layer_t AltLayer = layer_t'(AltLayers[Step]);
-  localparam pair_e AltPair = pair_e'(AltPairs[Step]);
+  localparam layer_t MainLayer = layer_t'(RzMainLayers[Step]);
+  localparam layer_t AltLayer = layer_t'(RzAltLayers[Step]);
+  localparam pair_e AltPair = pair_e'(RzAltPairs[Step]);
   localparam bit HasAlt = MainLayer != AltLayer;
   localparam bit SeedStep = Step < 2;
 
   localparam int unsigned NumRows = 2 * NumBanksCfg;  // main and other layer per bank
+  // Without a second layer the other row is the main row again, and its
+  // select stays clear.
+  localparam int unsigned AltRow = NumStepRows - 1;
 
   // ==========================================================================
   // ROW SELECT
@@ -92,8 +90,8 @@ module wac_rz_step
   always_comb begin
     row = '0;
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      row |= rz_i[bank][MainLayer] & {(NumGrid * ConstW) {row_sel_q[2*bank]}};
-      row |= rz_i[bank][AltLayer] & {(NumGrid * ConstW) {row_sel_q[2*bank+1]}};
+      row |= rows_i[bank][0] & {(NumGrid * ConstW) {row_sel_q[2*bank]}};
+      row |= rows_i[bank][AltRow] & {(NumGrid * ConstW) {row_sel_q[2*bank+1]}};
     end
   end
 

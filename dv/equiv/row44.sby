@@ -18,8 +18,9 @@ library gold_lib gold/wac_rz_step.sv;
 library gate_lib gate/wac_rz_step.sv;
 
 [file row44_miter.sv]
-// Every Step value of wac_rz_step, gold against gate. The step is a pipeline
-// without feedback, so induction deeper than the pipeline needs no invariant.
+// Every Step value of wac_rz_step, gold against gate, each on its own rows of
+// the table. The step is a pipeline without feedback, so induction deeper
+// than the pipeline needs no invariant.
 module row44_steps
   import wac_pkg::*;
 (
@@ -43,12 +44,23 @@ module row44_steps
 );
 
   for (genvar step = 0; step < NumLayers; step++) begin : gen_step
+    localparam int unsigned NumStepRows = rz_step_rows(step);
+
+    const_t [NumBanksCfg-1:0][NumStepRows-1:0][NumGrid-1:0] step_rows;
+
+    for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
+      assign step_rows[bank][0] = rz_i[bank][RzMainLayers[step]];
+      if (NumStepRows > 1) begin : gen_alt
+        assign step_rows[bank][1] = rz_i[bank][RzAltLayers[step]];
+      end
+    end
+
     wac_rz_step #(
         .Step(step)
     ) u_step (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .rz_i   (rz_i),
+        .rows_i (step_rows),
         .bank_i (bank_i),
         .pair_i (pair_i),
         .base_i (base_i),
