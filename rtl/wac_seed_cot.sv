@@ -1,23 +1,19 @@
 // cot(theta) test of one quad of inner hits against an anchor hit.
 module wac_seed_cot
   import wac_pkg::*;
-#(
-    parameter int unsigned InnerLayer  = 0,
-    parameter int unsigned AnchorLayer = 5
-) (
-    input  logic                                                 clk_i,
-    // verilator lint_off UNUSEDSIGNAL
-    input  const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                 bank_i,
-    input  z_t                                                   z0_min_i,
-    input  z_t                                                   z0_max_i,
-    input  z_t                                                   anchor_lo_i,
-    input  z_t                                                   anchor_hi_i,
-    input  logic   [    NumGrid-1:0]                             anchor_window_i,
-    input  z_t     [  QuadReads-1:0]                             inner_lo_i,
-    input  z_t     [  QuadReads-1:0]                             inner_hi_i,
-    output logic   [  QuadReads-1:0]                             found_o
+(
+    input  logic                                  clk_i,
+    input  const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_inner_i,
+    input  const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_anchor_i,
+    input  logic                                  bank_i,
+    input  z_t                                    z0_min_i,
+    input  z_t                                    z0_max_i,
+    input  z_t                                    anchor_lo_i,
+    input  z_t                                    anchor_hi_i,
+    input  logic   [    NumGrid-1:0]              anchor_window_i,
+    input  z_t     [  QuadReads-1:0]              inner_lo_i,
+    input  z_t     [  QuadReads-1:0]              inner_hi_i,
+    output logic   [  QuadReads-1:0]              found_o
 );
 
   localparam int unsigned DiffW = ZW + 1;
@@ -74,8 +70,8 @@ module wac_seed_cot
         wide_t anchor_const;
         wide_t inner_const;
 
-        anchor_const = extend_const(rz_i[bank][AnchorLayer][point]);
-        inner_const  = extend_const(rz_i[bank][InnerLayer][point]);
+        anchor_const = extend_const(rz_anchor_i[bank][point]);
+        inner_const  = extend_const(rz_inner_i[bank][point]);
         spread_q[bank][point] <= clamp_spread(anchor_const - inner_const);
       end
     end
@@ -94,7 +90,7 @@ module wac_seed_cot
     const_t  [NumGrid-1:0] inner_row;
     spread_t [NumGrid-1:0] spread_row;
 
-    inner_row  = rz_i[bank_i][InnerLayer];
+    inner_row  = rz_inner_i[bank_i];
     spread_row = spread_q[bank_i];
 
     for (int unsigned hit = 0; hit < QuadReads; hit++) begin

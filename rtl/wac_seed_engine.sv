@@ -602,6 +602,15 @@ module wac_seed_engine
       assign inner_z_hi[hit]  = chunk_rsp_i[pair].hits[hit].z_hi;
     end
 
+    // r-z rows of the pair's two layers
+    const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_inner;
+    const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_anchor;
+
+    for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_rz_rows
+      assign rz_inner[bank]  = rz_i[bank][InnerLayer];
+      assign rz_anchor[bank] = rz_i[bank][AnchorLayer];
+    end
+
     wac_seed_bound u_seed_bound (
         .clk_i         (clk_i),
         .anchor_lead_i (item_arrived.anchor.lead),
@@ -616,12 +625,10 @@ module wac_seed_engine
         .wide_o        (wide[pair])
     );
 
-    wac_seed_cot #(
-        .InnerLayer (InnerLayer),
-        .AnchorLayer(AnchorLayer)
-    ) u_seed_cot (
+    wac_seed_cot u_seed_cot (
         .clk_i          (clk_i),
-        .rz_i           (rz_i),
+        .rz_inner_i     (rz_inner),
+        .rz_anchor_i    (rz_anchor),
         .bank_i         (item_arrived.bank),
         .z0_min_i       (params_i[item_arrived.bank].z0_min),
         .z0_max_i       (params_i[item_arrived.bank].z0_max),

@@ -24,23 +24,25 @@ library gate_lib gate/wac_seed_cot.sv;
 module row72_miter
   import wac_pkg::*;
 (
-    input logic                                                 clk_i,
-    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    input logic                                                 bank_i,
-    input z_t                                                   z0_min_i,
-    input z_t                                                   z0_max_i,
-    input z_t                                                   anchor_lo_i,
-    input z_t                                                   anchor_hi_i,
-    input logic   [    NumGrid-1:0]                             anchor_window_i,
-    input z_t     [  QuadReads-1:0]                             inner_lo_i,
-    input z_t     [  QuadReads-1:0]                             inner_hi_i
+    input logic                                  clk_i,
+    input const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_inner_i,
+    input const_t [NumBanksCfg-1:0][NumGrid-1:0] rz_anchor_i,
+    input logic                                  bank_i,
+    input z_t                                    z0_min_i,
+    input z_t                                    z0_max_i,
+    input z_t                                    anchor_lo_i,
+    input z_t                                    anchor_hi_i,
+    input logic   [    NumGrid-1:0]              anchor_window_i,
+    input z_t     [  QuadReads-1:0]              inner_lo_i,
+    input z_t     [  QuadReads-1:0]              inner_hi_i
 );
 
   logic [1:0][QuadReads-1:0] found;
 
   wac_seed_cot u_gold (
       .clk_i          (clk_i),
-      .rz_i           (rz_i),
+      .rz_inner_i     (rz_inner_i),
+      .rz_anchor_i    (rz_anchor_i),
       .bank_i         (bank_i),
       .z0_min_i       (z0_min_i),
       .z0_max_i       (z0_max_i),
@@ -54,7 +56,8 @@ module row72_miter
 
   wac_seed_cot u_gate (
       .clk_i          (clk_i),
-      .rz_i           (rz_i),
+      .rz_inner_i     (rz_inner_i),
+      .rz_anchor_i    (rz_anchor_i),
       .bank_i         (bank_i),
       .z0_min_i       (z0_min_i),
       .z0_max_i       (z0_max_i),
