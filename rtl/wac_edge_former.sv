@@ -2,33 +2,32 @@
 module wac_edge_former
   import wac_pkg::*;
 #(
-    parameter src_e Source = SrcHome
+    parameter src_e Source = SrcHome,
+    // A home link carries its own layer only. Each bank of params_i packs the phi
+    // and z tolerances from bit 0 up, then on a neighbor link the sector width.
+    localparam int unsigned GeomLayers = (Source == SrcHome) ? 1 : NumLayers,
+    localparam int unsigned ParamW = GeomLayers * (TolW + ZTolW) + ((Source == SrcHome) ? 0 : PhiW)
 ) (
-    input  logic                                                        clk_i,
+    input  logic                                                         clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                        rst_ni,
+    input  logic                                                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                        word_valid_i,
+    input  logic                                                         word_valid_i,
     // Tag and reserved bits are not needed once the ingest has framed the word.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_word_t                                                  word_i,
+    input  link_word_t                                                   word_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                        word_end_i,
-    input  seq_t                                                        word_end_seq_i,
-    input  buf_t                                                        word_end_buf_i,
-    input  seq_t                                                        word_seq_i,
-    input  buf_t                                                        word_buf_i,
-    input  logic                                                        word_bank_i,
-    input  geom_t      [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom_i,
-    // Only the edge tolerances and the sector width are used here, and only
-    // a neighbor link reads the neighbor origins, those of its own side.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  params_t    [NumBanksCfg-1:0]                                params_i,
-    input  phi_t       [NumBanksCfg-1:0][ NbrWords-1:0]                 nbr_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output ef_out_t                                                     hit_o
+    input  logic                                                         word_end_i,
+    input  seq_t                                                         word_end_seq_i,
+    input  buf_t                                                         word_end_buf_i,
+    input  seq_t                                                         word_seq_i,
+    input  buf_t                                                         word_buf_i,
+    input  logic                                                         word_bank_i,
+    input  geom_t      [NumBanksCfg-1:0][GeomLayers-1:0][NumModules-1:0] geom_i,
+    input  logic       [NumBanksCfg-1:0][    ParamW-1:0]                 params_i,
+    output ef_out_t                                                      hit_o
 );
 
   `include "wac_assert.svh"
@@ -38,8 +37,8 @@ module wac_edge_former
   localparam int unsigned StripSumW = 24;  // bits above 23 fall off modulo 2^16 after the shift
   localparam int unsigned WidthProdW = WidthW + 1 + 16;
   localparam int unsigned ZProdW = ZSegW + 8;
-  localparam int unsigned NbrIdxW = $clog2(NbrWords);
-  localparam logic [NbrIdxW-1:0] NbrBase = (Source == SrcRight) ? NbrIdxW'(NbrWords / 2) : '0;
+  localparam int unsigned GeomIdxW = (GeomLayers > 1) ? $clog2(GeomLayers) : 1;
+  localparam int unsigned TolBits = GeomLayers * TolW;
 
   typedef struct packed {
     seq_t              seq;
@@ -112,26 +111,28 @@ module wac_edge_former
   // ==========================================================================
   // GEOMETRY LOOKUP
   // ==========================================================================
-  logic       lookup_valid_q;
-  lookup_t    lookup_q;
-  logic       lookup_end_valid_q;
-  share_end_t lookup_end_q;
-  phi_t       offset;
-  phi_t       tol;
-  geom_t      geom;  // a neighbor word takes the sending sector's phi origin
-  logic       end_after_word;
+  logic                      lookup_valid_q;
+  lookup_t                   lookup_q;
+  logic                      lookup_end_valid_q;
+  share_end_t                lookup_end_q;
+  logic       [GeomIdxW-1:0] geom_layer;  // always 0 on a home link
+  phi_t                      sector_width;
+  phi_t                      offset;
+  phi_t                      tol;
+  geom_t                     geom;
+  logic                      end_after_word;
+
+  assign sector_width = (Source == SrcHome) ? '0 : params_i[word_bank_i][ParamW-1-:PhiW];
 
   always_comb begin
-    tol = phi_t'(params_i[word_bank_i].tol[word_i.layer]);
+    geom_layer = (Source == SrcHome) ? '0 : GeomIdxW'(word_i.layer);
+    tol = phi_t'(params_i[word_bank_i][TolW*geom_layer+:TolW]);
     unique case (Source)
-      SrcLeft:  offset = phi_t'(-params_i[word_bank_i].sector_width);
-      SrcRight: offset = params_i[word_bank_i].sector_width;
+      SrcLeft:  offset = phi_t'(-sector_width);
+      SrcRight: offset = sector_width;
       default:  offset = '0;
     endcase
-    geom = geom_i[word_bank_i][word_i.layer][word_i.module_id[2:0]];
-    if (Source != SrcHome) begin
-      geom.phi_origin = nbr_i[word_bank_i][NbrBase+NbrIdxW'({word_i.layer, word_i.module_id[2:0]})];
-    end
+    geom = geom_i[word_bank_i][geom_layer][word_i.module_id[2:0]];
   end
 
   // A TLAST word and its own share end can arrive together, and the word must
@@ -162,7 +163,7 @@ module wac_edge_former
     lookup_q.geom           <= geom;
     lookup_q.lead_shift     <= offset - tol;
     lookup_q.trail_shift    <= offset + tol;
-    lookup_q.ztol           <= params_i[word_bank_i].ztol[word_i.layer];
+    lookup_q.ztol           <= params_i[word_bank_i][TolBits+ZTolW*geom_layer+:ZTolW];
     lookup_end_q.after_word <= end_after_word;
     lookup_end_q.seq        <= word_end_seq_i;
     lookup_end_q.buffer     <= word_end_buf_i;

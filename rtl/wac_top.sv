@@ -173,6 +173,35 @@ module wac_top
   for (genvar link = 0; link < NumLinks; link++) begin : gen_edge_former
     localparam src_e Source = (link == LinkLeft)  ? SrcLeft :
                               (link == LinkRight) ? SrcRight : SrcHome;
+    localparam int unsigned GeomLayers = (Source == SrcHome) ? 1 : NumLayers;
+    localparam int unsigned ParamW = GeomLayers * (TolW + ZTolW) + ((Source == SrcHome) ? 0 : PhiW);
+
+    geom_t [NumBanksCfg-1:0][GeomLayers-1:0][NumModules-1:0] link_geom;
+    logic  [NumBanksCfg-1:0][    ParamW-1:0]                 link_params;
+
+    // A home link takes the rows of its own layer. A neighbor link takes
+    // every layer, with the phi origins that its sending sector loads.
+    if (Source == SrcHome) begin : gen_home_rows
+      for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
+        assign link_geom[bank][0] = geom[bank][link];
+        assign link_params[bank]  = {params[bank].ztol[link], params[bank].tol[link]};
+      end
+    end else begin : gen_side_rows
+      localparam int unsigned SideBase = (Source == SrcRight) ? NbrWords / NumSides : 0;
+
+      always_comb begin
+        link_geom = geom;
+        for (int unsigned bank = 0; bank < NumBanksCfg; bank++) begin
+          for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+            for (int unsigned module_id = 0; module_id < NumModules; module_id++) begin
+              link_geom[bank][layer][module_id].phi_origin =
+                  nbr_origin[bank][SideBase+layer*NumModules+module_id];
+            end
+          end
+          link_params[bank] = {params[bank].sector_width, params[bank].ztol, params[bank].tol};
+        end
+      end
+    end
 
     wac_edge_former #(
         .Source(Source)
@@ -187,9 +216,8 @@ module wac_top
         .word_seq_i    (word_seq[link]),
         .word_buf_i    (word_buf[link]),
         .word_bank_i   (word_bank[link]),
-        .geom_i        (geom),
-        .params_i      (params),
-        .nbr_i         (nbr_origin),
+        .geom_i        (link_geom),
+        .params_i      (link_params),
         .hit_o         (ef_out[link])
     );
   end

@@ -163,7 +163,6 @@ module wac_gate_reset_tb
     .word_bank_i   (1'b0), \
     .geom_i        ('0), \
     .params_i      ('0), \
-    .nbr_i         ('0), \
     .hit_o         (side``_hit_o) \
   );
 
