@@ -120,7 +120,16 @@ module wac_rphi
 
     // LAYER STAGES
     for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_stage
-      road_hit_t [NumRoadHits-1:0] road;
+      road_hit_t [NumRoadHits-1:0]              road;
+      const_t    [NumBanksCfg-1:0][NumGrid-1:0] rphi_rows;
+
+      // Both banks are passed down. A registered bank pick here would need
+      // the bank a cycle before the entry hands it to layer 0.
+      always_comb begin
+        for (int bank = 0; bank < NumBanksCfg; bank++) begin
+          rphi_rows[bank] = rphi_i[bank][layer];
+        end
+      end
 
       if (layer == 0) begin : gen_now
         assign road = entry_road[layer];
@@ -144,7 +153,7 @@ module wac_rphi
       ) u_stage (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .rphi_i     (rphi_i),
+          .rows_i     (rphi_rows),
           .info_i     (info[StageLatency*layer]),
           .road_i     (road),
           .hyp_valid_i(hyp_valid[layer]),

@@ -10,7 +10,7 @@ module wac_rphi_stage
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input const_t [NumBanksCfg-1:0][NumGrid-1:0] rows_i,  // r-phi rows of this layer
     // Only the bank, pair and base of the seed are used here.
     // verilator lint_off UNUSEDSIGNAL
     input seed_info_t info_i,  // one cycle ahead of hyp_i
@@ -82,7 +82,7 @@ module wac_rphi_stage
     const_t [NumLanes-1:0] consts;
     logic                  seed_layer;
 
-    consts     = lane_consts(rphi_i[info_i.bank][Layer], info_i.base);
+    consts     = lane_consts(rows_i[info_i.bank], info_i.base);
     seed_layer = is_seed_layer(info_i.pair, layer_t'(Layer));
 
     for (int h = 0; h < NumRoadHits; h++) begin
