@@ -11,9 +11,8 @@ module wac_rphi_cot
     input logic                                                  valid_i,
     input seed_z_t                                               seed_i,
     input seed_z_t                                               seed_late_i,  // same seed, stage 3
-    // verilator lint_off UNUSEDSIGNAL
-    input params_t [NumBanksCfg-1:0]                             params_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input z_t      [NumBanksCfg-1:0]                             z0_min_i,
+    input z_t      [NumBanksCfg-1:0]                             z0_max_i,
     input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
 
     output logic  [NumLanes-1:0] live_o,  // stage CotLiveStage
@@ -100,8 +99,8 @@ module wac_rphi_cot
     z_t z0_min;
     z_t z0_max;
 
-    z0_min = params_i[seed_i.bank].z0_min;
-    z0_max = params_i[seed_i.bank].z0_max;
+    z0_min = z0_min_i[seed_i.bank];
+    z0_max = z0_max_i[seed_i.bank];
 
     bounds_d.inner_lo = {seed_i.inner_lo[ZW-1], seed_i.inner_lo} - {z0_max[ZW-1], z0_max};
     bounds_d.inner_hi = {seed_i.inner_hi[ZW-1], seed_i.inner_hi} - {z0_min[ZW-1], z0_min};
@@ -240,8 +239,8 @@ module wac_rphi_cot
     z0_t z0_min;
     z0_t z0_max;
 
-    z0_min = wide_z(params_i[bank_q4].z0_min);
-    z0_max = wide_z(params_i[bank_q4].z0_max);
+    z0_min = wide_z(z0_min_i[bank_q4]);
+    z0_max = wide_z(z0_max_i[bank_q4]);
     for (int k = 0; k < NumLanes; k++) begin
       lo_d[k] = max_z(z0_min, max_z(diff_q4[k].inner_lo, diff_q4[k].anchor_lo));
       hi_d[k] = min_z(z0_max, min_z(diff_q4[k].inner_hi, diff_q4[k].anchor_hi));
@@ -365,8 +364,7 @@ module wac_rphi_cot
   // with holes can leave a seed without a live lane.
   `WAC_ASSERT(CotNarrowPickLive, valid_q[3] && (|compat_q3) && !wide_q3 |-> (|live_d))
   `WAC_ASSERT(CotLaneBounds, valid_q[5] |-> lanes_in_window(live_q5, lo_q5, hi_q5,
-                                                            params_i[bank_q5].z0_min,
-                                                            params_i[bank_q5].z0_max))
+                                                            z0_min_i[bank_q5], z0_max_i[bank_q5]))
   `WAC_ASSERT(CotWindowOrdered, valid_q[LastStage] && live_any_q[LastStage] |-> windows_ordered(
                                 zwin_o))
   `WAC_ASSERT(CotEmptyWindow,

@@ -166,9 +166,18 @@ module wac_rphi_entry
   // ==========================================================================
   // CYCLES 1 TO 8: COT(THETA) PICK AND Z WINDOWS
   // ==========================================================================
-  logic  [NumLanes-1:0] cot_live;
-  logic                 cot_any;
-  zwin_t [NumUnits-1:0] zwin;
+  logic  [   NumLanes-1:0] cot_live;
+  logic                    cot_any;
+  zwin_t [   NumUnits-1:0] zwin;
+  z_t    [NumBanksCfg-1:0] cot_z0_min;
+  z_t    [NumBanksCfg-1:0] cot_z0_max;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      cot_z0_min[bank] = params_i[bank].z0_min;
+      cot_z0_max[bank] = params_i[bank].z0_max;
+    end
+  end
 
   wac_rphi_cot u_cot (
       .clk_i      (clk_i),
@@ -176,7 +185,8 @@ module wac_rphi_entry
       .valid_i    (valid_q[CotStart]),
       .seed_i     (seed_z(ctx_q[CotStart])),
       .seed_late_i(seed_z(ctx_q[CotStart+3])),
-      .params_i   (params_i),
+      .z0_min_i   (cot_z0_min),
+      .z0_max_i   (cot_z0_max),
       .rz_i       (rz_i),
       .live_o     (cot_live),
       .zwin_o     (zwin)
