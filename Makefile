@@ -107,41 +107,30 @@ PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_
 # because the macro models keep the same 50 ps write hold at both corners while
 # the flops are faster at BC.
 PNR_FLOW_wac_dedupe     := HOLD_SLACK_MARGIN=20
-# The former takes its geometry tables as ports, 9,961 bits. At one M4 or M5
-# track apart they need 478 um of edge, and a 130 um square gives 520 um.
-PNR_FLOW_wac_edge_former := CORE_UTILIZATION= DIE_AREA='0 0 130 130' CORE_AREA='2 2 128 128' \
-                            PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
-                            SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+# Hold repair after clock-tree synthesis with the wider buffer allowance of
+# syn/cts_repair.tcl, for the units whose inputs need more hold buffers than
+# the resizer's default limit of 20 % of the instances.
+PNR_CTS_REPAIR          := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+# The former's inputs went to the same hold repair as the hit copy's in its
+# earlier layouts, and the wider allowance costs nothing where it is not used.
+PNR_FLOW_wac_edge_former := $(PNR_CTS_REPAIR)
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
-# The step has 6,816 port bits. At one M4 or M5 track (48 nm) apart they need
-# 327 um of edge, and a 120 um square gives 480 um. The default of two tracks
-# would need a die near 200 um, whose clock tree of 300 to 380 ps made every
-# input a hold chain that ran into the setup paths sharing it.
-PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 120 120' CORE_AREA='2 2 118 118' \
-                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
+# The step's 2,720 pins need 261 um of edge at two tracks apart, and its cells
+# alone give a 48 um square.
+PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 72 72' CORE_AREA='2 2 70 70'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
-# The cot(theta) test takes the r-z table of both banks, 6,326 port bits in all,
-# which need 607 um of edge. A 180 um square gives 720 um, with cells on about
-# 12 % of the core.
-PNR_FLOW_wac_seed_gen   := CORE_UTILIZATION= DIE_AREA='0 0 180 180' CORE_AREA='2 2 178 178'
 PNR_TOP_wac_hit_store   := wac_hit_copy
 # The copy's write port takes data straight to the macros, whose write pins
 # need 50 ps of hold, and the 5 % minimum input delay counts from the ideal
-# clock while the macros sit behind the clock tree. Hold repair there needs
-# more buffers than the default allowance, so syn/cts_repair.tcl raises it.
-PNR_FLOW_wac_hit_store  := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+# clock while the macros sit behind the clock tree.
+PNR_FLOW_wac_hit_store  := $(PNR_CTS_REPAIR)
 PNR_TOP_wac_rphi        := wac_rphi_stage
-# One hypothesis instead of two, because the stage has 46,005 cells at two
-# and 25,596 at one. Its 7,533 port bits need 362 um of edge at one M4 or M5
-# track apart, and a 110 um square gives 440 um. On a 220 um square with two
-# tracks a pin, hold repair of the inputs after clock-tree synthesis hit the
-# buffer limit after 6,446 buffers, so the limit is raised as for the hit copy.
-PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 1
-PNR_FLOW_wac_rphi       := CORE_UTILIZATION= DIE_AREA='0 0 110 110' CORE_AREA='2 2 108 108' \
-                           PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
-                           SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/cts_repair.tcl
+# On its earlier layout, hold repair of the stage's inputs after clock-tree
+# synthesis hit the default limit after 6,446 buffers.
+PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 2
+PNR_FLOW_wac_rphi       := $(PNR_CTS_REPAIR)
 # The flop tables of both banks are one module without parameters, so the
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.
 PNR_TOP_wac_config      := wac_ram_1rw

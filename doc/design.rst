@@ -234,3 +234,35 @@ of 14 bits, 2,688 flops) are derived from table 4 and follow it one cycle
 later. The kept list's compare fields are flops too, because every candidate
 is compared with all 32 kept tracks in one pass. ``make synth`` reports the
 area of every unit and the macro count.
+
+Table reads
+-----------
+
+The tables leave ``wac_config`` whole, and each unit cuts them down for the
+sub-modules below it. A sub-module's port carries only the rows it reads, so
+that a layout of the sub-module alone has no pins that its logic ignores. A
+sub-module that picks the bank per candidate, seed or word keeps both banks
+of its rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Receives, both banks
+   * - ``wac_rz_step``
+     - the r-z rows (table 4) of its own layer, and of the second layer that
+       one pair takes at that step (steps 0, 1, 2 and 5)
+   * - ``wac_rphi_stage``
+     - the r-phi rows (table 2) of its own layer
+   * - ``wac_rphi_cot``
+     - the whole r-z table, because the seed's pair picks the rows, and the
+       z0 limits of the parameters
+   * - ``wac_seed_cot``
+     - the r-z rows of its pair's inner layer and of the anchor layer
+   * - ``wac_edge_former``, home link
+     - the geometry (table 1) of the link's layer, with that layer's phi and
+       z tolerances
+   * - ``wac_edge_former``, neighbor link
+     - the geometry of every layer with the phi origins of its side (table 7)
+       in place of the home origins, the tolerances of every layer and the
+       sector width

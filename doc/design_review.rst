@@ -5,9 +5,10 @@ The plan was broken on purpose before the RTL was written. Reviewers who had
 only the requirements and the plan walked concrete cases through it and
 reported faults they could show. A second reading later added the rows
 marked R2, a review of the back end's specification added the rows marked
-R3, and a review of the feature-complete build added the rows marked R4. Every row below held for the plan, and the fix is now part of the
-specification. The last column names the test or run that covers the row,
-and says so where it does not exist yet.
+R3, a review of the feature-complete build added the rows marked R4, and the
+unit layouts added the row marked R5. Every row below held for the plan,
+and the fix is now part of the specification. The last column names the
+test or run that covers the row, and says so where it does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -230,3 +231,15 @@ and says so where it does not exist yet.
      - ``no_track_in_two_sectors_overlap`` (the soak's seed),
        ``no_track_in_two_sectors_overlap_left`` (the left-side mirror) and
        ``rphi_ownership`` (unit).
+   * - R5-1
+     - Every sub-module that read a table took both banks of the whole table
+       as a port: 6,816 bits on ``wac_rz_step``, 7,533 on
+       ``wac_rphi_stage``, 6,326 on ``wac_seed_cot`` and 9,961 on
+       ``wac_edge_former``. A flat netlist drops the unread bits, but the
+       layout of a sub-module alone keeps every pin, and all four layouts
+       stopped in pin placement or detailed routing.
+     - medium
+     - Each port carries only the rows that its module reads, cut in the
+       parent (design note, "Table reads"). Behaviour is unchanged.
+     - ``make test`` and ``make formal`` unchanged, and ``make pnr`` of the
+       four sub-modules.

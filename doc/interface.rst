@@ -560,7 +560,9 @@ Tables
 ------
 
 Table words are 32 bits. Unused bits are written as zero and read back as
-written for the fields listed, zero elsewhere.
+written for the fields listed, zero elsewhere. Inside the block, each unit
+receives only the rows that it reads, as the design note lists under "Table
+reads".
 
 .. list-table::
    :header-rows: 1
