@@ -173,9 +173,22 @@ gate_netlist  = $(if $(findstring /,$(1)),$(1),$(BUILD)/flow_$(1)/results/asap7/
 export GATE_EDGE_LEFT  ?= $(BUILD)/flow_wac_edge_former_left/results/asap7/wac_edge_former/base/1_2_yosys.v
 export GATE_EDGE_RIGHT ?= $(BUILD)/flow_wac_edge_former_right/results/asap7/wac_edge_former/base/1_2_yosys.v
 
+# A unit too large to synthesize alone runs as its own RTL around netlists of
+# its sub-modules, one for each parameter set of their instances. The part
+# wac_hit_copy:NumReads_4 is written by make synth-unit UNIT=wac_hit_copy
+# PARAMS='NumReads 4', and dv/gate/wac_gate_hit_copy.sv gives each instance
+# the netlist of its parameters. The r-phi stages have no wrapper yet.
+GATE_PARTS_wac_hit_store := wac_hit_copy:NumReads_4 wac_hit_copy:NumReads_8 \
+                            $(foreach layer,0 1 2 3 4 5,wac_hit_layer:Layer_$(layer))
+GATE_PARTS_wac_rphi      := $(foreach layer,0 1 2 3 4 5,wac_rphi_stage:Layer_$(layer)_NumHyp_2)
+comma        := ,
+gate_part     = $(BUILD)/flow_$(subst :,_,$(1))/results/asap7/$(firstword $(subst :, ,$(1)))/base/1_2_yosys.v
+gate_parts    = $(1)=$(subst $() ,$(comma),$(foreach part,$(GATE_PARTS_$(1)),$(call gate_part,$(part))))
+gate_unit     = $(if $(GATE_PARTS_$(1)),$(call gate_parts,$(1)),$(call gate_netlist,$(1)))
+
 gate:
 	bash dv/gate/run_gate.sh $(BUILD)/gate "$(GATE_STEPS)" \
-	  $(or $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit))),$(GATE_NETLIST))
+	  $(or $(foreach unit,$(GATE_UNITS),$(call gate_unit,$(unit))),$(GATE_NETLIST))
 
 # COVERAGE
 # Merges the coverage files that make test left, and runs make test first

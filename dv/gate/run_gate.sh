@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: dv/gate/run_gate.sh build-folder "steps" netlist...
+# Usage: dv/gate/run_gate.sh build-folder "steps" netlist|unit=netlist,netlist...
 set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -35,8 +35,10 @@ measure() {
 
 # The inputs both steps need.
 missing() {
-  local tool
-  [ -f "$netlist" ] || { echo "netlist '$netlist' not found"; return; }
+  local tool file
+  for file in "${netlists[@]}"; do
+    [ -f "$file" ] || { echo "netlist '$file' not found"; return; }
+  done
   [ -n "$top" ] || { echo "no module in '$netlist'"; return; }
   [ -n "${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set"; return; }
   compgen -G "$cells/*RVT*.v" > /dev/null || { echo "no ASAP7 cell models in $cells"; return; }
@@ -53,6 +55,7 @@ missing() {
 gate_files() {
   local dir="$1" side file
   files=("$netlist")
+  [ -n "$netlist" ] || { part_files "$dir"; return; }
   [ "$top" = wac_edge_former ] || return 0
   files=("$root/dv/gate/wac_gate_edge_former.sv")
   for side in home left right; do
@@ -64,6 +67,29 @@ gate_files() {
     [ -f "$file" ] || { problem="no netlist of the $side edge former ('$file')"; return 1; }
     sed -E "s/\<wac_edge_former\>/wac_edge_former_$side/g" "$file" > "$dir/wac_edge_former_$side.v"
     files+=("$dir/wac_edge_former_$side.v")
+  done
+}
+
+# A unit given as unit=netlist,... keeps its own RTL in gate_top, and its
+# sub-modules are the wrappers dv/gate/wac_gate_<module>.sv, which pick a part
+# netlist by their parameters. Each part is renamed after its flow folder with
+# the submodules it holds (wac_hit_copy in flow_wac_hit_copy_NumReads_4 becomes
+# wac_hit_copy_NumReads_4).
+part_files() {
+  local dir="$1" file module name
+  files=()
+  replaced=()
+  for file in "${netlists[@]}"; do
+    module="$(basename "$(dirname "$(dirname "$file")")")"
+    name="$(echo "$file" | sed -nE 's|.*/flow_(\w+)/results/.*|\1|p')"
+    [ -n "$name" ] || { problem="'$file' is not in a flow folder of make synth-unit"; return 1; }
+    sed -E "s/\<$module\>/$name/g" "$file" > "$dir/$name.v"
+    files+=("$dir/$name.v")
+    [[ " ${replaced[*]} " == *" $module "* ]] && continue
+    [ -f "$root/dv/gate/wac_gate_${module#wac_}.sv" ] ||
+      { problem="no wrapper dv/gate/wac_gate_${module#wac_}.sv"; return 1; }
+    files+=("$root/dv/gate/wac_gate_${module#wac_}.sv")
+    replaced+=("$module")
   done
 }
 
@@ -95,11 +121,12 @@ flop_models() {
 # leaves out everything that reaches into the DUT. Only the packages of rtl/
 # are read, and rtl/ is not an include folder, because Verilator would load
 # a missing module from the RTL file of that name. A unit's netlist replaces
-# that unit alone, and the other units stay RTL. Inlining is off, because
-# its time grows faster than the netlist (3.3 s for 5,000 cells and 19.3 s
-# for 10,000).
+# that unit alone, and the other units stay RTL. A wrapper with no netlist
+# for its parameters calls $fatal, which must stop the build. Inlining is
+# off, because its time grows faster than the netlist (3.3 s for 5,000 cells
+# and 19.3 s for 10,000).
 gate_top() {
-  local dir="$work/top" problem seed design files models file
+  local dir="$work/top" problem seed design files models file replaced=("$top")
   problem="$(missing verilator python3)"
   [ -z "$problem" ] || { fail gate_top "$problem"; return; }
   seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
@@ -109,7 +136,7 @@ gate_top() {
   if [ "$top" = wac_top ]; then
     design=("$root/rtl/wac_pkg.sv" "$root/rtl/wac_rphi_pkg.sv" "$root/rtl/wac_fit_pkg.sv")
   else
-    grep -v "/$top.sv\$" "$root/rtl/wac.f" > "$dir/rtl.f"
+    grep -vE "/($(IFS='|'; echo "${replaced[*]}")).sv\$" "$root/rtl/wac.f" > "$dir/rtl.f"
     design=(-f "$dir/rtl.f")
   fi
 
@@ -124,8 +151,8 @@ gate_top() {
   if ! measure gate_top "build" "$dir/build.log" \
       verilator --binary --timing --assert -j "$jobs" +define+WAC_GATE +define+WAC_CHECK_COUNTERS \
       --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
-      -fno-inline -MAKEFLAGS OPT_FAST=-O1 --top-module wac_tb_top -Mdir "$dir/obj" -o wac_tb \
-      "${design[@]}" "${files[@]}" "${models[@]}" "$cells/empty.v" \
+      -Werror-USERFATAL -fno-inline -MAKEFLAGS OPT_FAST=-O1 --top-module wac_tb_top \
+      -Mdir "$dir/obj" -o wac_tb "${design[@]}" "${files[@]}" "${models[@]}" "$cells/empty.v" \
       -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f"; then
     fail gate_top "build, see $dir/build.log"
     return
@@ -150,7 +177,7 @@ gate_top() {
 # checks, and Icarus 12 leaves those nets at Z, so that no flop ever resets.
 # A unit's netlist is checked alone, because Icarus does not read the RTL.
 gate_reset_x() {
-  local dir="$work/reset_x" problem verdict files unit=()
+  local dir="$work/reset_x" problem verdict files replaced unit=()
   problem="$(missing iverilog vvp)"
   [ -z "$problem" ] || { fail gate_reset_x "$problem"; return; }
   iverilog -V 2>&1 | grep -qE 'version (1[3-9]|[2-9][0-9])\.' ||
@@ -187,12 +214,20 @@ gate_reset_x() {
 # The full design, or units from make synth-unit, each in a folder of its own.
 for netlist in "$@"; do
   top=""
-  if [ -f "$netlist" ]; then
+  netlists=("$netlist")
+  if [[ "$netlist" == *=* ]]; then
+    top="${netlist%%=*}"
+    IFS=, read -ra netlists <<< "${netlist#*=}"
+    netlist=""
+  elif [ -f "$netlist" ]; then
     top="$(grep -q '^module wac_top(' "$netlist" && echo wac_top ||
            grep -m1 -oP '^module \K\w+(?=\()' "$netlist")"
-    echo "INFO $top: $(grep -cE '^ +\w+_ASAP7_\w+ ' "$netlist") cells," \
-         "$(grep -cE '^ +fake\w+ ' "$netlist") macros in $netlist"
   fi
+  for file in "${netlists[@]}"; do
+    [ -f "$file" ] || continue
+    echo "INFO ${top:-?}: $(grep -cE '^ +\w+_ASAP7_\w+ ' "$file") cells," \
+         "$(grep -cE '^ +fake\w+ ' "$file") macros in $file"
+  done
   label="${top:-$(echo "$netlist" | sed -nE 's|.*/flow_(\w+)/results/.*|\1|p')}"
   label="${label:-$netlist}"
   work="$build/${top:-missing}"

@@ -374,6 +374,71 @@ module wac_gate_reset_tb
     `WAC_GATE_KNOWN(cnt_inc_o)
   endtask
 
+`elsif WAC_GATE_HIT_STORE
+  localparam bit HasApb = 1'b0;
+
+  wire  [NumLayers-1:0][NumBanks-1:0] wr_en_o;
+  run_t [NumLayers-1:0][ NumBufs-1:0] run_o;
+  wire  [NumLayers-1:0][ NumBufs-1:0] ready_o;
+  wire  [NumLayers-1:0][         2:0] drop_o;
+  wire  [RoadReads-1:0]               road_valid_o;
+  wire  [QuadReads-1:0]               quad_valid_o;
+
+  // Icarus cannot index the multi-dimensional packed arrays of wac_hit_store
+  // with loop variables, so its sub-modules are checked without it.
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_layer
+    wac_hit_layer #(
+      .Layer(layer_t'(layer))
+    ) u_layer (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .home_i    ('0),
+      .left_i    ('0),
+      .right_i   ('0),
+      .open_i    ('0),
+      .index_i   ('0),
+      .wr_en_o   (wr_en_o[layer]),
+      .wr_addr_o (),
+      .wr_data_o (),
+      .run_o     (run_o[layer]),
+      .idx_o     (),
+      .ready_o   (ready_o[layer]),
+      .drop_o    (drop_o[layer]),
+      .drop_seq_o(),
+      .drop_buf_o()
+    );
+  end
+
+`define WAC_GATE_COPY(name, reads) \
+  wac_hit_copy #( \
+    .NumReads(reads) \
+  ) u_``name``_copy ( \
+    .clk_i     (clk), \
+    .rst_ni    (rst_n), \
+    .wr_en_i   ('0), \
+    .wr_addr_i ('0), \
+    .wr_data_i ('0), \
+    .rd_valid_i(1'b0), \
+    .rd_buf_i  ('0), \
+    .rd_addr_i ('0), \
+    .rd_stop_i ('0), \
+    .valid_o   (name``_valid_o), \
+    .base_o    (), \
+    .hits_o    () \
+  );
+
+  `WAC_GATE_COPY(road, RoadReads)
+  `WAC_GATE_COPY(quad, QuadReads)
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(wr_en_o)
+    `WAC_GATE_KNOWN(run_o)
+    `WAC_GATE_KNOWN(ready_o)
+    `WAC_GATE_KNOWN(drop_o)
+    `WAC_GATE_KNOWN(road_valid_o)
+    `WAC_GATE_KNOWN(quad_valid_o)
+  endtask
+
 `else
   localparam bit HasApb = 1'b1;
 
