@@ -166,7 +166,7 @@ export GATE_EDGE_RIGHT ?= $(BUILD)/flow_wac_edge_former_right/results/asap7/wac_
 # its sub-modules, one for each parameter set of their instances. The part
 # wac_hit_copy:NumReads_4 is written by make synth-unit UNIT=wac_hit_copy
 # PARAMS='NumReads 4', and dv/gate/wac_gate_hit_copy.sv gives each instance
-# the netlist of its parameters. The r-phi stages have no wrapper yet.
+# the netlist of its parameters.
 GATE_PARTS_wac_hit_store := wac_hit_copy:NumReads_4 wac_hit_copy:NumReads_8 \
                             $(foreach layer,0 1 2 3 4 5,wac_hit_layer:Layer_$(layer))
 GATE_PARTS_wac_rphi      := $(foreach layer,0 1 2 3 4 5,wac_rphi_stage:Layer_$(layer)_NumHyp_2)

@@ -177,7 +177,7 @@ gate_top() {
 # checks, and Icarus 12 leaves those nets at Z, so that no flop ever resets.
 # A unit's netlist is checked alone, because Icarus does not read the RTL.
 gate_reset_x() {
-  local dir="$work/reset_x" problem verdict files replaced unit=()
+  local dir="$work/reset_x" problem verdict files replaced file unit=() read_files=()
   problem="$(missing iverilog vvp)"
   [ -z "$problem" ] || { fail gate_reset_x "$problem"; return; }
   iverilog -V 2>&1 | grep -qE 'version (1[3-9]|[2-9][0-9])\.' ||
@@ -195,10 +195,17 @@ gate_reset_x() {
   sed -E 's/^( *localparam +logic) *\[([^]]+):0\] *\[([^]]+):0\]/\1 [((\2)+1)*((\3)+1)-1:0]/' \
     "$root/rtl/wac_pkg.sv" > "$dir/wac_pkg.sv"
 
+  # Icarus cannot read wac_rphi_pkg.sv either, so a wrapper that imports it is
+  # left out, and the testbench instantiates those netlists under their new names.
+  for file in "${files[@]}"; do
+    [[ "$file" == "$root/dv/gate/"* ]] && grep -q '^ *import wac_rphi_pkg::' "$file" ||
+      read_files+=("$file")
+  done
+
   if ! measure gate_reset_x "build" "$dir/build.log" \
       iverilog -g2012 -gno-specify "${unit[@]}" -s wac_gate_reset_tb -o "$dir/wac_gate_reset.vvp" \
       -I "$root/rtl" "$dir/wac_pkg.sv" "$root/rtl/wac_fit_pkg.sv" \
-      "$root/dv/gate/wac_gate_reset_tb.sv" "${files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
+      "$root/dv/gate/wac_gate_reset_tb.sv" "${read_files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
       -c "$root/rtl/wac_macros.f"; then
     fail gate_reset_x "build, see $dir/build.log"
     return

@@ -438,6 +438,46 @@ module wac_gate_reset_tb
     `WAC_GATE_KNOWN(quad_valid_o)
   endtask
 
+`elsif WAC_GATE_RPHI
+  localparam bit HasApb = 1'b0;
+
+  // Icarus cannot read the r-phi RTL, for the |-> ##PipeLatency assertions of
+  // wac_rphi and the loop-variable indices into constants in wac_rphi_pkg.sv.
+  // The six stage netlists are therefore instantiated alone, under the names
+  // that run_gate.sh gives them.
+  wire [NumLayers-1:0][1:0] hyp_valid_o;
+
+  // Idle inputs flush the valid bits of a stage within three cycles, before
+  // rst_ni rises. hyp_valid_i is X while rst_ni is low, so that the check
+  // still fails when the valid flops do not reset.
+  wire [1:0] hyp_valid_i = rst_n ? '0 : 'x;
+
+`define WAC_GATE_STAGE(layer) \
+  wac_rphi_stage_Layer_``layer``_NumHyp_2 u_stage_``layer ( \
+    .clk_i      (clk), \
+    .rst_ni     (rst_n), \
+    .rows_i     ('0), \
+    .info_i     ('0), \
+    .road_i     ('0), \
+    .hyp_valid_i(hyp_valid_i), \
+    .hyp_i      ('0), \
+    .drops_i    ('0), \
+    .hyp_valid_o(hyp_valid_o[layer]), \
+    .hyp_o      (), \
+    .drops_o    () \
+  );
+
+  `WAC_GATE_STAGE(0)
+  `WAC_GATE_STAGE(1)
+  `WAC_GATE_STAGE(2)
+  `WAC_GATE_STAGE(3)
+  `WAC_GATE_STAGE(4)
+  `WAC_GATE_STAGE(5)
+
+  task automatic check_outputs(input string when);
+    `WAC_GATE_KNOWN(hyp_valid_o)
+  endtask
+
 `else
   localparam bit HasApb = 1'b1;
 
