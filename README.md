@@ -105,18 +105,18 @@ requirements.
 | efficiency over noise | no target | see the scan below | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the last two changes (see Area and timing) | `make synth` |
+| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the last three changes (see Area and timing) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` and `wac_dedupe` at full size and for the sub-modules of `wac_fit`, `wac_hit_store` and `wac_config`. The sub-modules of `wac_rz` (2 DRC violations) and `wac_seed_gen` (detailed routing out of memory) miss after two attempts, and `wac_edge_former` and the sub-module of `wac_rphi` have no result yet (see Place and route) | `make pnr` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest` or `wac_rz` in place of its RTL. The other six units have no result (see below) | `make gate`, `gate_top` |
-| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on the netlists of nine of the eleven units, each alone (all but `wac_rphi` and `wac_hit_store`, see below) | `make gate`, `gate_reset_x` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store` and `wac_config`. The sub-modules of `wac_seed_gen` and `wac_rphi` have no result with their cut ports (see Place and route) | `make pnr` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz` or `wac_fit` in place of its RTL. `wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store` have no pass (see Gate-level simulation) | `make gate`, `gate_top` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit, nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
 | RTL against the reference model | bit-exact | 71 of 71 top-level results pass, every beat and every counter compared | `make test` |
-| CI on two cores | half an hour (the requirements' aim) | 43 minutes (2,551 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME and layout runs on the other cores, of which 22 min in `make mutants-ci` | `bash .ci/run` (`taskset -c 0,1`) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,514 of 3,531) and 98.5 % of branches (850 of 863), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| CI on two cores | half an hour (the requirements' aim) | 73 minutes (4,350 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while two layouts and gate-level builds held nearly all of the memory and the other six cores, of which 30 min in `make mutants-ci`. The run before, with less load beside it, took 43 minutes | `bash .ci/run` (`taskset -c 0,1`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,529 of 3,546) and 98.5 % of branches (852 of 865), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes, see below | `make formal` |
 | unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
 | mutants | every row killed, at most two waived | see below | `make mutants`, `make mutants-ci` |
@@ -182,11 +182,13 @@ simulation.
 
 The full design was synthesized with the committed configuration and
 constraints (`make synth`, 3 h 32 min here with other jobs running, at most
-8.3 GB, nearly three quarters of it in ABC) on the RTL before two later
+8.3 GB, nearly three quarters of it in ABC) on the RTL before three later
 changes, and `make synth` has not been run since. One adds two OR terms to
-the ownership reach of `wac_rphi_entry`. The other moves the cot(theta) lane
+the ownership reach of `wac_rphi_entry`. Another moves the cot(theta) lane
 pick of `wac_rphi_cot` and `wac_rz` into one package function, which a miter
-proof found equivalent for both modules. Timing
+proof found equivalent for both modules. The third cuts the table ports of
+five sub-modules to the rows they read (see Place and route), which a flat
+netlist should not notice, because it already dropped the unread bits. Timing
 is OpenSTA on the synthesized netlist at the slow corner, data pins only,
 before placement (`syn/sta_synth.tcl`), and a path is listed under the unit
 of its end point. Area is the synthesis cell area, macros included. Cells
@@ -243,21 +245,23 @@ Makefile (`PNR_TOP_<unit>`, with `PNR_PARAMS_<unit>` for its parameters).
 |---|---|---|
 | `wac_rz` | 61,751 | `wac_rz_step` with `Step` 2, one of six layer steps |
 | `wac_fit` | 106,003 | `wac_fit_mac`, the multiply-accumulate (26,334 of the cells) |
-| `wac_seed_gen` | 193,625 | `wac_seed_cot` at its defaults (pair P0), one of three cot(theta) tests (32,840 of the cells) |
+| `wac_seed_gen` | 193,625 | `wac_seed_cot`, one of three cot(theta) tests (32,840 of the cells), which no longer has parameters, because its pair's two r-z rows come in as ports |
 | `wac_hit_store` | not synthesized alone | `wac_hit_copy` at its defaults, one of 17 read copies, with its eight macros |
-| `wac_rphi` | not synthesized alone | `wac_rphi_stage` with `Layer` 2 and `NumHyp` 1 (25,596 cells), one of twelve layer stages at one hypothesis of two. At two hypotheses it has 46,005 cells |
+| `wac_rphi` | not synthesized alone | `wac_rphi_stage` with `Layer` 2 and `NumHyp` 2 (46,005 cells before the table-port cut), one of six layer stages, at both hypotheses |
 | `wac_config` | 172,952 | `wac_ram_1rw` with `Depth` 176 and `Width` 192, the fit-constant RAM of one bank with its six macros. The flop tables of both banks (`wac_config_tables`, 164,915 cells) are one module without parameters, and have not been laid out |
 
 Several settings depart from `syn/config.mk`, each with its reason in the
 Makefile (`PNR_FLOW_<unit>`):
 
-- A sub-module whose ports carry a whole table needs more die edge than its
-  cells give. `wac_rz_step` (6,816 port bits) runs on a 120 um square and
-  `wac_edge_former` (9,961) on a 130 um square and `wac_rphi_stage` (7,533)
-  on a 110 um square, all with pins one M4 or M5 track apart, and
-  `wac_seed_cot` (6,326) on a 180 um square at the default two tracks. On
-  a 200 um square the clock tree of `wac_rz_step` reached 300 to 380 ps,
-  and hold repair at its inputs then broke setup paths that share them.
+- The sub-modules that read a table used to take both banks of the whole
+  table as ports, and their layouts stopped in pin placement or in detailed
+  routing. Each now receives only the rows it reads (design note, "Table
+  reads"): `wac_rz_step` at `Step` 2 has 2,720 port bits instead of 6,816,
+  the home `wac_edge_former` 1,169 instead of 9,961, `wac_rphi_stage` 1,024
+  table bits instead of 6,144 and `wac_seed_cot` 2,048 instead of 6,144. The
+  other die and pin settings of the old ports are gone. `wac_rz_step` still
+  has more pins than the default die's 192 um of edge can take two tracks
+  apart, so it runs on a 72 um square.
 - `wac_hit_copy` takes its write port straight to the write pins of its
   eight macros, which need 50 ps of hold, while the clock reaches the macros
   after about 180 ps. Hold repair needs 3,417 buffers, more than the
@@ -266,16 +270,19 @@ Makefile (`PNR_FLOW_<unit>`):
   hit store the write port is driven by the bank select of `wac_hit_layer`
   from flops on the same clock tree, so these buffers overstate what the
   full design needs. The edge former and the r-phi stage use the same
-  repair.
+  repair, the stage because its inputs needed 13,652 hold buffers.
 - `wac_dedupe` repairs hold with a margin of 20 ps, because its payload
   RAM's write pins missed hold at BC by 5.9 ps without one. The macro models
   keep the same hold time at both corners while the flops are faster at BC.
 - The six macros of `wac_ram_1rw` do not fit in a row in a core of 45 %
   utilization, so it runs at 30 %.
 
-The figures below were measured by `make pnr` on two or three cores with
-other jobs running. `wac_select` and `wac_out_sched` were laid out on the
-tree before this one, whose RTL of those units is the same. The first
+The figures below were measured by `make pnr` on two to four cores with
+other jobs running. The four sub-modules with cut ports were laid out from
+the commit of their own cut, and the others on earlier trees. In every case
+the RTL of the module laid out and of its packages is that of this tree,
+except for the r-z step constants in `wac_pkg`, which only `wac_rz_step`
+reads and which its own run had. The first
 attempt of `wac_dedupe` routed clean but missed hold at BC by 5.9 ps (WC
 160.1 / 37.3 ps, BC 845.1 / -5.9 ps). Its second attempt resumed from that
 placement with the margin, and `syn/pnr_report.py` could not read its
@@ -290,12 +297,12 @@ fillers. Runtime is the sum of the flow's steps.
 | `wac_out_sched` | full size | 11,086 | 4 | 11,002 (0 unrouted) | 0 | 120.8 / 21.1 | 514.7 / 22.5 | 66 min |
 | `wac_ingest` | full size | 24,200 | 0 | 23,595 (0 unrouted) | 0 | 39.0 / 29.8 | 572.0 / 20.6 | 139 min |
 | `wac_dedupe` | full size, second attempt with a hold margin of 20 ps | 20,073 | 4 | 19,553 (0 unrouted) | 0 | 158.3 / 59.3 | 828.1 / 1.8 | 70 min without synthesis |
-| `wac_edge_former` | full size, second attempt on a 130 um die with pins one track apart and the hold repair of the hit copy. The first stopped in pin placement (9,961 pins on a die perimeter of 261 um). The second has no result yet | | | | | | | |
-| `wac_rz` | `wac_rz_step`, second attempt, stopped in detailed routing at its 17th iteration with 2 violations | | 0 | | 2 | 46.1 / 30.7 after global routing | | |
+| `wac_edge_former` | full size, home link, with the cut ports | 8,005 | 0 | 8,612 (0 unrouted) | 0 | 693.1 / 18.9 | 1,043.0 / 27.2 | 41 min |
+| `wac_rz` | `wac_rz_step` with the cut ports, second attempt, on a 72 um die. The first, on the default die, stopped in pin placement | 10,483 | 0 | 12,017 (0 unrouted) | 0 | 102.9 / 6.7 | 751.5 / 41.9 | 78 min |
 | `wac_fit` | `wac_fit_mac` | 31,774 | 0 | 30,959 (0 unrouted) | 0 | 15.9 / 48.1 | 725.8 / 36.9 | 87 min |
-| `wac_seed_gen` | `wac_seed_cot`, second attempt, stopped in detailed routing at 12.1 GB | | 0 | | | no violation after global routing | | |
+| `wac_seed_gen` | `wac_seed_cot` with the cut ports, first attempt on the default die, stopped by hand in the second pass of detailed routing at 10.4 GB with 10,685 violations left by the first pass | | 0 | | | 363.4 setup, no violation after global routing | | |
 | `wac_hit_store` | `wac_hit_copy`, second attempt | 9,715 | 8 | 10,191 (0 unrouted) | 0 | 810.9 / 36.6 | 1,079.1 / 5.6 | 78 min |
-| `wac_rphi` | `wac_rphi_stage` at one hypothesis, first attempt on a 220 um die, stopped in clock-tree synthesis at the buffer limit after 6,446 hold buffers. The second attempt, on a 110 um die with pins one track apart and the hold repair of the hit copy, has no result yet | | | | | | | |
+| `wac_rphi` | `wac_rphi_stage` at two hypotheses with the cut ports, first attempt on the default die, in its second pass of detailed routing at 16.2 GB with 14,113 violations when this tree was committed | | 0 | | | no setup violation after clock-tree synthesis | | |
 | `wac_config` | `wac_ram_1rw` | 1,473 | 6 | 1,036 (0 unrouted) | 0 | 905.6 / 6.2 | 977.8 / 20.1 | 8 min |
 
 ### Gate-level simulation
@@ -343,10 +350,20 @@ taken as the path of a netlist.
   bash syn/run_flow.sh synth $(BUILD)/flow_wac_edge_former_left` (and
   `SrcRight`), and `dv/gate/wac_gate_edge_former.sv` gives each instance the
   netlist of its `Source`.
+- `wac_hit_store` and `wac_rphi` are too large to synthesize alone here.
+  They keep their own RTL around netlists of their sub-modules, one per
+  parameter set (`GATE_PARTS_<unit>` in the Makefile, each written by
+  `make synth-unit` with its `PARAMS`). A wrapper in `dv/gate/` with the
+  sub-module's name picks the netlist by the instance's parameters and stops
+  the build for any other.
 - `gate_reset_x` checks the unit's netlist alone, because Icarus 13 does not
   read the RTL of every unit. The inputs are idle, and the outputs checked are
   the valid, ready, strobe and counter outputs that the unit's RTL asserts to
-  be known. With reset never asserted the check fails, as it should.
+  be known. For the hit store and the r-phi unit, whose RTL Icarus cannot
+  read, the section holds the sub-module netlists alone, and the r-phi
+  stages get X on their valid inputs during reset, because an idle pipeline
+  would be empty before reset ends. With reset never asserted the check
+  fails, as it should.
 
 Verilator updates the outputs of the platform's flip-flop primitives before
 an RTL flop or macro model on the same clock edge has sampled them. With
@@ -355,12 +372,15 @@ payload, so the Verilator build uses the nonblocking flip-flop models of
 `dv/gate/wac_gate_flops.sv`, and a netlist with any other sequential cell
 fails the step. Icarus uses the platform's models.
 
-The unit runs below were made with the machine heavily loaded (a load
-average near 30), so build times are long. The netlists are of this tree's
-RTL, except that `wac_rz` was synthesized before its lane pick moved into a
-package function, a change proved equivalent by a miter in SymbiYosys (the
-proof scripts were not kept). Synthesis is
-`make synth-unit` alone, with its time and peak memory.
+The unit runs below were made with the machine heavily loaded, so build
+times are long. Synthesis is `make synth-unit`, with its time and peak
+memory. The netlists of `wac_edge_former`, `wac_seed_gen` and the r-phi
+stages are of this tree's RTL. The others are of earlier trees whose RTL of
+the unit is the same, except `wac_rz`, which was synthesized before its lane
+pick moved into a package function and before its table-port cut. A miter
+in SymbiYosys proved the first change equivalent, and a flat netlist does
+not see the second. The runs of `wac_select`, `wac_out_sched`, `wac_dedupe`,
+`wac_ingest`, `wac_rz` and `wac_config` are from earlier trees.
 
 | Unit | Cells | Synthesis | `gate_top` (build s / run s / peak MB) | `gate_reset_x` (build s / run s / peak MB) |
 |---|---|---|---|---|
@@ -368,13 +388,13 @@ proof scripts were not kept). Synthesis is
 | `wac_out_sched` | 8,484 and 4 macros | 2:04, 304 MB | pass, 885 / 27.3 / 1,034 | pass, 4.2 / 3.1 / 120 |
 | `wac_dedupe` | 16,393 and 4 macros | 4:29, 323 MB | pass, 846 / 19.9 / 1,085 | pass, 5.1 / 5.1 / 191 |
 | `wac_ingest` | 18,095 | 5:35, 329 MB | pass, 850 / 19.8 / 986 | pass, 6.7 / 6.1 / 248 |
-| `wac_edge_former` (home, left, right) | 17,588, 18,956 and 17,781 | 3:35, 3:00 and 1:22 | no result, the build was killed three times when the machine ran out of memory | pass, 6.0 / 3.1 / 550 |
+| `wac_edge_former` (home, left, right) | 6,539, 17,956 and 17,953 | 40 s, 63 s and 65 s, at most 333 MB | pass, 554 / 16.6 / 2,060 | pass, 6.8 / 4.3 / 444 |
 | `wac_rz` | 61,751 | 17:43, 463 MB | pass, 1,308 / 23.5 / 2,061 | pass, 39.3 / 37.7 / 708 |
-| `wac_fit` | 106,003 | 21:41, 534 MB | no result, the build was killed after 2,635 s when the machine ran out of memory | pass, 52.4 / 35.1 / 1,064 |
-| `wac_seed_gen` | 193,625 | 51:00, 1,829 MB | not run, out of time | pass, 26.0 / 15.8 / 2,007 |
-| `wac_config` | 172,952 and 12 macros | 4:35, 728 MB | not run, out of time | pass, 82.0 / 14.1 / 1,703 |
-| `wac_rphi` | not synthesized alone | | not run | not run, no section in the reset testbench |
-| `wac_hit_store` | not synthesized alone | | not run | not run, no section in the reset testbench |
+| `wac_fit` | 106,003 | 39:03, 534 MB | pass, 1,359 / 30.9 / 2,998 | pass, 16.8 / 11.7 / 1,064 |
+| `wac_seed_gen` | 194,382 | 21:01, 1,815 MB | SEED_GATE_TOP | pass, 22.2 / 15.5 / 2,013 |
+| `wac_config` | 172,952 and 12 macros | 15:46, 728 MB | no result. The build stopped in its C++ compile, and no log says why | pass, 82.0 / 14.1 / 1,703 |
+| `wac_rphi`, six stage netlists (`Layer` 0 to 5, `NumHyp` 2) | 281,110 (46,339 to 47,604 each) | 4:13 to 4:44 each, 396 MB | fail, the build was killed by the kernel after 2,624 s at 5,519 MB, when two layouts held the rest of the memory | pass, 30.2 / 31.5 / 3,035 |
+| `wac_hit_store`, eight part netlists (two read copies, six layers) | 342,495 and 136 macros | 0:54 to 1:03 per copy, 13:44 to 24:30 per layer, at most 395 MB | not run, out of time | pass, 120.7 / 28.9 / 2,895 |
 
 The runs of the full netlist below are from the tree before this one, with
 the platform's flip-flop models in the Verilator build.
@@ -423,9 +443,9 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as `JOBS`.
 
 `make mutants-ci` (in CI) runs every row. In `.ci/run` on a clean clone
-pinned to two cores it took 1,296 s and gave the table below. Its
-top-level group built once and ran its tests in 405 s, and its 32 rows
-then took 2 to 167 s each.
+pinned to two cores, with layouts running beside it, it took 1,797 s and
+gave the table below. Its top-level group built once and ran its tests in
+632 s, and the proof of row 44 took 526 s.
 
 | Rows | Killed | Proved equivalent | Waived | Not killed |
 |---|---|---|---|---|
@@ -444,10 +464,11 @@ give the limit.
 
 This tree is not release 1.0, although the `ID` register already reads
 0x5741_0100 (version 1.0). What stands in the way is the layout of the
-r-phi stage and of the edge former, which have no result yet. The layouts
-of `wac_rz_step` and `wac_seed_cot` and the gate-level runs of the full
-netlist missed after two attempts and are listed below with their best
-figures.
+seed generator's cot(theta) test and of the r-phi stage with their cut
+ports, which have no result yet, the top-level gate-level test of
+`wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store`, and one
+attempt of that test on the netlist of the full design, which has not been
+made since the unit-by-unit runs began.
 
 - `no_track_in_two_sectors` and `no_track_in_two_sectors_overlap` count
   double reports from the model's run of this sector, not from the block's
@@ -484,27 +505,26 @@ figures.
   into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
-- The layout of `wac_rz_step` misses after two attempts. On a 200 um die
-  its clock tree made hold repair break setup, and on a 120 um die with pins
-  one track apart the detailed router was left with 2 M5 spacing violations
-  at the die edge, where `clk_i` sits one track from `pair_i[0]` and
-  `rz_i[1694]`. After global routing it met setup (46.1 ps) and hold
-  (30.7 ps) at WC. Keeping `clk_i` two tracks from its neighbors has not
-  been tried.
-- The layout of `wac_seed_cot` misses after two attempts. Its pins did not
-  fit the default die, and on a 180 um die global routing met setup and hold
-  with 410 mm of wire for about 39,000 cells, but the detailed router
-  reached 12.1 GB in its first pass and was stopped. Most of the wire comes
-  from 6,144 port bits of the r-z table spread around the die edge, of which
-  about 2,048 are used. A sub-module boundary with fewer ports would help.
-- The first layout attempt of `wac_rphi_stage`, at one hypothesis on a
-  220 um die, stopped in clock-tree synthesis when hold repair of its inputs
-  reached the buffer limit after 6,446 buffers. The second attempt, on a
-  110 um die with the hold repair of the hit copy, has no result yet. The
-  stage runs at one hypothesis of two, because it has 46,005 cells at two.
-- The first layout attempt of `wac_edge_former` stopped in pin placement,
-  with 9,961 pins on the default die's perimeter of 261 um. The second, on a
-  130 um die with pins one track apart, has no result yet.
+- The layout of `wac_seed_cot` with its cut ports has no result. Its first
+  attempt, on the default die (a core 93 um square at 45 % utilization),
+  met setup and hold after global routing (332 mm of wire) and left 10,685
+  violations after the first pass of the detailed router. It was stopped in
+  the second pass at 10.4 GB, to leave memory for the r-phi stage and CI. A
+  lower utilization is the next step. Before the cut, two attempts missed, the
+  second in detailed routing at 12.1 GB.
+- The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
+  result yet. Its first attempt, on the default die, repaired hold with
+  13,652 buffers after clock-tree synthesis and met setup. Its detailed
+  router left 14,603 violations after its first pass and was in its
+  second pass when this tree was committed, at 16.2 GB with 14,113
+  violations, which does not leave room for other work on this machine. One
+  hypothesis, run alone, is the next step. Before the cut, at one hypothesis,
+  the first attempt stopped in clock-tree synthesis at the buffer limit and
+  the second was stopped unfinished.
+- The home edge former reads the geometry row of its link's layer, whatever
+  layer a word gives. The ingest drops a home word whose layer differs from
+  its link, so this cannot be seen at the ports, but a home edge former alone
+  given such a word converts it with the wrong layer's geometry.
 - The layout of `wac_config` covers only one bank's fit-constant RAM and its
   macros. The flop tables of both banks (164,915 cells) are one module
   without parameters and have not been laid out.
@@ -522,14 +542,16 @@ figures.
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
 - Neither step of `make gate` passes on the netlist of the full design
-  (2,102,398 cells) after two attempts. Both builds stopped at the 8 GB
-  memory limit, Verilator after 64 s and Icarus after 78 s, and Icarus also
-  ran out of memory at 18 GB after 478 s. Run unit by unit, the reset check
-  passes on nine of the eleven units and the top-level test on five (see
-  Gate-level simulation). `gate_top` has no result for `wac_fit` and the
-  edge formers, whose builds were killed when the machine ran out of memory,
-  and was not run for `wac_seed_gen` and `wac_config`. Neither step has run
-  on `wac_rphi` or `wac_hit_store`, which are not synthesized alone.
+  (2,102,398 cells) after two attempts, both on an earlier tree. Both builds
+  stopped at the 8 GB memory limit, Verilator after 64 s and Icarus after
+  78 s, and Icarus also ran out of memory at 18 GB after 478 s. Run unit by
+  unit, the reset check passes on all eleven units and the top-level test on
+  seven (see Gate-level simulation).
+- Icarus 13 does not take the packed array parameters of the r-z step
+  layers in `wac_pkg.sv`, so `dv/gate/run_gate.sh` gives it a copy of the
+  package with those parameters as flat vectors of the same bits. Nothing
+  that Icarus reads indexes them. Functions in place of the parameters would
+  make the copy unnecessary.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
@@ -553,7 +575,8 @@ figures.
   line (`-fno-inline`) in twelve groups of files, with the hot code at -O1,
   and the unit testbenches compile their generated C++ without
   optimization.
-- `.ci/run` on two cores takes 43 minutes, over the requirements' aim of
-  half an hour. About half of it is `make mutants-ci` (22 minutes, of which
-  the top-level build of the mutant copy is 7 minutes and the proof of row
-  44 7 minutes), and most of the rest is `make test`.
+- `.ci/run` on two cores took 43 minutes on the tree before this one and 73
+  minutes on this one, with layouts and gate-level builds beside it, both
+  over the requirements' aim of half an hour. About 40 % of it is
+  `make mutants-ci` (22 and 30 minutes), and most of the rest is
+  `make test`.
