@@ -302,7 +302,7 @@ fillers. Runtime is the sum of the flow's steps.
 | `wac_fit` | `wac_fit_mac` | 31,774 | 0 | 30,959 (0 unrouted) | 0 | 15.9 / 48.1 | 725.8 / 36.9 | 87 min |
 | `wac_seed_gen` | `wac_seed_cot` with the cut ports, first attempt on the default die, stopped by hand in the second pass of detailed routing at 10.4 GB with 10,685 violations left by the first pass | | 0 | | | 363.4 setup, no violation after global routing | | |
 | `wac_hit_store` | `wac_hit_copy`, second attempt | 9,715 | 8 | 10,191 (0 unrouted) | 0 | 810.9 / 36.6 | 1,079.1 / 5.6 | 78 min |
-| `wac_rphi` | `wac_rphi_stage` at two hypotheses with the cut ports, first attempt on the default die, in its second pass of detailed routing at 16.2 GB with 14,113 violations when this tree was committed | | 0 | | | no setup violation after clock-tree synthesis | | |
+| `wac_rphi` | `wac_rphi_stage` at two hypotheses with the cut ports, first attempt on the default die, stopped by hand at 60 % of the second pass of detailed routing, at 16.9 GB with 10,824 violations | | 0 | | | no setup violation after clock-tree synthesis | | |
 | `wac_config` | `wac_ram_1rw` | 1,473 | 6 | 1,036 (0 unrouted) | 0 | 905.6 / 6.2 | 977.8 / 20.1 | 8 min |
 
 ### Gate-level simulation
@@ -391,7 +391,7 @@ not see the second. The runs of `wac_select`, `wac_out_sched`, `wac_dedupe`,
 | `wac_edge_former` (home, left, right) | 6,539, 17,956 and 17,953 | 40 s, 63 s and 65 s, at most 333 MB | pass, 554 / 16.6 / 2,060 | pass, 6.8 / 4.3 / 444 |
 | `wac_rz` | 61,751 | 17:43, 463 MB | pass, 1,308 / 23.5 / 2,061 | pass, 39.3 / 37.7 / 708 |
 | `wac_fit` | 106,003 | 39:03, 534 MB | pass, 1,359 / 30.9 / 2,998 | pass, 16.8 / 11.7 / 1,064 |
-| `wac_seed_gen` | 194,382 | 21:01, 1,815 MB | SEED_GATE_TOP | pass, 22.2 / 15.5 / 2,013 |
+| `wac_seed_gen` | 194,382 | 21:01, 1,815 MB | no result. The Verilator front end took 26 min, and the C++ compile of 747 files at two jobs was still running when this tree was committed | pass, 22.2 / 15.5 / 2,013 |
 | `wac_config` | 172,952 and 12 macros | 15:46, 728 MB | no result. The build stopped in its C++ compile, and no log says why | pass, 82.0 / 14.1 / 1,703 |
 | `wac_rphi`, six stage netlists (`Layer` 0 to 5, `NumHyp` 2) | 281,110 (46,339 to 47,604 each) | 4:13 to 4:44 each, 396 MB | fail, the build was killed by the kernel after 2,624 s at 5,519 MB, when two layouts held the rest of the memory | pass, 30.2 / 31.5 / 3,035 |
 | `wac_hit_store`, eight part netlists (two read copies, six layers) | 342,495 and 136 macros | 0:54 to 1:03 per copy, 13:44 to 24:30 per layer, at most 395 MB | not run, out of time | pass, 120.7 / 28.9 / 2,895 |
@@ -465,7 +465,7 @@ give the limit.
 This tree is not release 1.0, although the `ID` register already reads
 0x5741_0100 (version 1.0). What stands in the way is the layout of the
 seed generator's cot(theta) test and of the r-phi stage with their cut
-ports, which have no result yet, the top-level gate-level test of
+ports, which have no result, the top-level gate-level test of
 `wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store`, and one
 attempt of that test on the netlist of the full design, which has not been
 made since the unit-by-unit runs began.
@@ -515,10 +515,11 @@ made since the unit-by-unit runs began.
 - The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
   result yet. Its first attempt, on the default die, repaired hold with
   13,652 buffers after clock-tree synthesis and met setup. Its detailed
-  router left 14,603 violations after its first pass and was in its
-  second pass when this tree was committed, at 16.2 GB with 14,113
-  violations, which does not leave room for other work on this machine. One
-  hypothesis, run alone, is the next step. Before the cut, at one hypothesis,
+  router left 14,603 violations after its first pass. At 60 % of its second
+  pass, at 16.9 GB with 10,824 violations, it was stopped by hand, so that a
+  gate-level build could finish, because it left no memory for other work
+  and could not end before this tree was committed. One hypothesis, run
+  alone, is the next step. Before the cut, at one hypothesis,
   the first attempt stopped in clock-tree synthesis at the buffer limit and
   the second was stopped unfinished.
 - The home edge former reads the geometry row of its link's layer, whatever
