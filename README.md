@@ -236,8 +236,9 @@ top (30 % of the period as maximum and 5 % as minimum), which assumes that
 the logic on the far side of every unit port fits in the rest of the cycle.
 
 `make synth-unit` gives 8,596 cells for `wac_select`, 8,488 for
-`wac_out_sched`, 16,397 for `wac_dedupe`, 17,588 for `wac_edge_former` (one
-instance) and 18,095 for `wac_ingest`, so these run at full size. A unit
+`wac_out_sched`, 16,397 for `wac_dedupe`, 6,539 for the home
+`wac_edge_former` (17,956 for a neighbor one) and 18,095 for `wac_ingest`, so
+these run at full size. A unit
 past 40,000 cells runs as one representative sub-module, named in the
 Makefile (`PNR_TOP_<unit>`, with `PNR_PARAMS_<unit>` for its parameters).
 
@@ -300,7 +301,7 @@ fillers. Runtime is the sum of the flow's steps.
 | `wac_edge_former` | full size, home link, with the cut ports | 8,005 | 0 | 8,612 (0 unrouted) | 0 | 693.1 / 18.9 | 1,043.0 / 27.2 | 41 min |
 | `wac_rz` | `wac_rz_step` with the cut ports, second attempt, on a 72 um die. The first, on the default die, stopped in pin placement | 10,483 | 0 | 12,017 (0 unrouted) | 0 | 102.9 / 6.7 | 751.5 / 41.9 | 78 min |
 | `wac_fit` | `wac_fit_mac` | 31,774 | 0 | 30,959 (0 unrouted) | 0 | 15.9 / 48.1 | 725.8 / 36.9 | 87 min |
-| `wac_seed_gen` | `wac_seed_cot` with the cut ports, first attempt on the default die, stopped by hand in the second pass of detailed routing at 10.4 GB with 10,685 violations left by the first pass | | 0 | | | 363.4 setup, no violation after global routing | | |
+| `wac_seed_gen` | `wac_seed_cot` with the cut ports, first attempt on the default die, stopped by hand in the second pass of detailed routing at 10.4 GB with 10,685 violations left by the first pass | | 0 | | | 363.4 / not negative, after global routing | | |
 | `wac_hit_store` | `wac_hit_copy`, second attempt | 9,715 | 8 | 10,191 (0 unrouted) | 0 | 810.9 / 36.6 | 1,079.1 / 5.6 | 78 min |
 | `wac_rphi` | `wac_rphi_stage` at two hypotheses with the cut ports, first attempt on the default die, stopped by hand at 60 % of the second pass of detailed routing, at 16.9 GB with 10,824 violations | | 0 | | | no setup violation after clock-tree synthesis | | |
 | `wac_config` | `wac_ram_1rw` | 1,473 | 6 | 1,036 (0 unrouted) | 0 | 905.6 / 6.2 | 977.8 / 20.1 | 8 min |
@@ -513,12 +514,12 @@ made since the unit-by-unit runs began.
   lower utilization is the next step. Before the cut, two attempts missed, the
   second in detailed routing at 12.1 GB.
 - The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
-  result yet. Its first attempt, on the default die, repaired hold with
+  result. Its first attempt, on the default die, repaired hold with
   13,652 buffers after clock-tree synthesis and met setup. Its detailed
   router left 14,603 violations after its first pass. At 60 % of its second
-  pass, at 16.9 GB with 10,824 violations, it was stopped by hand, so that a
-  gate-level build could finish, because it left no memory for other work
-  and could not end before this tree was committed. One hypothesis, run
+  pass, at 16.9 GB with 10,824 violations, it was stopped by hand, because
+  it left no memory for the gate-level builds and could not end before this
+  tree was committed. One hypothesis, run
   alone, is the next step. Before the cut, at one hypothesis,
   the first attempt stopped in clock-tree synthesis at the buffer limit and
   the second was stopped unfinished.
