@@ -241,5 +241,6 @@ test or run that covers the row, and says so where it does not exist yet.
      - medium
      - Each port carries only the rows that its module reads, cut in the
        parent (design note, "Table reads"). Behaviour is unchanged.
-     - ``make test`` and ``make formal`` unchanged, and ``make pnr`` of the
-       four sub-modules.
+     - ``make test`` and ``make formal`` unchanged. ``make pnr`` is clean
+       for ``wac_rz_step`` and ``wac_edge_former`` and has no result yet for
+       ``wac_rphi_stage`` and ``wac_seed_cot``.
