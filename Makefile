@@ -121,6 +121,9 @@ PNR_PARAMS_wac_rz       := Step 2
 PNR_FLOW_wac_rz         := CORE_UTILIZATION= DIE_AREA='0 0 72 72' CORE_AREA='2 2 70 70'
 PNR_TOP_wac_fit         := wac_fit_mac
 PNR_TOP_wac_seed_gen    := wac_seed_cot
+# At 45 % utilization the pair's test left 10,685 violations after the first
+# pass of the detailed router, with 332 mm of wire in a 93 um core.
+PNR_FLOW_wac_seed_gen   := CORE_UTILIZATION=25
 PNR_TOP_wac_hit_store   := wac_hit_copy
 # The copy's write port takes data straight to the macros, whose write pins
 # need 50 ps of hold, and the 5 % minimum input delay counts from the ideal
