@@ -115,12 +115,13 @@ test or run that covers the row, and says so where it does not exist yet.
        count, and the r-z stage then kills the whole candidate, so the track
        is lost.
      - high
-     - Planned: pick the seed's cot(theta) points before r-phi and drop hits
-       outside the layer's z window at r-phi entry. Written into the test
-       plan.
-     - Not built. Meanwhile the r-z stage drops a hit that leaves no live
-       lane and keeps the candidate when it still meets its threshold
-       (``rz_noise_fits_phi_not_z``).
+     - The seed generator tests every pair for a cot(theta) point, and
+       r-phi entry picks the seed's cot(theta) lanes and refuses a hit
+       outside the layer's z window. The r-z stage also drops a hit that
+       leaves no live lane and keeps the candidate when it still meets its
+       threshold.
+     - ``rz_noise_fits_phi_not_z``, ``z_noise_missing_layer``,
+       ``z_noise_first_in_phi`` and ``z_no_cot_point``
    * - R2-3
      - Three seed pairs find every clean track three times, so 64 candidates
        cover only about 21 tracks, and 32 cannot be fitted.
@@ -165,8 +166,9 @@ test or run that covers the row, and says so where it does not exist yet.
      - high
      - r-z takes 11 cycles and duplicate removal 2, so the last candidate is
        in the kept list by s + 245. The budget rows are in the design note.
-     - ``back_to_back_caps`` and ``random_caps_back_end`` print the margin at
-       S_FIT. No test builds the exact worst case.
+     - ``cand_drain_worst_case`` builds the worst case and measures the
+       margin at S_FIT, and ``back_to_back_caps`` and
+       ``random_caps_back_end`` print it for their own events.
    * - R3-3
      - The memory table left out table 5 (34 kbit per bank) and the
        kept-list payload (22 kbit), both over the 4,096-bit limit for flops.
