@@ -251,14 +251,12 @@ package wac_pkg;
     logic [ShiftW-1:0]                          shift_z0;
   } fit_aux_t;
 
-  // fit-constant RAM read, data FitcLatency cycles later
+  // fit-constant RAM read, data one cycle later
   typedef struct packed {
     logic       valid;
     logic       bank;
     fitc_addr_t addr;
   } fitc_req_t;
-
-  localparam int unsigned FitcLatency = 1;
 
   // ==========================================================================
   // EVENT DESCRIPTOR AND FLAGS
@@ -282,8 +280,6 @@ package wac_pkg;
     logic                 sel_cut;       // a track beyond eight in its class
     logic                 late_cand;     // a candidate too late for its list
   } evt_flags_t;
-
-  localparam int unsigned FlagsW = $bits(evt_flags_t);
 
   typedef struct packed {
     seq_t       seq;
