@@ -7,8 +7,8 @@ with the make target that produced it.
 Noise scan
 ----------
 
-``efficiency_noise_scan`` places five tracks in each event, with all layers
-hit, about 2,000 tracks per point.
+``efficiency_noise_scan`` (``make test``) places five tracks in each event,
+with all layers hit, about 2,000 tracks per point.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ sectors (seed 7007 of ``no_track_in_two_sectors``, now the test
 by neighbor reads, and a stimulus of ``random_caps_back_end`` that fell below
 the caps on some seeds, now drawn again until every home layer reaches them.
 
-On the tree with both fixes a second soak ran 290 runs with 6,480 events and
+After both fixes a second soak ran 290 runs with 6,480 events and
 2.74 million cycles: ``no_track_in_two_sectors``, ``random_caps_back_end`` and
 ``back_to_back_caps`` on seeds 7001 to 7040, the same three with
 ``many_tracks_noise`` and ``lowest_pt_crosses_neighbor`` on seeds 7101 to 7130,
@@ -109,16 +109,17 @@ scheduler proofs together give the fixed latency.
      - 4
 
 ``make formal-long`` holds two slower proofs outside CI. ``event_order`` (the
-timer's event order and hit-store buffer hand-out) passed at k = 3 in 592 s.
+timer's event order and hit-store buffer hand-out) passed at k = 3 in 592 s
+before the cot(theta) lane pick moved into a package function.
 ``bank_tables`` (a bank's tables change only after a write to that bank) ran
-out of its 15 minutes without a verdict, so that property is checked only in
-simulation.
+out of its 15 minutes without a verdict, which counts as a failure, so that
+property is checked only in simulation.
 
 Area and timing
 ---------------
 
 The full design was synthesized with the committed configuration and
-constraints (``make synth``, 3 h 32 min here with other jobs running, at most
+constraints (``make synth``, about 3.5 h here with other jobs running, at most
 8.3 GB, nearly three quarters of it in ABC) on the RTL before three later
 changes, and ``make synth`` has not been run since. One adds two OR terms to
 the ownership reach of ``wac_rphi_entry``. Another moves the cot(theta) lane
@@ -227,8 +228,8 @@ and the worst negative slack and total negative slack are both 0.
      -
 
 Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
-(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the run before, on
-the tree before the seed generator's cot(theta) test, the seed generator
+(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the synthesis run
+before the seed generator's cot(theta) test, the seed generator
 grew from 10,754 to 24,140 um2 (its 2,688 flops of spread constants and
 their compares), and the total from 300,639 to 314,069 um2.
 
@@ -280,8 +281,9 @@ Makefile (``PNR_TOP_<unit>``, with ``PNR_PARAMS_<unit>`` for its parameters).
        macros
    * - ``wac_rphi``
      - not synthesized alone
-     - ``wac_rphi_stage`` with ``Layer`` 2 and ``NumHyp`` 2 (46,005 cells
-       before the table-port cut), one of six layer stages, at both hypotheses
+     - ``wac_rphi_stage`` with ``Layer`` 2 and ``NumHyp`` 1, one of six layer
+       stages at one hypothesis of two. The attempt with the cut ports below
+       was at both hypotheses (46,005 cells before the table-port cut)
    * - ``wac_config``
      - 172,952
      - ``wac_ram_1rw`` with ``Depth`` 176 and ``Width`` 192, the fit-constant
@@ -315,14 +317,17 @@ Makefile (``PNR_FLOW_<unit>``):
   keep the same hold time at both corners while the flops are faster at BC.
 - The six macros of ``wac_ram_1rw`` do not fit in a row in a core of 45 %
   utilization, so it runs at 30 %.
+- ``wac_seed_cot`` runs at 25 % utilization, because at 45 % its attempt
+  with the cut ports left 10,685 violations after the first pass of the
+  detailed router.
 
 The figures below were measured by ``make pnr`` on two to four cores with
 other jobs running. The four sub-modules with cut ports were laid out from
-the commit of their own cut, and the others on earlier trees. In every case
-the RTL of the module laid out and of its packages is that of this tree,
-except for the r-z step constants in ``wac_pkg``, which only ``wac_rz_step``
-reads and which its own run had. The first
-attempt of ``wac_dedupe`` routed clean but missed hold at BC by 5.9 ps (WC
+the commit of their own cut, and the others before the table-port cut. In
+every case the RTL of the module laid out and of its packages is the same as
+after the table-port cut, except for the r-z step constants in ``wac_pkg``,
+which only ``wac_rz_step`` reads and which its own run had. The first attempt
+of ``wac_dedupe`` routed clean but missed hold at BC by 5.9 ps (WC
 160.1 / 37.3 ps, BC 845.1 / -5.9 ps). Its second attempt resumed from that
 placement with the margin, and ``syn/pnr_report.py`` could not read its
 synthesis log, which an aborted restart had overwritten, so its row was read
@@ -518,12 +523,13 @@ fails the step. Icarus uses the platform's models.
 The unit runs below were made with the machine heavily loaded, so build
 times are long. Synthesis is ``make synth-unit``, with its time and peak
 memory. The netlists of ``wac_edge_former``, ``wac_seed_gen`` and the r-phi
-stages are of this tree's RTL. The others are of earlier trees whose RTL of
-the unit is the same, except ``wac_rz``, which was synthesized before its lane
-pick moved into a package function and before its table-port cut. A miter
-in SymbiYosys proved the first change equivalent, and a flat netlist does
-not see the second. The runs of ``wac_select``, ``wac_out_sched``, ``wac_dedupe``,
-``wac_ingest``, ``wac_rz`` and ``wac_config`` are from earlier trees.
+stages are of the RTL after the table-port cut. The others are of trees
+before it whose RTL of the unit is the same, except ``wac_rz``, which was
+synthesized before its lane pick moved into a package function and before
+its table-port cut. A miter in SymbiYosys proved the first change
+equivalent, and a flat netlist does not see the second. The runs of ``wac_select``, ``wac_out_sched``,
+``wac_dedupe``, ``wac_ingest``, ``wac_rz`` and ``wac_config`` were made before
+the table-port cut.
 
 .. list-table::
    :header-rows: 1
@@ -572,7 +578,7 @@ not see the second. The runs of ``wac_select``, ``wac_out_sched``, ``wac_dedupe`
      - 194,382
      - 21:01, 1,815 MB
      - no result. The Verilator front end took 26 min, and the C++ compile of
-       747 files at two jobs was still running when this tree was committed
+       747 files at two jobs was still running when the result was recorded
      - pass, 22.2 / 15.5 / 2,013
    * - ``wac_config``
      - 172,952 and 12 macros
@@ -591,8 +597,8 @@ not see the second. The runs of ``wac_select``, ``wac_out_sched``, ``wac_dedupe`
      - not run, out of time
      - pass, 120.7 / 28.9 / 2,895
 
-The runs of the full netlist below are from the tree before this one, with
-the platform's flip-flop models in the Verilator build.
+The runs of the full netlist below were made before the Verilator build took
+the nonblocking flip-flop models, so they used the platform's models.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +633,7 @@ the platform's flip-flop models in the Verilator build.
      - 18,414
 
 The ``wac_top`` netlist is that of the ``make synth`` run in Area and timing,
-which took about 3 h 25 min to write it with other jobs running.
+which took about 3.5 h to write it with other jobs running.
 
 Mutants
 -------
@@ -635,11 +641,12 @@ Mutants
 The mutant table ``dv/mutants.tsv`` holds 71 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
-Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows 72 and
-73 were drawn with ``tools/mutants.py draw --files`` for the two RTL files
-that are new (``wac_seed_cot.sv``, ``wac_minmax_lane.sv``). Rows 74 and 75
-change the two terms that a neighbor's layer-5 read adds to the ownership
-reach in ``wac_rphi_entry.sv``.
+Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows
+72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
+files added after the earlier draws (``wac_seed_cot.sv``,
+``wac_minmax_lane.sv``). Rows 74 and 75 change the two terms that a
+neighbor's layer-5 read adds to the ownership reach in
+``wac_rphi_entry.sv``.
 
 The rows are run in groups, one for the top-level testbench and one for each
 unit testbench, and each group is built once:

@@ -89,15 +89,18 @@ CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 
 ## Results
 
-Measured by `make test` (top-level tests in `dv/run_tests.sh`, unit
-testbenches in `dv/unit/`) on the committed tree. Targets are those of the
-requirements.
+Every figure was measured by the make target in the last column. Targets
+are the requirements' figures, and a row whose limit is the specification's
+says so. The results note holds the longer measurements behind the rows.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
 | release latency | exactly 384 cycles after t0 | exactly 384 for every released event of every test | `make test` (every top-level test) |
 | event rate | one per 64 cycles at the caps with random stalls | sustained, smallest margin at release 61 cycles | `make test`, `back_to_back_caps` |
-| last r-z output to S_FIT | not negative | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
+| clusters per event | 64 home and 8 overlap clusters per layer, the rest dropped, flagged and counted | both tests pass, compared beat for beat with the model, counters included | `make test`, `caps_overflow_then_clean`, `full_overlap_lists` |
+| seeds per event | up to 128 | both tests pass, `caps_overflow_then_clean` compared beat for beat with the model and `crowded_budget` with the seed generator testbench's model | `make test`, `caps_overflow_then_clean`, `crowded_budget` (seed generator unit testbench) |
+| fitted tracks per event | up to 32, one every two cycles | passes, every event on time and compared beat for beat with the model | `make test`, `tracks_32_on_time` |
+| last r-z output to S_FIT | not negative (the specification's) | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
 | efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.97 % (9,999 of 10,002) at four tracks and a mean of three noise clusters per layer per event | `make test`, `efficiency_all_layers` |
 | the same, busier | 99.5 % over 10,000 tracks | 99.96 % (9,997 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
 | efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
@@ -105,29 +108,31 @@ requirements.
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the last three changes (see the results note, Area and timing) | `make synth` |
+| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the ownership reach of neighbor reads, the shared cot(theta) lane pick and the table-port cut (see the results note, Area and timing) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
+| timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store` and `wac_config`. The sub-modules of `wac_seed_gen` and `wac_rphi` have no result with their cut ports (see the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz` or `wac_fit` in place of its RTL. `wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store` have no pass (see the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit, nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules | `make gate`, `gate_reset_x` |
-| road-read misses at the caps | below 10^-3 per layer | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
+| road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
-| RTL against the reference model | bit-exact | 71 of 71 top-level results pass, every beat and every counter compared | `make test` |
-| CI on two cores | half an hour (the requirements' aim) | 73 minutes (4,350 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while two layouts and gate-level builds held nearly all of the memory and the other six cores, of which 30 min in `make mutants-ci`. The run before, with less load beside it, took 43 minutes | `bash .ci/run` (`taskset -c 0,1`) |
+| RTL against the reference model | bit-exact | 70 of 70 top-level tests pass, every beat and every counter compared | `make test` |
+| corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
+| reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
+| CI on two cores | half an hour (the requirements' aim) | 73 minutes (4,350 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while two layouts and gate-level builds held nearly all of the memory and the other six cores, of which 30 min in `make mutants-ci`. The run before the table-port cut, with less load beside it, took 43 minutes | `bash .ci/run` (`taskset -c 0,1`) |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
+| elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,529 of 3,546) and 98.5 % of branches (852 of 865), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes (see the results note, Formal) | `make formal` |
-| unit testbenches | | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
-| mutants | every row killed, at most two waived | see the results note, Mutants | `make mutants`, `make mutants-ci` |
-
-`make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible)
-and `make elab` (Yosys, no latch, loop, undriven or multiply driven net)
-pass.
+| slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
+| unit testbenches | no target | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
+| mutants | every row killed, at most two waived | 71 rows: 57 killed, 12 proved equivalent, 2 waived, none left (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
-This tree is not release 1.0, although the `ID` register already reads
+The design is not release 1.0 yet, although the `ID` register already reads
 0x5741_0100 (version 1.0). What stands in the way is the layout of the
 seed generator's cot(theta) test and of the r-phi stage with their cut
 ports, which have no result, the top-level gate-level test of
@@ -138,7 +143,7 @@ made since the unit-by-unit runs began.
 - `no_track_in_two_sectors` and `no_track_in_two_sectors_overlap` count
   double reports from the model's run of this sector, not from the block's
   output, so against the block they rely on the scoreboard's beat
-  comparison. On the tree before the ownership fix the seed 7007 failed only
+  comparison. Before the ownership fix the seed 7007 failed only
   there. `no_track_in_two_sectors_overlap_left` counts from the output.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
@@ -174,23 +179,27 @@ made since the unit-by-unit runs began.
   attempt, on the default die (a core 93 um square at 45 % utilization),
   met setup and hold after global routing (332 mm of wire) and left 10,685
   violations after the first pass of the detailed router. It was stopped in
-  the second pass at 10.4 GB, to leave memory for the r-phi stage and CI. A
-  lower utilization is the next step. Before the cut, two attempts missed, the
-  second in detailed routing at 12.1 GB.
+  the second pass at 10.4 GB, to leave memory for the r-phi stage and CI. The
+  Makefile now sets 25 % utilization for it, and that run has no result yet.
+  Before the cut, two attempts missed, the second in detailed routing at
+  12.1 GB.
 - The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
   result. Its first attempt, on the default die, repaired hold with
   13,652 buffers after clock-tree synthesis and met setup. Its detailed
   router left 14,603 violations after its first pass. At 60 % of its second
   pass, at 16.9 GB with 10,824 violations, it was stopped by hand, because
-  it left no memory for the gate-level builds and could not end before this
-  tree was committed. One hypothesis, run
-  alone, is the next step. Before the cut, at one hypothesis,
-  the first attempt stopped in clock-tree synthesis at the buffer limit and
-  the second was stopped unfinished.
+  it left no memory for the gate-level builds and could not end before the
+  result was recorded. The Makefile now lays the stage out at one hypothesis,
+  and that run has no result yet. Before the cut, at one hypothesis, the first
+  attempt stopped in clock-tree synthesis at the buffer limit and the second
+  was stopped unfinished.
 - The home edge former reads the geometry row of its link's layer, whatever
   layer a word gives. The ingest drops a home word whose layer differs from
   its link, so this cannot be seen at the ports, but a home edge former alone
   given such a word converts it with the wrong layer's geometry.
+- Each unit past 40,000 cells is laid out as one sub-module, so the rest of
+  `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` and
+  `wac_config` is timed only after synthesis, before placement.
 - The layout of `wac_config` covers only one bank's fit-constant RAM and its
   macros. The flop tables of both banks (164,915 cells) are one module
   without parameters and have not been laid out.
@@ -208,11 +217,12 @@ made since the unit-by-unit runs began.
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
 - Neither step of `make gate` passes on the netlist of the full design
-  (2,102,398 cells) after two attempts, both on an earlier tree. Both builds
-  stopped at the 8 GB memory limit, Verilator after 64 s and Icarus after
-  78 s, and Icarus also ran out of memory at 18 GB after 478 s. Run unit by
-  unit, the reset check passes on all eleven units and the top-level test on
-  seven (see the results note, Gate-level simulation).
+  (2,102,398 cells) after two attempts, both made before `make gate` could
+  run unit by unit. Both builds stopped at the 8 GB memory limit, Verilator
+  after 64 s and Icarus after 78 s, and Icarus also ran out of memory at
+  18 GB after 478 s. Run unit by unit, the reset check passes on all eleven
+  units and the top-level test on seven (see the results note, Gate-level
+  simulation).
 - Icarus 13 does not take the packed array parameters of the r-z step
   layers in `wac_pkg.sv`, so `dv/gate/run_gate.sh` gives it a copy of the
   package with those parameters as flat vectors of the same bits. Nothing
@@ -223,15 +233,19 @@ made since the unit-by-unit runs began.
   already complete. The `hit_writes` proof therefore shows that no write
   lands once the buffer is ready for reads (eight cycles after the strobe),
   not that none lands after the strobe.
+- `bank_tables` in `make formal-long` (a bank's tables change only after a
+  write to that bank) ran out of its 15 minutes without a verdict, which
+  counts as a failure. The property is checked in simulation only.
 - The selector's proof and the candidate FIFO's order proof are bounded at
   depth 10. The selector's covers one event of three tracks with a class
   limit of two, from reset to its summary. An event that waits for the
   readout of the one before it is checked only in simulation.
 - The cover point `LostNoBuffer` cannot be reached with legal input (see the
-  interface note, "Output"). It is listed in `dv/tests/known_failures.txt`.
+  interface note, "Release timing"). It is listed in `dv/tests/known_failures.txt`.
 - Branch coverage counts points from time zero, so arms that only the
   random state before the first reset reaches count too. When this was last
-  counted, on an earlier tree, seven arms were hit only that way.
+  counted, before the seed generator's cot(theta) test, seven arms were hit
+  only that way.
 - The top-level mutant copies assign zero to X (`--x-assign 0`) and build
   without module inlining and DFG, at -O1, in the file groups of
   `make test`. These are the flags with which the table's verdicts were
@@ -241,8 +255,8 @@ made since the unit-by-unit runs began.
   line (`-fno-inline`) in twelve groups of files, with the hot code at -O1,
   and the unit testbenches compile their generated C++ without
   optimization.
-- `.ci/run` on two cores took 43 minutes on the tree before this one and 73
-  minutes on this one, with layouts and gate-level builds beside it, both
+- `.ci/run` on two cores took 43 minutes before the table-port cut and 73
+  minutes after it, with layouts and gate-level builds beside it, both
   over the requirements' aim of half an hour. About 40 % of it is
   `make mutants-ci` (22 and 30 minutes), and most of the rest is
   `make test`.
