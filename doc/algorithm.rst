@@ -503,13 +503,13 @@ Selection
 ---------
 
 A fitted track's charge side is 0 when rho < 0 (positive charge) and 1
-otherwise, and |rho| is taken in 18 bits. Its level j is the largest of 0 to
-3 with |rho| <= pt_limit[side][j], so a track exactly on a threshold belongs
+otherwise, and \|rho\| is taken in 18 bits. Its level j is the largest of 0 to
+3 with \|rho\| <= pt_limit[side][j], so a track exactly on a threshold belongs
 to the higher level. A track with no such level is below the lowest
 threshold. It is not reported and counts in counter 21. Every other track
 is in class 4 side + j and counts in that class's ``class_count``.
 
-Within a class the tracks are ranked by increasing |rho| (decreasing pT),
+Within a class the tracks are ranked by increasing \|rho\| (decreasing pT),
 the earlier fit order first on a tie. The first eight of each class are
 reported. Later ones are dropped and count in counter 16, and the event gets
 ``sel_cut``.

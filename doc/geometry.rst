@@ -105,7 +105,7 @@ from sectors k - 1 and k + 1), so a neighbor hit carries the same error as a
 home hit and no more. The tolerance absorbs it, as the turn-on below shows.
 
 The selector limit of a threshold pT is round(2^20 0.3 B / (2 pT)), the
-|rho| to which a track exactly at the threshold rounds, so such a track stays
+\|rho\| to which a track exactly at the threshold rounds, so such a track stays
 in the class.
 
 The fit auxiliary table holds rho_grid[c] = round(2^20 rho_c), cot_grid[t] =
@@ -167,8 +167,8 @@ and weights of one entry unquantised.
      - 1.81
      - 9036
 
-In regions 0 and 3 (|cot| = 0.929 at the centre) the r-z sigma is 25.2 units
-and weight_rz is 650. In regions 1 and 2 (|cot| = 0.310) they are 19.3 and
+In regions 0 and 3 (\|cot\| = 0.929 at the centre) the r-z sigma is 25.2 units
+and weight_rz is 650. In regions 1 and 2 (\|cot\| = 0.310) they are 19.3 and
 847. Since the r-z weights are equal on every layer of a region, the r-z
 constants do not depend on the region. The shifts come out as 14 for phi0, 9
 for rho, 9 for z0 and 8 for cot(theta).
@@ -291,7 +291,7 @@ values below.
    * - 28 to 31
      - the same limits for negative tracks
 
-The seed window of pair p is the largest |D[p][c]| over the grid. A
+The seed window of pair p is the largest \|D[p][c]\| over the grid. A
 compatible inner hit has A.lead - D <= I.trail and I.lead <= A.trail - D for
 some point, so every compatible seed lies inside the window and no margin is
 added.

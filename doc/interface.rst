@@ -677,7 +677,7 @@ reads".
    * - 24 to 31
      - 17:0
      - selector limit pt_limit[side][j] in word 24 + 4 side + j, unsigned
-       |rho| in 2^-20 per metre
+       \|rho\| in 2^-20 per metre
 
 .. list-table:: Fit-constant entry (table 5)
    :header-rows: 1
