@@ -17,6 +17,7 @@ module wac_hit_store
     input  road_req_t    [           1:0][NumLayers-1:0] road_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output road_rsp_t    [           1:0][NumLayers-1:0] road_rsp_o,
+    // A range lookup reads the bin bits of its phi limits alone.
     /* verilator lint_off UNUSEDSIGNAL */
     input  range_req_t   [ NumRanges-1:0]                range_req_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -51,6 +51,7 @@ module wac_rphi_entry
   localparam int unsigned CotLive = CotStart + CotLiveStage;
   localparam int unsigned CotWindow = CotStart + CotWindowStage;
 
+  // Only the bank, pair and z extents of the seed are carried on.
   // verilator lint_off UNUSEDSIGNAL
   function automatic seed_z_t seed_z(seed_ctx_t ctx);
     seed_z_t seed;

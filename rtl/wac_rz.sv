@@ -14,6 +14,7 @@ module wac_rz
     // verilator lint_on UNUSEDSIGNAL
     output logic  cand_ready_o,
 
+    // r-z reads only the z0 window, the half width and the hit thresholds.
     // verilator lint_off UNUSEDSIGNAL
     input params_t [NumBanksCfg-1:0] params_i,
     // verilator lint_on UNUSEDSIGNAL

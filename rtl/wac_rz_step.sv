@@ -77,6 +77,7 @@ module wac_rz_step
   // CYCLE 0: HIT EXTENT PER LANE
   // ==========================================================================
   const_t [ NumGrid-1:0] row;
+  // Only the first eight constants of the shifted row are taken.
   // verilator lint_off UNUSEDSIGNAL
   const_t [ NumGrid-1:0] shifted;
   // verilator lint_on UNUSEDSIGNAL
