@@ -363,15 +363,39 @@ package wac_pkg;
 
   // Each r-z step has one layer, or a second one for one pair: P0 (0, 5)
   // takes 0 5 1 2 3 4, P1 (1, 5) takes 1 5 0 2 3 4 and P2 (0, 4) takes 0 4 1 2 3 5.
-  localparam logic [NumLayers-1:0][2:0] RzMainLayers = {3'd4, 3'd3, 3'd2, 3'd1, 3'd5, 3'd0};
-  localparam logic [NumLayers-1:0][2:0] RzAltLayers = {3'd5, 3'd3, 3'd2, 3'd0, 3'd4, 3'd1};
-  localparam logic [NumLayers-1:0][1:0] RzAltPairs = {
-    PairP2, PairP1, PairP1, PairP1, PairP2, PairP1
-  };
+  // A step without a second layer gives its main layer again.
+  function automatic layer_t rz_main_layer(int unsigned step);
+    case (step)
+      0:       return layer_t'(0);
+      1:       return layer_t'(5);
+      2:       return layer_t'(1);
+      3:       return layer_t'(2);
+      4:       return layer_t'(3);
+      default: return layer_t'(4);
+    endcase
+  endfunction
+
+  function automatic layer_t rz_alt_layer(int unsigned step);
+    case (step)
+      0:       return layer_t'(1);
+      1:       return layer_t'(4);
+      2:       return layer_t'(0);
+      3:       return layer_t'(2);
+      4:       return layer_t'(3);
+      default: return layer_t'(5);
+    endcase
+  endfunction
+
+  function automatic pair_e rz_alt_pair(int unsigned step);
+    case (step)
+      1, 5:    return PairP2;
+      default: return PairP1;
+    endcase
+  endfunction
 
   // r-z table rows read by a step, the main layer and then the other
   function automatic int unsigned rz_step_rows(int unsigned step);
-    return (RzMainLayers[step] == RzAltLayers[step]) ? 1 : 2;
+    return (rz_main_layer(step) == rz_alt_layer(step)) ? 1 : 2;
   endfunction
 
   // candidate after r-z, mask without the hits dropped there

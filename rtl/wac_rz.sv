@@ -273,9 +273,9 @@ module wac_rz
     const_t [NumBanksCfg-1:0][NumStepRows-1:0][NumGrid-1:0] step_rows;  // main row, then the other
 
     for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
-      assign step_rows[bank][0] = rz_i[bank][RzMainLayers[step]];
+      assign step_rows[bank][0] = rz_i[bank][rz_main_layer(step)];
       if (NumStepRows > 1) begin : gen_alt
-        assign step_rows[bank][1] = rz_i[bank][RzAltLayers[step]];
+        assign step_rows[bank][1] = rz_i[bank][rz_alt_layer(step)];
       end
     end
 

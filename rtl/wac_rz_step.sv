@@ -40,9 +40,9 @@ module wac_rz_step
   // ==========================================================================
   // STEP LAYER
   // ==========================================================================
-  localparam layer_t MainLayer = layer_t'(RzMainLayers[Step]);
-  localparam layer_t AltLayer = layer_t'(RzAltLayers[Step]);
-  localparam pair_e AltPair = pair_e'(RzAltPairs[Step]);
+  localparam layer_t MainLayer = rz_main_layer(Step);
+  localparam layer_t AltLayer = rz_alt_layer(Step);
+  localparam pair_e AltPair = rz_alt_pair(Step);
   localparam bit HasAlt = MainLayer != AltLayer;
   localparam bit SeedStep = Step < 2;
 

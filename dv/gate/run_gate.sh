@@ -190,12 +190,7 @@ gate_reset_x() {
   mkdir -p "$dir"
   gate_files "$dir" || { fail gate_reset_x "$problem"; return; }
 
-  # Icarus takes no packed array parameters, so its copy of wac_pkg.sv declares
-  # them as flat vectors of the same bits. Nothing it reads indexes them.
-  sed -E 's/^( *localparam +logic) *\[([^]]+):0\] *\[([^]]+):0\]/\1 [((\2)+1)*((\3)+1)-1:0]/' \
-    "$root/rtl/wac_pkg.sv" > "$dir/wac_pkg.sv"
-
-  # Icarus cannot read wac_rphi_pkg.sv either, so a wrapper that imports it is
+  # Icarus cannot read wac_rphi_pkg.sv, so a wrapper that imports it is
   # left out, and the testbench instantiates those netlists under their new names.
   for file in "${files[@]}"; do
     [[ "$file" == "$root/dv/gate/"* ]] && grep -q '^ *import wac_rphi_pkg::' "$file" ||
@@ -204,7 +199,7 @@ gate_reset_x() {
 
   if ! measure gate_reset_x "build" "$dir/build.log" \
       iverilog -g2012 -gno-specify "${unit[@]}" -s wac_gate_reset_tb -o "$dir/wac_gate_reset.vvp" \
-      -I "$root/rtl" "$dir/wac_pkg.sv" "$root/rtl/wac_fit_pkg.sv" \
+      -I "$root/rtl" "$root/rtl/wac_pkg.sv" "$root/rtl/wac_fit_pkg.sv" \
       "$root/dv/gate/wac_gate_reset_tb.sv" "${read_files[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
       -c "$root/rtl/wac_macros.f"; then
     fail gate_reset_x "build, see $dir/build.log"
