@@ -223,11 +223,6 @@ made since the unit-by-unit runs began.
   18 GB after 478 s. Run unit by unit, the reset check passes on all eleven
   units and the top-level test on seven (see the results note, Gate-level
   simulation).
-- Icarus 13 does not take the packed array parameters of the r-z step
-  layers in `wac_pkg.sv`, so `dv/gate/run_gate.sh` gives it a copy of the
-  package with those parameters as flat vectors of the same bits. Nothing
-  that Icarus reads indexes them. Functions in place of the parameters would
-  make the copy unnecessary.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
