@@ -70,9 +70,7 @@
         real          x0_mm = BeamXMm + BeamSigmaXy * detector.gauss();
         real          y0_mm = BeamYMm + BeamSigmaXy * detector.gauss();
         real          position[NumLayers+1];
-        real          z0_mm, cot_lo, cot_hi, cot_theta;
         bit           in_home = 1;
-        wac_eff_track track;
 
         for (int layer = 0; layer < NumLayers; layer++) begin
           real phi, arc_mm;
@@ -83,28 +81,39 @@
         end
         position[NumLayers] = real'(PhiCentre) + phi0_rad * PhiScale;
         if (!in_home || !clear_of_placed(position)) continue;
-
-        // z0 in the luminous region, the outermost crossing inside the barrel
-        do z0_mm = BeamSigmaZ * detector.gauss(); while (z0_mm < -z0_limit || z0_mm > z0_limit);
-        cot_lo = (real'(ZOriginMm) + 8.0 - z0_mm) / 1002.0;
-        cot_hi = (-real'(ZOriginMm) - 8.0 - z0_mm) / 1002.0;
-        if (cot_lo < -cot_limit) cot_lo = -cot_limit;
-        if (cot_hi > cot_limit) cot_hi = cot_limit;
-        cot_theta = cot_lo + (cot_hi - cot_lo) * detector.uniform();
-
-        foreach (detector.ineff[layer]) detector.ineff[layer] = (layer == missing) ? 1.0 : 0.0;
-        detector.add_helix(ev, pt_gev, charge, phi0_rad, z0_mm, cot_theta, x0_mm, y0_mm);
-        foreach (position[j]) placed.push_back(position[j]);
-        track = new();
-        track.truth = ev.truth[$];
-        track.missing = missing;
-        return track;
+        return add_placed(ev, pt_gev, charge, phi0_rad, x0_mm, y0_mm, position, missing);
       end
       return null;
     endfunction
 
+    // Draws z0 and cot(theta) for a helix whose phi positions are settled,
+    // and adds it to the event.
+    function wac_eff_track add_placed(wac_gen_event ev, real pt_gev, int charge, real phi0_rad,
+                                      real x0_mm, real y0_mm, real position[NumLayers+1],
+                                      int missing);
+      wac_detector  detector = env.detector;
+      real          z0_mm, cot_lo, cot_hi, cot_theta;
+      wac_eff_track track;
+
+      // z0 in the luminous region, the outermost crossing inside the barrel
+      do z0_mm = BeamSigmaZ * detector.gauss(); while (z0_mm < -z0_limit || z0_mm > z0_limit);
+      cot_lo = (real'(ZOriginMm) + 8.0 - z0_mm) / 1002.0;
+      cot_hi = (-real'(ZOriginMm) - 8.0 - z0_mm) / 1002.0;
+      if (cot_lo < -cot_limit) cot_lo = -cot_limit;
+      if (cot_hi > cot_limit) cot_hi = cot_limit;
+      cot_theta = cot_lo + (cot_hi - cot_lo) * detector.uniform();
+
+      foreach (detector.ineff[layer]) detector.ineff[layer] = (layer == missing) ? 1.0 : 0.0;
+      detector.add_helix(ev, pt_gev, charge, phi0_rad, z0_mm, cot_theta, x0_mm, y0_mm);
+      foreach (position[j]) placed.push_back(position[j]);
+      track = new();
+      track.truth = ev.truth[$];
+      track.missing = missing;
+      return track;
+    endfunction
+
     // every layer but the missing one hit, in the home sector
-    function bit qualifies(wac_eff_track track);
+    virtual function bit qualifies(wac_eff_track track);
       foreach (track.truth.has_hit[layer]) begin
         if (layer == track.missing) begin
           if (track.truth.has_hit[layer]) return 0;

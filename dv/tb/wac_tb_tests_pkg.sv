@@ -38,6 +38,8 @@ package wac_tb_tests_pkg;
     bit               active_bank;
     longint           switch_cycles[$];  // completion of every CTRL.switch write since reset
     longint           last_start = -1;
+    wac_table_set     left_tables;   // sector -1, loaded by load_neighbors
+    wac_table_set     right_tables;  // sector +1
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       this.name = name;
@@ -188,6 +190,47 @@ package wac_tb_tests_pkg;
       for (int link = NumHome; link < NumLinks; link++)
         foreach (ev.words[link][i]) if (!ev.words[link][i][55]) return 0;
       return 1;
+    endfunction
+
+    // Sectors -1 and +1 run through the model with their own tables, which
+    // the run script writes below the table folder. A swapped or stale folder
+    // is caught by comparing their geometry with the detector model and each
+    // table 7 with the origins of the sector on that side.
+    function void load_neighbors();
+      string        dir;
+      string        reason;
+      wac_table_set home = env.tables[0];
+      left_tables  = new();
+      right_tables = new();
+      if (!$value$plusargs("TABLES=%s", dir)) dir = "build/tables";
+      if (!left_tables.load({dir, "/sector_m1"}, reason) ||
+          !right_tables.load({dir, "/sector_p1"}, reason)) begin
+        fail(reason);
+        return;
+      end
+
+      for (int index = 0; index < GeomWords; index++) begin
+        if (left_tables.words[TblGeom][index] != env.detector.geom_word(-1, index) ||
+            right_tables.words[TblGeom][index] != env.detector.geom_word(1, index)) begin
+          fail($sformatf("stimulus: neighbor geometry word %0d differs from the detector model",
+                         index));
+          return;
+        end
+      end
+
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        for (int module_id = 0; module_id < NumModules; module_id++) begin
+          int origin = home.phi_origin(layer, module_id);
+          if (home.neighbor_origin(0, layer, module_id) != left_tables.phi_origin(layer, module_id) ||
+              home.neighbor_origin(1, layer, module_id) != right_tables.phi_origin(layer, module_id) ||
+              left_tables.neighbor_origin(1, layer, module_id) != origin ||
+              right_tables.neighbor_origin(0, layer, module_id) != origin) begin
+            fail($sformatf("stimulus: neighbor origins of layer %0d module %0d disagree", layer,
+                           module_id));
+            return;
+          end
+        end
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1298,8 +1341,6 @@ package wac_tb_tests_pkg;
     int           reported_twice;
     int           reported_never;
     int           crossing_tracks;
-    wac_table_set left_tables;   // sector -1
-    wac_table_set right_tables;  // sector +1
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -1319,47 +1360,6 @@ package wac_tb_tests_pkg;
       for (int side = 0; side < 2; side++) begin
         left_tables.set_pt_limit(side, 0, 32'h3ffff);
         right_tables.set_pt_limit(side, 0, 32'h3ffff);
-      end
-    endfunction
-
-    // Sectors -1 and +1 run through the model with their own tables, which
-    // the run script writes below the table folder. A swapped or stale folder
-    // is caught by comparing their geometry with the detector model and each
-    // table 7 with the origins of the sector on that side.
-    function void load_neighbors();
-      string        dir;
-      string        reason;
-      wac_table_set home = env.tables[0];
-      left_tables  = new();
-      right_tables = new();
-      if (!$value$plusargs("TABLES=%s", dir)) dir = "build/tables";
-      if (!left_tables.load({dir, "/sector_m1"}, reason) ||
-          !right_tables.load({dir, "/sector_p1"}, reason)) begin
-        fail(reason);
-        return;
-      end
-
-      for (int index = 0; index < GeomWords; index++) begin
-        if (left_tables.words[TblGeom][index] != env.detector.geom_word(-1, index) ||
-            right_tables.words[TblGeom][index] != env.detector.geom_word(1, index)) begin
-          fail($sformatf("stimulus: neighbor geometry word %0d differs from the detector model",
-                         index));
-          return;
-        end
-      end
-
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int module_id = 0; module_id < NumModules; module_id++) begin
-          int origin = home.phi_origin(layer, module_id);
-          if (home.neighbor_origin(0, layer, module_id) != left_tables.phi_origin(layer, module_id) ||
-              home.neighbor_origin(1, layer, module_id) != right_tables.phi_origin(layer, module_id) ||
-              left_tables.neighbor_origin(1, layer, module_id) != origin ||
-              right_tables.neighbor_origin(0, layer, module_id) != origin) begin
-            fail($sformatf("stimulus: neighbor origins of layer %0d module %0d disagree", layer,
-                           module_id));
-            return;
-          end
-        end
       end
     endfunction
 
