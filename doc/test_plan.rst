@@ -63,6 +63,15 @@ Top-level tests
      - efficiency with all six layers hit and the fraction of events with
        ``seed_cut``, at a mean of 3, 8, 16 and 32 noise clusters per layer,
        2,000 tracks per level. It has no target
+   * - ``efficiency_boundary``, ``efficiency_boundary_busy``
+     - efficiency over 6,000 tracks above 3 GeV with all six layers hit and
+       crossings on both sides of an edge of the home sector (at least
+       99.5 %), and over 4,000 in the busy test. A track is found when this
+       sector's output or the model's run of the neighbor on its side holds a
+       track beat whose phi0, in the frame of the sector that reports it, is
+       within 400 phi units of the true phi0. A track found by both fails
+       the test. Both print the efficiency per edge, split by the side on
+       which layer 5 lies
    * - ``turn_on_measured``
      - the fraction found in each bin of ``turn_on.csv`` from 2 to 4 GeV,
        1,000 tracks per bin with all six layers and 1,000 with one layer
@@ -188,6 +197,14 @@ one track. An event with ``seed_cut``, ``cand_cut``, ``kept_cut`` or
 ``sel_cut`` fails the stimulus, because its result would then depend on the
 other tracks. z0 is Gaussian (50 mm) inside the luminous region, and
 cot(theta) is uniform inside the grid and the barrel.
+
+The boundary tests put one track across each edge in every event, drawn
+uniform in phi0 over the range that puts the edge between its lowest and
+highest crossing, and two interior tracks placed as above (three in the busy
+test, with a mean of eight noise clusters per layer). Two tracks across one
+edge could not keep the 1,500 units at every layer. Sectors -1 and +1 get
+their own noise, but nothing from sectors -2 and +2. In the quiet test a cut
+flag in the neighbor's run fails the stimulus too.
 
 The busy tests and the noise scan place five tracks per event the same way.
 At these occupancies the seed budget can end on noise anchors, so a cut flag

@@ -11,6 +11,7 @@
     wac_sent_event record;
     int            missing;  // layer left out, -1 for none
     int            group;    // pT bin and class of the turn-on, 0 otherwise
+    int            side;     // boundary crossed, -1 left, +1 right, 0 for none
     bit            counted;
   endclass
 
@@ -268,6 +269,221 @@
       check(efficiency >= min_efficiency,
             $sformatf("efficiency %0.3f%% (%0d of %0d tracks) below %0.1f%%", 100.0 * efficiency,
                       hits, total, 100.0 * min_efficiency));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // EFFICIENCY ACROSS SECTOR BOUNDARIES
+  // ==========================================================================
+  // Every event holds one track across each edge of the home sector, with
+  // crossings on both sides of it, and interior tracks and noise as in the
+  // other efficiency tests. Ownership can hand a crossing track to the
+  // neighbor on its side, so it is found when this sector's output or the
+  // model's run of that neighbor holds a track beat whose phi0, in the
+  // frame of the sector that reports it, lies within Phi0Window of the truth.
+  //
+  // Two tracks across one edge cannot keep Spacing at every layer, because
+  // each has a crossing within one layer gap of the edge, so there is one
+  // crossing track per side.
+  class wac_test_efficiency_boundary extends wac_test_efficiency_base;
+    localparam int  MaxShown = 20;
+    localparam real PtHigh = 100.0;
+
+    int  target_tracks = 6000;
+    int  interior_tracks = 2;
+    real min_efficiency = 0.995;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 0;
+      flat_curvature = 1;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      load_neighbors();
+    endfunction
+
+    // A helix whose layer crossings lie on both sides of one edge and in no
+    // third sector. phi0 is uniform over the range that puts the edge between
+    // the lowest and highest crossing.
+    function wac_eff_track place_crossing(wac_gen_event ev, int side);
+      wac_detector detector = env.detector;
+      real         boundary = real'((side < 0) ? HomeLo : HomeHi);
+      for (int tries = 0; tries < MaxTries; tries++) begin
+        real          pt_gev = draw_pt(PtThreshold, PtHigh);
+        int           charge = (detector.uniform() < 0.5) ? -1 : 1;
+        real          rho = -real'(charge) * 0.3 * FieldT / (2.0 * pt_gev);
+        real          x0_mm = BeamXMm + BeamSigmaXy * detector.gauss();
+        real          y0_mm = BeamYMm + BeamSigmaXy * detector.gauss();
+        real          lowest = 0.0;
+        real          highest = 0.0;
+        real          phi0_rad;
+        real          position[NumLayers+1];
+        bit [1:0]     sides = '0;  // crossings in the home sector, across the edge
+        bit           elsewhere = 0;
+        wac_eff_track track;
+
+        // bend of each layer at phi0 = 0
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          real phi, arc_mm, bend;
+          crossing(radius_mm(layer), x0_mm, y0_mm, 0.0, rho, phi, arc_mm);
+          bend = phi * PhiScale;
+          if (layer == 0 || bend < lowest) lowest = bend;
+          if (layer == 0 || bend > highest) highest = bend;
+        end
+        phi0_rad = (boundary - highest + (highest - lowest) * detector.uniform() -
+                    real'(PhiCentre)) / PhiScale;
+
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          real phi, arc_mm;
+          crossing(radius_mm(layer), x0_mm, y0_mm, phi0_rad, rho, phi, arc_mm);
+          position[layer] = real'(PhiCentre) + phi * PhiScale;
+          if (position[layer] >= real'(HomeLo) && position[layer] < real'(HomeHi)) sides[0] = 1;
+          else if ((position[layer] < real'(HomeLo)) == (side < 0)) sides[1] = 1;
+          else elsewhere = 1;
+        end
+        position[NumLayers] = real'(PhiCentre) + phi0_rad * PhiScale;
+        if (sides != 2'b11 || elsewhere || !clear_of_placed(position)) continue;
+        track = add_placed(ev, pt_gev, charge, phi0_rad, x0_mm, y0_mm, position, -1);
+        track.side = side;
+        return track;
+      end
+      return null;
+    endfunction
+
+    // all six layers hit, on both sides of the track's edge and nowhere else
+    virtual function bit qualifies(wac_eff_track track);
+      bit [1:0] sides = '0;
+      if (track.side == 0) return 0;
+      foreach (track.truth.has_hit[layer]) begin
+        int sector = track.truth.sector_of_hit[layer];
+        if (!track.truth.has_hit[layer] || (sector != 0 && sector != track.side)) return 0;
+        sides[sector!=0] = 1;
+      end
+      return sides == 2'b11;
+    endfunction
+
+    // a track beat of a sector's model run, phi0 taken in that sector's frame
+    function bit found_by(wac_result result, wac_eff_track track, int sector);
+      int expected = PhiCentre + int'((track.truth.phi0_rad - real'(sector) * SectorRad) *
+                                      PhiUnitsPerRad);
+      foreach (result.tracks[k]) begin
+        int phi0 = beat_phi0(result.tracks[k].beat);
+        if (phi0 - expected <= Phi0Window && expected - phi0 <= Phi0Window) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void show_crossing_miss(wac_eff_track track, wac_result result);
+      real   boundary = real'((track.side < 0) ? HomeLo : HomeHi);
+      string where = (track.side < 0) ? "left" : "right";
+      string offsets = "";
+      foreach (track.truth.phi_units[layer])
+        offsets = {offsets, $sformatf(" %0d", int'(track.truth.phi_units[layer] - boundary))};
+      show_miss(track);
+      $display("INFO %s: %s edge, crossings at%s from it, sector %0d has %0d tracks, flags 0x%06h",
+               name, where, offsets, track.side, result.tracks.size(), 22'(result.flags));
+    endfunction
+
+    function real percent(int found_tracks, int all_tracks);
+      return (all_tracks == 0) ? 0.0 : 100.0 * real'(found_tracks) / real'(all_tracks);
+    endfunction
+
+    virtual task body();
+      int  counted = 0;
+      int  total[2][2] = '{default: 0};  // [right side][layer 5 across the edge]
+      int  hits[2][2] = '{default: 0};
+      int  here[2] = '{default: 0};
+      int  there[2] = '{default: 0};
+      int  twice = 0;
+      int  neighbor_cuts = 0;
+      int  shown = 0;
+      int  all_hits = 0;
+      int  all_total = 0;
+      real efficiency;
+
+      if (failure != "") return;
+      setup();
+      while (counted < target_tracks) begin
+        wac_gen_event ev = blank_event(next_tag);
+        wac_eff_track event_tracks[$];
+        placed.delete();
+        for (int side = -1; side <= 1; side += 2) begin
+          wac_eff_track track = place_crossing(ev, side);
+          if (track != null) event_tracks.push_back(track);
+        end
+        for (int k = 0; k < interior_tracks; k++) begin
+          wac_eff_track track = place_track(ev, PtThreshold, PtHigh, -1);
+          if (track != null) event_tracks.push_back(track);
+        end
+        counted += send_tracks(ev, event_tracks);
+      end
+      run_events();
+
+      // FOUND HERE OR BY THE NEIGHBOR
+      foreach (tracks[i]) begin
+        wac_eff_track track = tracks[i];
+        wac_gen_event ev = track.record.ev;
+        wac_result    result;
+        int           right_side;
+        int           across;
+        bit           by_home;
+        bit           by_neighbor;
+        if (!track.counted) continue;
+        right_side = int'(track.side > 0);
+        across = int'(track.truth.sector_of_hit[NumLayers-1] != 0);
+        if (track.side < 0) result = env.probe(left_tables, ev.left_words);
+        else result = env.probe(right_tables, ev.right_words);
+        by_home = found(track);
+        by_neighbor = found_by(result, track, track.side);
+        neighbor_cuts += int'((22'(result.flags) & CutFlags) != 0);
+        total[right_side][across]++;
+        hits[right_side][across] += int'(by_home || by_neighbor);
+        here[right_side] += int'(by_home);
+        there[right_side] += int'(by_neighbor);
+        if (by_home && by_neighbor) begin
+          twice++;
+          $display("INFO %s: tag 0x%02h, track at phi0 %0.4f reported here and by sector %0d", name,
+                   ev.tag, track.truth.phi0_rad, track.side);
+        end
+        if (!by_home && !by_neighbor && shown < MaxShown) begin
+          show_crossing_miss(track, result);
+          shown++;
+        end
+      end
+
+      // FIGURES
+      for (int right_side = 0; right_side < 2; right_side++) begin
+        string where = right_side ? "right" : "left";
+        int    side_hits = hits[right_side][0] + hits[right_side][1];
+        int    side_total = total[right_side][0] + total[right_side][1];
+        all_hits += side_hits;
+        all_total += side_total;
+        $display("INFO %s: %s edge, efficiency %0.3f%% (%0d of %0d tracks), %0d found here, %0d by sector %0d",
+                 name, where, percent(side_hits, side_total), side_hits, side_total,
+                 here[right_side], there[right_side], right_side ? 1 : -1);
+        for (int across = 0; across < 2; across++) begin
+          string layer5 = across ? "across the edge" : "in this sector";
+          $display("INFO %s: %s edge, layer 5 %s, %0.3f%% (%0d of %0d tracks)", name, where, layer5,
+                   percent(hits[right_side][across], total[right_side][across]),
+                   hits[right_side][across], total[right_side][across]);
+        end
+      end
+      $display("INFO %s: %0d of %0d neighbor runs with seed_cut, cand_cut, kept_cut or sel_cut", name,
+               neighbor_cuts, all_total);
+      efficiency = real'(all_hits) / real'(all_total);
+      $display("INFO %s: efficiency %0.3f%% (%0d of %0d tracks, %0d events), target %0.1f%%", name,
+               100.0 * efficiency, all_hits, all_total, num_events, 100.0 * min_efficiency);
+      check(all_total >= target_tracks,
+            $sformatf("stimulus: %0d tracks, expected %0d", all_total, target_tracks));
+      if (!cuts_measured)
+        check(neighbor_cuts == 0,
+              $sformatf("stimulus: %0d neighbor runs with a cut flag", neighbor_cuts));
+      check(twice == 0, $sformatf("%0d tracks reported by this sector and its neighbor", twice));
+      check(efficiency >= min_efficiency,
+            $sformatf("efficiency %0.3f%% (%0d of %0d tracks) below %0.1f%%", 100.0 * efficiency,
+                      all_hits, all_total, 100.0 * min_efficiency));
     endtask
   endclass
 
@@ -537,6 +753,16 @@
         if (name == "efficiency_one_missing_busy") begin
           test.one_missing = 1;
           test.min_efficiency = 0.99;
+        end
+        return test;
+      end
+      "efficiency_boundary", "efficiency_boundary_busy": begin
+        wac_test_efficiency_boundary test = new(name, vif, seed);
+        if (name == "efficiency_boundary_busy") begin
+          test.noise_per_layer = 8.0;
+          test.interior_tracks = 3;
+          test.target_tracks = 4000;
+          test.cuts_measured = 1;
         end
         return test;
       end
