@@ -102,6 +102,8 @@ requirements.
 | the same, busier | 99.5 % over 10,000 tracks | 99.96 % (9,997 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
 | efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
 | the same, busier | 99 % over 10,000 tracks | 99.84 % (9,984 of 10,000) at five tracks and eight noise clusters, 99.88 % (1,664 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
+| efficiency across a sector edge, all layers hit, above 3 GeV | 99.5 % (the all-layers target) | 99.92 % (5,995 of 6,000), 99.90 % at the left edge and 99.93 % at the right, with one track across each edge, two interior tracks and three noise clusters per layer per event, counted when this sector or the model of the neighbor on its side reports it | `make test`, `efficiency_boundary` |
+| the same, busier | 99.5 % | 99.88 % (3,995 of 4,000), 99.90 % at the left edge and 99.85 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.05 % of events | `make test`, `efficiency_boundary_busy` |
 | efficiency over noise | no target | see the scan below | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
@@ -134,6 +136,19 @@ hit, about 2,000 tracks per point):
 | 8 | 100.00 % (2,001 of 2,001) | 1 of 405 |
 | 16 | 88.10 % (1,762 of 2,000) | 273 of 406 |
 | 32 | 33.70 % (674 of 2,000) | 405 of 405 |
+
+Across the sector edges, 10 of the 10,000 tracks of the two boundary tests
+are reported by neither sector. Seven are lost to the ownership rule. In
+each the true layer-5 hit lies in the sector on the right of the edge, and a
+noise cluster in layer 5 of the sector on the left overlaps the right
+sector's P0 road in phi but not in z. The rule counts it usable in z or not,
+so the right sector drops its P0 candidate, and the left sector's P2
+candidate reads the true hit and is dropped as well. Two are tracks at
+3.00 GeV whose fit falls below the lowest selector limit, as in
+`efficiency_all_layers`. The last took a noise hit in layer 1 in r-phi, and
+r-z then dropped the later hits and the candidate. A longer run of 10,000 and
+6,000 tracks lost 16, of which 13 to the ownership rule, with 99.94 % and
+99.83 %.
 
 A soak outside `make test` ran the randomized top-level tests on new seeds
 (7001 to 7021 and 9001 to 9021, some with `+EVENTS=200` or `+EVENTS=500`),
