@@ -319,7 +319,8 @@ Makefile (``PNR_FLOW_<unit>``):
   utilization, so it runs at 30 %.
 - ``wac_seed_cot`` runs at 25 % utilization, because at 45 % its attempt
   with the cut ports left 10,685 violations after the first pass of the
-  detailed router.
+  detailed router. At 25 % the first pass left 12,986, so the violations do
+  not come from the cell density.
 
 The figures below were measured by ``make pnr`` on two to four cores with
 other jobs running. The four sub-modules with cut ports were laid out from
@@ -412,14 +413,26 @@ fillers. Runtime is the sum of the flow's steps.
      - 725.8 / 36.9
      - 87 min
    * - ``wac_seed_gen``
-     - ``wac_seed_cot`` with the cut ports, first attempt on the default die,
-       stopped by hand in the second pass of detailed routing at 10.4 GB with
-       10,685 violations left by the first pass
+     - ``wac_seed_cot`` with the cut ports, first attempt on the default die
+       (45 %), stopped by hand in the second pass of detailed routing at
+       10.4 GB with 10,685 violations left by the first pass
      -
      - 0
      -
      -
      - 363.4 / not negative, after global routing
+     -
+     -
+   * - ``wac_seed_gen``
+     - ``wac_seed_cot`` with the cut ports, second attempt at 25 %
+       utilization (a core of 15,506 um2), stopped by hand at the start of
+       the second pass of detailed routing, after 61 min and 12.5 GB, with
+       12,986 violations left by the first pass
+     -
+     - 0
+     -
+     -
+     - 291.2 / 11.8, after global routing (366 mm of wire)
      -
      -
    * - ``wac_hit_store``

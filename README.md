@@ -191,14 +191,16 @@ made since the unit-by-unit runs began.
   into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
-- The layout of `wac_seed_cot` with its cut ports has no result. Its first
-  attempt, on the default die (a core 93 um square at 45 % utilization),
-  met setup and hold after global routing (332 mm of wire) and left 10,685
-  violations after the first pass of the detailed router. It was stopped in
-  the second pass at 10.4 GB, to leave memory for the r-phi stage and CI. The
-  Makefile now sets 25 % utilization for it, and that run has no result yet.
-  Before the cut, two attempts missed, the second in detailed routing at
-  12.1 GB.
+- The layout of `wac_seed_cot` misses after two attempts with its cut
+  ports, and neither ended. Both met setup and hold after global routing.
+  The first, on the default die at 45 % utilization (a core 93 um
+  square, 332 mm of wire), left 10,685 and was stopped in the second pass at
+  10.4 GB. The second, at 25 % (a core 15,506 um2, 366 mm of wire, WC setup
+  slack 291.2 ps and hold slack 11.8 ps), left 12,986 after 61 min at
+  12.5 GB and was stopped at the start of the second pass, to give the
+  memory to the r-phi stage and the gate-level builds. A lower density did
+  not help, and the cause of the violations has not been looked into.
+  Before the cut, two attempts missed as well.
 - The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
   result. Its first attempt, on the default die, repaired hold with
   13,652 buffers after clock-tree synthesis and met setup. Its detailed
