@@ -34,8 +34,8 @@ module wac_hit_layer
       3: wac_hit_layer_Layer_3 u_netlist (.*);
       4: wac_hit_layer_Layer_4 u_netlist (.*);
       5: wac_hit_layer_Layer_5 u_netlist (.*);
-      default: $error(
-          "no netlist of wac_hit_layer with Layer %0d", Layer
+      default: $fatal(
+          1, "no netlist of wac_hit_layer with Layer %0d", Layer
       );
     endcase
   end
