@@ -125,9 +125,20 @@ flop_models() {
 # for its parameters calls $fatal, which must stop the build. Inlining is
 # off, because its time grows faster than the netlist (3.3 s for 5,000 cells
 # and 19.3 s for 10,000).
+#
+# Without inlining every cell is a member of its module's class, and GCC takes
+# hours over a class with 168,083 members (wac_config_tables). GATE_CLANG names
+# a clang++ that compiles the model instead. Verilator was configured for GCC,
+# so its coroutine and precompiled header flags are replaced for clang.
 gate_top() {
   local dir="$work/top" problem seed design files models file replaced=("$top")
-  problem="$(missing verilator python3)"
+  local compiler=(-MAKEFLAGS OPT_FAST=-O1)
+  if [ -n "${GATE_CLANG:-}" ]; then
+    compiler+=(-MAKEFLAGS "CXX=$GATE_CLANG" -MAKEFLAGS "LINK=$GATE_CLANG"
+               -MAKEFLAGS CFG_CXXFLAGS_COROUTINES=-std=gnu++20
+               -MAKEFLAGS CFG_CXXFLAGS_PCH_I=-include-pch -MAKEFLAGS CFG_GCH_IF_CLANG=.gch)
+  fi
+  problem="$(missing verilator python3 ${GATE_CLANG:-})"
   [ -z "$problem" ] || { fail gate_top "$problem"; return; }
   seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
   [ -n "$seed" ] || { fail gate_top "$test_name is not in dv/tests/tests.list"; return; }
@@ -151,7 +162,7 @@ gate_top() {
   if ! measure gate_top "build" "$dir/build.log" \
       verilator --binary --timing --assert -j "$jobs" +define+WAC_GATE +define+WAC_CHECK_COUNTERS \
       --x-assign unique --x-initial unique --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style \
-      -Werror-USERFATAL -fno-inline -MAKEFLAGS OPT_FAST=-O1 --top-module wac_tb_top \
+      -Werror-USERFATAL -fno-inline "${compiler[@]}" --top-module wac_tb_top \
       -Mdir "$dir/obj" -o wac_tb "${design[@]}" "${files[@]}" "${models[@]}" "$cells/empty.v" \
       -f "$root/rtl/wac_macros.f" -f "$root/dv/tb/tb.f"; then
     fail gate_top "build, see $dir/build.log"
