@@ -21,7 +21,7 @@ TOP       := wac_top
 RTL_SRCS  := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-units test-top tables elab \
-        mutants mutants-ci synth synth-unit pnr gate coverage formal formal-long clean
+        mutants mutants-ci synth synth-unit synth-shell pnr gate coverage formal formal-long clean
 
 all: lint elab test
 
@@ -93,6 +93,25 @@ SYNTH_UNIT_WORK = $(BUILD)/flow_$(UNIT)$(subst $() ,,$(foreach word,$(PARAMS),_$
 synth-unit:
 	@test -n "$(UNIT)" || { echo "make synth-unit: UNIT must name a module" >&2; exit 1; }
 	DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS='$(PARAMS)' bash syn/run_flow.sh synth $(SYNTH_UNIT_WORK)
+
+# The logic of a module outside its units or parts, with those black-boxed
+# (make synth-shell UNIT=wac_rphi writes $(BUILD)/flow_wac_rphi_shell). The
+# netlist keeps each black box's parameters, so that the gate wrappers can
+# pick its part. The shell is flat, because the hierarchical flow stops on a
+# black box that has no area, and it has no synthesized slack, because
+# OpenROAD cannot read the black boxes' parameters.
+# A black box has the ports of its default parameters, and the flow cut the
+# neighbor edge formers' geometry down to the width of a home former. The
+# eight formers are therefore synthesized into the top-level shell.
+SYNTH_SHELL_wac_top       := wac_config wac_ingest wac_hit_store wac_seed_gen wac_rphi wac_rz \
+                             wac_dedupe wac_fit wac_select wac_out_sched
+SYNTH_SHELL_wac_hit_store := wac_hit_layer wac_hit_copy
+SYNTH_SHELL_wac_rphi      := wac_rphi_stage
+
+synth-shell:
+	@test -n "$(SYNTH_SHELL_$(UNIT))" || { echo "make synth-shell: no SYNTH_SHELL_$(UNIT)" >&2; exit 1; }
+	DESIGN_NAME=$(UNIT) SYNTH_BLACKBOXES='$(SYNTH_SHELL_$(UNIT))' SYNTH_HIERARCHICAL=0 \
+	  bash syn/run_flow.sh netlist $(BUILD)/flow_$(UNIT)_shell
 
 # Every unit is a flow run of its own in $(BUILD)/pnr_<unit>, with the same
 # configuration and constraints, and the report reads them all at the end

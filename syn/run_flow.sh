@@ -11,6 +11,14 @@ export WAC_ROOT="$root" TMPDIR=/tmp DESIGN_NAME="${DESIGN_NAME:-wac_top}"
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   NUM_CORES="${NUM_CORES:-4}")
 rm -f "$work/reports/asap7/$DESIGN_NAME/base/7_corners.rpt"
+
+# The Verilog reader of OpenROAD stops on the parameters of a black box, so
+# the stage netlist ends at the netlist of Yosys and reports its area alone.
+if [ "$stage" = netlist ]; then
+  "${flow[@]}" "$work/results/asap7/$DESIGN_NAME/base/1_2_yosys.v"
+  python3 "$root/syn/area_report.py" "$work" "$DESIGN_NAME"
+  exit
+fi
 "${flow[@]}" "$stage"
 
 if [ "$stage" = synth ]; then
