@@ -194,6 +194,11 @@ export GATE_EDGE_RIGHT ?= $(BUILD)/flow_wac_edge_former_right/results/asap7/wac_
 GATE_PARTS_wac_hit_store := wac_hit_copy:NumReads_4 wac_hit_copy:NumReads_8 \
                             $(foreach layer,0 1 2 3 4 5,wac_hit_layer:Layer_$(layer))
 GATE_PARTS_wac_rphi      := $(foreach layer,0 1 2 3 4 5,wac_rphi_stage:Layer_$(layer)_NumHyp_2)
+# The whole design is its top-level shell, the other units and the shells and
+# parts of the two large units (make gate GATE_UNITS=wac_top).
+GATE_PARTS_wac_top       := wac_top:shell $(filter-out wac_hit_store wac_rphi,$(SYNTH_SHELL_wac_top)) \
+                            wac_hit_store:shell $(GATE_PARTS_wac_hit_store) \
+                            wac_rphi:shell $(GATE_PARTS_wac_rphi)
 comma        := ,
 gate_part     = $(BUILD)/flow_$(subst :,_,$(1))/results/asap7/$(firstword $(subst :, ,$(1)))/base/1_2_yosys.v
 gate_parts    = $(1)=$(subst $() ,$(comma),$(foreach part,$(GATE_PARTS_$(1)),$(call gate_part,$(part))))

@@ -74,15 +74,23 @@ gate_files() {
 # sub-modules are the wrappers dv/gate/wac_gate_<module>.sv, which pick a part
 # netlist by their parameters. Each part is renamed after its flow folder with
 # the submodules it holds (wac_hit_copy in flow_wac_hit_copy_NumReads_4 becomes
-# wac_hit_copy_NumReads_4).
+# wac_hit_copy_NumReads_4). A netlist of make synth-unit without parameters
+# or of make synth-shell keeps its name and replaces that module's RTL, so
+# that the whole design can be given as its units, parts and shells.
 part_files() {
-  local dir="$1" file module name
+  local dir="$1" file module name shells=()
   files=()
   replaced=()
   for file in "${netlists[@]}"; do
     module="$(basename "$(dirname "$(dirname "$file")")")"
     name="$(echo "$file" | sed -nE 's|.*/flow_(\w+)/results/.*|\1|p')"
     [ -n "$name" ] || { problem="'$file' is not in a flow folder of make synth-unit"; return 1; }
+    if [ "$name" = "$module" ] || [ "$name" = "${module}_shell" ]; then
+      files+=("$file")
+      [ "$name" = "$module" ] || shells+=("$file")
+      replaced+=("$module")
+      continue
+    fi
     sed -E "s/\<$module\>/$name/g" "$file" > "$dir/$name.v"
     files+=("$dir/$name.v")
     [[ " ${replaced[*]} " == *" $module "* ]] && continue
@@ -91,6 +99,58 @@ part_files() {
     files+=("$root/dv/gate/wac_gate_${module#wac_}.sv")
     replaced+=("$module")
   done
+  for file in "${shells[@]}"; do
+    declared_parameters "$file" "$dir/$(basename "$(dirname "$(dirname "$file")")")_shell.v"
+  done
+}
+
+# The flow writes every parameter of a black box, its localparams included,
+# and Verilator and Icarus stop on an override that the module does not
+# declare. A shell is therefore read with the declared parameters alone,
+# taken from the wrapper or netlist that defines the module, or else its RTL.
+declared_parameters() {
+  local module source keep=() index
+  for module in $(grep -oP '^ +\K\w+(?= #\($)' "$1" | sort -u); do
+    source="$(grep -lE "^module $module\b" "${files[@]}" | head -n 1)"
+    source="${source:-$root/rtl/$module.sv}"
+    keep+=("$module:$(grep -oP '^ *parameter +(\w+ +)*\K\w+(?= *=)' "$source" | paste -sd,)")
+  done
+  awk -v keep="${keep[*]}" '
+    BEGIN {
+      count = split(keep, entries, " ")
+      for (i = 1; i <= count; i++) {
+        split(entries[i], parts, ":")
+        names = split(parts[2], list, ",")
+        for (j = 1; j <= names; j++) declared[parts[1] "." list[j]] = 1
+      }
+    }
+    /^ +[A-Za-z_][A-Za-z_0-9]* #\($/ { head = $0; module = $1; inside = 1; kept = 0; next }
+    inside && /^ +\./ {
+      name = $1
+      sub(/^\./, "", name)
+      sub(/\(.*/, "", name)
+      if ((module "." name) in declared) { sub(/,$/, ""); line[++kept] = $0 }
+      next
+    }
+    inside {
+      if (kept == 0) {
+        sub(/ #\($/, "", head)
+        sub(/^ *\) */, "    ")
+      }
+      print head
+      for (i = 1; i <= kept; i++) print line[i] (i < kept ? "," : "")
+      inside = 0
+    }
+    { print }' "$1" > "$2"
+  for index in "${!files[@]}"; do
+    [ "${files[$index]}" != "$1" ] || files[index]="$2"
+  done
+}
+
+# The modules that the netlists and wrappers instantiate and do not define.
+undefined_modules() {
+  comm -23 <(grep -ohP '^ +\Kwac_\w+(?= |$)' "${files[@]}" | sort -u) \
+    <(grep -ohP '^module \K\w+' "${files[@]}" | sort -u)
 }
 
 # Verilator updates the outputs of the platform's UDP flops before a
@@ -118,24 +178,27 @@ flop_models() {
 # GATE_TOP
 # ==========================================================================
 # The top-level testbench with the netlist in place of the RTL. WAC_GATE
-# leaves out everything that reaches into the DUT. Only the packages of rtl/
-# are read, and rtl/ is not an include folder, because Verilator would load
-# a missing module from the RTL file of that name. A unit's netlist replaces
-# that unit alone, and the other units stay RTL. A wrapper with no netlist
+# leaves out everything that reaches into the DUT. When the netlists hold the
+# whole design, only the packages of rtl/ are read, and rtl/ is not an
+# include folder, because Verilator would load a missing module from the RTL
+# file of that name. Otherwise the netlists replace the RTL of their own
+# modules alone, and the other units stay RTL. A wrapper with no netlist
 # for its parameters calls $fatal, which must stop the build. Inlining is
 # off, because its time grows faster than the netlist (3.3 s for 5,000 cells
 # and 19.3 s for 10,000).
 gate_top() {
-  local dir="$work/top" problem seed design files models file replaced=("$top")
+  local dir="$work/top" problem seed design files models file rtl replaced=("$top")
   problem="$(missing verilator python3)"
   [ -z "$problem" ] || { fail gate_top "$problem"; return; }
   seed="$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/tests.list")"
   [ -n "$seed" ] || { fail gate_top "$test_name is not in dv/tests/tests.list"; return; }
   mkdir -p "$dir"
   gate_files "$dir" && flop_models "$dir" || { fail gate_top "$problem"; return; }
-  if [ "$top" = wac_top ]; then
+  rtl="$(undefined_modules)"
+  if [ "$top" = wac_top ] && [ -z "$rtl" ]; then
     design=("$root/rtl/wac_pkg.sv" "$root/rtl/wac_rphi_pkg.sv" "$root/rtl/wac_fit_pkg.sv")
   else
+    [ -z "$rtl" ] || echo "INFO gate_top $label: RTL of" $rtl
     grep -vE "/($(IFS='|'; echo "${replaced[*]}")).sv\$" "$root/rtl/wac.f" > "$dir/rtl.f"
     design=(-f "$dir/rtl.f")
   fi
