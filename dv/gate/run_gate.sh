@@ -232,6 +232,40 @@ gate_top() {
   fi
 }
 
+# A wrapper for Icarus with the ports of its first part netlist, which picks
+# a part by the parameters in the part's name (Layer_0_NumHyp_2).
+flat_wrapper() {
+  local module part parts=() words condition declarations=() index first=""
+  module="$(grep -m1 -oP '^module \K\w+' "$1")"
+  for part in "${files[@]}"; do
+    [[ "$(basename "$part")" == "${module}_"*.v ]] && parts+=("$(basename "$part" .v)")
+  done
+  {
+    for part in "${parts[@]}"; do
+      IFS=_ read -ra words <<< "${part#"${module}"_}"
+      condition=""
+      for ((index = 0; index < ${#words[@]}; index += 2)); do
+        condition+="${condition:+ && }${words[index]} == ${words[index + 1]}"
+        [ -n "$first" ] || declarations+=("parameter ${words[index]} = ${words[index + 1]}")
+      done
+      if [ -z "$first" ]; then
+        first="$part"
+        awk -v part="$part" -v head="$module #($(IFS=,; echo "${declarations[*]}")) " '
+          $1 == "module" && index($2, part "(") == 1 { sub(part, head); print; inside = 1; next }
+          inside && /^ +(input|output) / { print }
+          inside && /^endmodule/ { exit }' "$(dirname "$2")/$part.v"
+      fi
+      echo "  if ($condition) begin : gen_$part"
+      echo "    $part u_netlist (.*);"
+      echo "  end else"
+    done
+    echo "  begin : gen_none"
+    echo "    initial \$fatal(1, \"no netlist of $module for its parameters\");"
+    echo "  end"
+    echo "endmodule"
+  } > "$2"
+}
+
 # ==========================================================================
 # GATE_RESET_X
 # ==========================================================================
@@ -259,10 +293,15 @@ gate_reset_x() {
     "$root/rtl/wac_pkg.sv" > "$dir/wac_pkg.sv"
 
   # Icarus cannot read wac_rphi_pkg.sv either, so a wrapper that imports it is
-  # left out, and the testbench instantiates those netlists under their new names.
+  # replaced by one with flat ports. For a unit alone, the testbench
+  # instantiates those netlists under their new names instead.
   for file in "${files[@]}"; do
-    [[ "$file" == "$root/dv/gate/"* ]] && grep -q '^ *import wac_rphi_pkg::' "$file" ||
+    if [[ "$file" == "$root/dv/gate/"* ]] && grep -q '^ *import wac_rphi_pkg::' "$file"; then
+      flat_wrapper "$file" "$dir/$(basename "$file" .sv).v"
+      read_files+=("$dir/$(basename "$file" .sv).v")
+    else
       read_files+=("$file")
+    fi
   done
 
   if ! measure gate_reset_x "build" "$dir/build.log" \
