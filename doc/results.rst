@@ -526,6 +526,13 @@ taken as the path of a netlist.
   would be empty before reset ends. With reset never asserted the check
   fails, as it should.
 
+Without inlining every cell becomes a member of its module's C++ class, and
+GCC's time grows much faster than the member count. The flop tables of
+``wac_config`` are one module of 164,915 cells, whose class GCC did not parse
+in 300 s, while clang++-14 parsed it in 5.2 s. ``GATE_CLANG`` names a clang++
+that compiles the model instead, with the coroutine and precompiled-header
+flags that Verilator was configured with for GCC replaced.
+
 Verilator updates the outputs of the platform's flip-flop primitives before
 an RTL flop or macro model on the same clock edge has sampled them. With
 those models ``wac_select`` failed, every track carrying the previous event's
@@ -590,13 +597,18 @@ the table-port cut.
    * - ``wac_seed_gen``
      - 194,382
      - 21:01, 1,815 MB
-     - no result. The Verilator front end took 26 min, and the C++ compile of
-       747 files at two jobs was still running when the result was recorded
+     - pass with ``GATE_CLANG=clang++-14``, 1,792 / 27.0 / 5,304. The first
+       attempt, with GCC at two jobs, was still compiling after 45 min
      - pass, 22.2 / 15.5 / 2,013
    * - ``wac_config``
      - 172,952 and 12 macros
      - 15:46, 728 MB
-     - no result. The build stopped in its C++ compile, and no log says why
+     - fail in ``make gate``. Both attempts with GCC were killed by the kernel
+       for memory in the C++ compile, the second after 3,587 s at 4,280 MB,
+       while GCC had spent 20 min on the precompiled header. The test passed,
+       183 s at 70 MB, on a model that the second attempt's Verilator output
+       gave when compiled by hand with clang++-14 (most files at -O0). Its
+       build through ``GATE_CLANG`` has not been run
      - pass, 82.0 / 14.1 / 1,703
    * - ``wac_rphi``, six stage netlists (``Layer`` 0 to 5, ``NumHyp`` 2)
      - 281,110 (46,339 to 47,604 each)
