@@ -619,8 +619,40 @@ the table-port cut.
    * - ``wac_hit_store``, eight part netlists (two read copies, six layers)
      - 342,495 and 136 macros
      - 0:54 to 1:03 per copy, 13:44 to 24:30 per layer, at most 395 MB
-     - not run, out of time
+     - no result. A build of the shell netlist around the eight parts was
+       stopped in the Verilator front end at 7.1 GB after 71 min
      - pass, 120.7 / 28.9 / 2,895
+
+``make synth-shell UNIT=wac_top`` (and ``wac_hit_store``, ``wac_rphi``)
+writes a shell netlist, the logic of a module outside its units or parts,
+with those black-boxed and their parameters kept. The eight edge formers and
+the reset synchronizer are in the top-level shell, because a black box takes
+the ports of its default parameters. ``make gate GATE_UNITS=wac_top`` then
+takes the whole design as its three shells, the other units and the parts
+(``GATE_PARTS_wac_top``), and reads only the packages of ``rtl/``. That set
+holds 25 netlists with 1,687,594 cells and 50 macros, about 2,027,000 cells
+and 170 macros once the repeated parts are counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shell
+     - Cells
+     - Synthesis
+     - ``gate_top`` with the rest in RTL (build s / run s / peak MB)
+   * - ``wac_top``
+     - 72,985
+     - 4:37, 392 MB
+     - pass, 477 / 12 / 2,389
+   * - ``wac_hit_store``
+     - 94,898
+     - 6:03, 393 MB
+     - no result (see ``wac_hit_store`` above)
+   * - ``wac_rphi``
+     - 368,260 and 12 macros
+     - 33:28, 2,240 MB
+     - fail, with its six stage netlists (about 650,000 cells) the Verilator
+       front end reached the 8 GB limit after 64 s
 
 The runs of the full netlist below were made before the Verilator build took
 the nonblocking flip-flop models, so they used the platform's models.

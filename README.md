@@ -81,8 +81,9 @@ with NumPy, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make mutants` | runs every row of the mutant table `dv/mutants.tsv` |
 | `make synth` | synthesis of the full design, the area per unit and macro, and the worst slack per unit |
 | `make synth-unit UNIT=wac_fit` | the same for one unit alone, with the same configuration and constraints |
+| `make synth-shell UNIT=wac_top` | the netlist of a module's own logic with its units or parts black-boxed (`wac_top`, `wac_hit_store`, `wac_rphi`) |
 | `make pnr` | place and route of every unit in a flow run of its own, with nets, router DRC and slack at WC and BC per unit (outside CI) |
-| `make gate` | gate-level simulation of the `make synth` netlist, or unit by unit of `make synth-unit` netlists (`GATE_UNITS`), one top-level test in Verilator and the reset check from X in Icarus (outside CI) |
+| `make gate` | gate-level simulation of the `make synth` netlist, unit by unit of `make synth-unit` netlists (`GATE_UNITS`), or of the whole design as shells, units and parts (`GATE_UNITS=wac_top`), one top-level test in Verilator and the reset check from X in Icarus (outside CI, `GATE_CLANG=clang++-14` for a netlist with a very large module) |
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants-ci`.
