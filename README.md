@@ -103,8 +103,8 @@ says so. The results note holds the longer measurements behind the rows.
 | fitted tracks per event | up to 32, one every two cycles | passes, every event on time and compared beat for beat with the model | `make test`, `tracks_32_on_time` |
 | last r-z output to S_FIT | not negative (the specification's) | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
 | efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.97 % (9,999 of 10,002) at four tracks and a mean of three noise clusters per layer per event | `make test`, `efficiency_all_layers` |
-| the same, busier | 99.5 % over 10,000 tracks | 99.96 % (9,997 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
-| efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
+| the same, busier | 99.5 % over 10,000 tracks | 99.93 % (9,994 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
+| efficiency, one layer missing | 99 % over 10,000 tracks | 99.94 % (9,994 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
 | the same, busier | 99 % over 10,000 tracks | 99.84 % (9,984 of 10,000) at five tracks and eight noise clusters, 99.88 % (1,664 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
 | efficiency across a sector edge, all layers hit, above 3 GeV | 99.5 % (the all-layers target) | 99.92 % (5,995 of 6,000), 99.90 % at the left edge and 99.93 % at the right, with one track across each edge, two interior tracks and three noise clusters per layer per event, counted when this sector or the model of the neighbor on its side reports it | `make test`, `efficiency_boundary` |
 | the same, busier | 99.5 % | 99.88 % (3,995 of 4,000), 99.90 % at the left edge and 99.85 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.05 % of events | `make test`, `efficiency_boundary_busy` |
@@ -121,13 +121,13 @@ says so. The results note holds the longer measurements behind the rows.
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
-| RTL against the reference model | bit-exact | 70 of 70 top-level tests pass, every beat and every counter compared | `make test` |
+| RTL against the reference model | bit-exact | 72 of 72 top-level tests pass, every beat and every counter compared | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
 | CI on two cores | half an hour (the requirements' aim) | 73 minutes (4,350 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while two layouts and gate-level builds held nearly all of the memory and the other six cores, of which 30 min in `make mutants-ci`. The run before the table-port cut, with less load beside it, took 43 minutes | `bash .ci/run` (`taskset -c 0,1`) |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,529 of 3,546) and 98.5 % of branches (852 of 865), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,529 of 3,547) and 98.3 % of branches (852 of 867), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in 5 minutes (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
 | unit testbenches | no target | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8 | `make test-units` |
