@@ -282,8 +282,8 @@ Makefile (``PNR_TOP_<unit>``, with ``PNR_PARAMS_<unit>`` for its parameters).
    * - ``wac_rphi``
      - not synthesized alone
      - ``wac_rphi_stage`` with ``Layer`` 2 and ``NumHyp`` 1, one of six layer
-       stages at one hypothesis of two. The attempt with the cut ports below
-       was at both hypotheses (46,005 cells before the table-port cut)
+       stages at one hypothesis of two. The first attempt with the cut ports
+       below was at both hypotheses (46,005 cells before the table-port cut)
    * - ``wac_config``
      - 172,952
      - ``wac_ram_1rw`` with ``Depth`` 176 and ``Width`` 192, the fit-constant
@@ -327,7 +327,16 @@ other jobs running. The four sub-modules with cut ports were laid out from
 the commit of their own cut, and the others before the table-port cut. In
 every case the RTL of the module laid out and of its packages is the same as
 after the table-port cut, except for the r-z step constants in ``wac_pkg``,
-which only ``wac_rz_step`` reads and which its own run had. The first attempt
+which only ``wac_rz_step`` reads and which its own run had. Later the r-z
+step constants became package functions and two unused package constants
+were removed, which no layout has seen. The second attempt of
+``wac_rphi_stage`` was laid out from the commit that set one hypothesis. Its
+detailed router was stopped twice, once by hand in its second pass and once
+by the kernel for memory in its fourth pass with 464 violations left, and
+each time the flow was restarted from the global route. The third start
+routed clean in eight passes (7,823, 1,036 and 573 violations after the
+first three). Its runtime counts every step once, with the detailed route
+of that start. The first attempt
 of ``wac_dedupe`` routed clean but missed hold at BC by 5.9 ps (WC
 160.1 / 37.3 ps, BC 845.1 / -5.9 ps). Its second attempt resumed from that
 placement with the margin, and ``syn/pnr_report.py`` could not read its
@@ -455,6 +464,17 @@ fillers. Runtime is the sum of the flow's steps.
      - no setup violation after clock-tree synthesis
      -
      -
+   * - ``wac_rphi``
+     - ``wac_rphi_stage`` at one hypothesis with the cut ports, second
+       attempt, on the default die. Hold repair after clock-tree synthesis
+       inserted 4,790 buffers
+     - 32,841
+     - 0
+     - 33,186 (0 unrouted)
+     - 0
+     - 213.7 / 46.4
+     - 799.1 / 16.6
+     - 81 min
    * - ``wac_config``
      - ``wac_ram_1rw``
      - 1,473

@@ -114,7 +114,7 @@ says so. The results note holds the longer measurements behind the rows.
 | area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the ownership reach of neighbor reads, the shared cot(theta) lane pick and the table-port cut (see the results note, Area and timing) | `make synth` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store` and `wac_config`. The sub-modules of `wac_seed_gen` and `wac_rphi` have no result with their cut ports (see the results note, Place and route) | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store`, `wac_rphi` (one stage at one hypothesis) and `wac_config`. `wac_seed_cot`, the sub-module of `wac_seed_gen`, misses after two attempts with 12,986 and 10,685 router violations left by the first pass (see Known issues and the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz` or `wac_fit` in place of its RTL. `wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store` have no pass (see the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit, nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
@@ -202,16 +202,12 @@ made since the unit-by-unit runs began.
   memory to the r-phi stage and the gate-level builds. A lower density did
   not help, and the cause of the violations has not been looked into.
   Before the cut, two attempts missed as well.
-- The layout of `wac_rphi_stage` at two hypotheses with its cut ports has no
-  result. Its first attempt, on the default die, repaired hold with
-  13,652 buffers after clock-tree synthesis and met setup. Its detailed
-  router left 14,603 violations after its first pass. At 60 % of its second
-  pass, at 16.9 GB with 10,824 violations, it was stopped by hand, because
-  it left no memory for the gate-level builds and could not end before the
-  result was recorded. The Makefile now lays the stage out at one hypothesis,
-  and that run has no result yet. Before the cut, at one hypothesis, the first
-  attempt stopped in clock-tree synthesis at the buffer limit and the second
-  was stopped unfinished.
+- `wac_rphi_stage` is laid out at one hypothesis, because at two its
+  detailed router passed 16.9 GB in its second pass with 10,824 violations
+  and was stopped, on this machine of 24 GB. The stage at one hypothesis
+  routes clean, but its inputs need 4,790 hold buffers after clock-tree
+  synthesis, because the 5 % minimum input delay counts from the ideal
+  clock. In the full design these inputs come from flops on the same tree.
 - The home edge former reads the geometry row of its link's layer, whatever
   layer a word gives. The ingest drops a home word whose layer differs from
   its link, so this cannot be seen at the ports, but a home edge former alone
