@@ -206,8 +206,8 @@ made since the unit-by-unit runs began.
   detailed router passed 16.9 GB in its second pass with 10,824 violations
   and was stopped, on this machine of 24 GB. The stage at one hypothesis
   routes clean, but its inputs need 4,790 hold buffers after clock-tree
-  synthesis, because the 5 % minimum input delay counts from the ideal
-  clock. In the full design these inputs come from flops on the same tree.
+  synthesis. How many the stage needs inside the full design, where its
+  inputs come from flops on the same clock tree, has not been measured.
 - The home edge former reads the geometry row of its link's layer, whatever
   layer a word gives. The ingest drops a home word whose layer differs from
   its link, so this cannot be seen at the ports, but a home edge former alone
