@@ -634,7 +634,9 @@ the table-port cut.
      - 281,110 (46,339 to 47,604 each)
      - 4:13 to 4:44 each, 396 MB
      - fail, the build was killed by the kernel after 2,624 s at 5,519 MB, when
-       two layouts held the rest of the memory
+       two layouts held the rest of the memory. A second build, with
+       ``GATE_CLANG=clang++-14``, was stopped after 55 min in the Verilator
+       front end at 5.8 GB to make room for the whole-design attempt
      - pass, 30.2 / 31.5 / 3,035
    * - ``wac_hit_store``, eight part netlists (two read copies, six layers)
      - 342,495 and 136 macros
@@ -674,8 +676,10 @@ and 170 macros once the repeated parts are counted.
      - fail, with its six stage netlists (about 650,000 cells) the Verilator
        front end reached the 8 GB limit after 64 s
 
-The runs of the full netlist below were made before the Verilator build took
-the nonblocking flip-flop models, so they used the platform's models.
+The first three runs of the full netlist below were made before the
+Verilator build took the nonblocking flip-flop models, so they used the
+platform's models. The last takes the whole design as shells, units and parts,
+and ran with ``.ci/run`` on two other cores.
 
 .. list-table::
    :header-rows: 1
@@ -708,6 +712,13 @@ the nonblocking flip-flop models, so they used the platform's models.
      - 478
      -
      - 18,414
+   * - shells, units and parts (``GATE_UNITS=wac_top``)
+     - 1,687,594 and 50 macros in 25 netlists
+     - ``gate_top`` with ``GATE_MEMORY_GB=20`` and ``GATE_CLANG=clang++-14``
+     - fail, out of memory in the Verilator front end (``std::bad_alloc``)
+     - 163
+     -
+     - 20,409
 
 The ``wac_top`` netlist is that of the ``make synth`` run in Area and timing,
 which took about 3.5 h to write it with other jobs running.
@@ -749,9 +760,8 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row. In ``.ci/run`` on a clean clone
-pinned to two cores, with layouts running beside it, it took 1,797 s and
-gave the table below. Its top-level group built once and ran its tests in
-632 s, and the proof of row 44 took 526 s.
+pinned to two cores, with a layout and gate-level builds beside it, it took
+1,491 s and gave the table below, and the proof of row 44 took 432 s.
 
 .. list-table::
    :header-rows: 1

@@ -90,7 +90,9 @@ CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
 
 ## Results
 
-Every figure was measured by the make target in the last column. Targets
+Every figure was measured by the make target in the last column. The figures
+of `make test`, `make coverage`, `make formal` and `make mutants-ci` are from
+the `.ci/run` of the released tree. Targets
 are the requirements' figures, and a row whose limit is the specification's
 says so. The results note holds the longer measurements behind the rows.
 
@@ -115,7 +117,7 @@ says so. The results note holds the longer measurements behind the rows.
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store`, `wac_rphi` (one stage at one hypothesis) and `wac_config`. `wac_seed_cot`, the sub-module of `wac_seed_gen`, misses after two attempts with 12,986 and 10,685 router violations left by the first pass (see Known issues and the results note, Place and route) | `make pnr` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the full netlist, whose Verilator build reaches the 8 GB limit after 64 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz` or `wac_fit` in place of its RTL. `wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store` have no pass (see the results note, Gate-level simulation) | `make gate`, `gate_top` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, and with that of `wac_config` only on a model compiled by hand. `wac_rphi` fails (out of memory), and `wac_hit_store` has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit, nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
@@ -124,7 +126,7 @@ says so. The results note holds the longer measurements behind the rows.
 | RTL against the reference model | bit-exact | 72 of 72 top-level tests pass, every beat and every counter compared | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
-| CI on two cores | half an hour (the requirements' aim) | 73 minutes (4,350 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while two layouts and gate-level builds held nearly all of the memory and the other six cores, of which 30 min in `make mutants-ci`. The run before the table-port cut, with less load beside it, took 43 minutes | `bash .ci/run` (`taskset -c 0,1`) |
+| CI on two cores | half an hour (the requirements' aim) | 56 minutes (3,332 s) for `.ci/run` on a clean clone pinned to two cores, with an empty HOME, while a layout and gate-level builds held most of the memory and the other six cores, of which 25 min in `make mutants-ci`. Before the table-port cut, with less load beside it, it took 43 minutes | `bash .ci/run` (`taskset -c 6,7`) |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.5 % of lines (3,529 of 3,547) and 98.3 % of branches (852 of 867), every unit at 95.1 % or more; 44 of 45 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
@@ -135,13 +137,12 @@ says so. The results note holds the longer measurements behind the rows.
 
 ## Known issues
 
-The design is not release 1.0 yet, although the `ID` register already reads
-0x5741_0100 (version 1.0). What stands in the way is the layout of the
-seed generator's cot(theta) test and of the r-phi stage with their cut
-ports, which have no result, the top-level gate-level test of
-`wac_seed_gen`, `wac_config`, `wac_rphi` and `wac_hit_store`, and one
-attempt of that test on the netlist of the full design, which has not been
-made since the unit-by-unit runs began.
+This is release 1.0, and the `ID` register reads 0x5741_0100. Every feature
+is built and passes its tests, and no data corruption or hang is known. The
+release misses these targets, each after at least two attempts, as listed
+below: the layout of `wac_seed_cot`, the gate-level top-level test and reset
+check on the whole design, and CI within half an hour. `make synth` has not
+run on the released RTL, and `bank_tables` has no verdict.
 
 - Across the sector edges, 10 of the 10,000 tracks of the two boundary
   tests are reported by neither sector. Seven are lost to the ownership
@@ -231,13 +232,24 @@ made since the unit-by-unit runs began.
   library. The BC corner still uses the FF tables for these cells
   (`report_dcalc` on an XNOR2 cell of `wac_select` gives 31 ps at BC and
   72 ps at WC).
-- Neither step of `make gate` passes on the netlist of the full design
-  (2,102,398 cells) after two attempts, both made before `make gate` could
-  run unit by unit. Both builds stopped at the 8 GB memory limit, Verilator
-  after 64 s and Icarus after 78 s, and Icarus also ran out of memory at
-  18 GB after 478 s. Run unit by unit, the reset check passes on all eleven
-  units and the top-level test on seven (see the results note, Gate-level
-  simulation).
+- Neither step of `make gate` passes on the whole design. On the
+  `make synth` netlist (2,102,398 cells), before `make gate` could run unit
+  by unit, both builds stopped at the 8 GB memory limit, Verilator after 64 s
+  and Icarus after 78 s, and Icarus also ran out of memory at 18 GB after
+  478 s. On the design as shells, units and parts (`GATE_UNITS=wac_top`,
+  about 2,027,000 cells once the repeated parts are counted) the Verilator
+  build ran out of memory at 20 GB after 163 s, with CI running on two other
+  cores. Unit by unit, the reset check passes on all eleven units and the
+  top-level test on eight in `make gate`. The `wac_config` model passed only
+  after a build that GCC could not finish was completed by hand with
+  clang++-14, and its build through `GATE_CLANG` has not been run. The
+  `wac_rphi` build ran out of memory at 5.5 GB beside two layouts and was
+  stopped after 55 min in the Verilator front end at 5.8 GB to make room for
+  the whole-design attempt. `wac_hit_store` has no result, because its build
+  was stopped in the Verilator front end at 7.1 GB after 71 min.
+- `make synth` has not run since the ownership reach of neighbor reads, the
+  shared cot(theta) lane pick, the table-port cut and the r-z step
+  functions, so the area and clock rows are of the RTL before them.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
