@@ -446,8 +446,9 @@ PSLVERR, and writes to them are ignored with PSLVERR.
    * - 0x000
      - ``ID``
      - RO
-     - 0x5741_0100. Bits 31:16 are the block code 0x5741, bits 15:8 the
-       major version (1) and bits 7:0 the minor version (0)
+     - 0x5741_0101. Bits 31:16 are the block code 0x5741, bits 15:8 the
+       major version (1), bits 7:4 the minor version (0) and bits 3:0 the
+       patch (1), so the version reads 1.0.1
    * - 0x004
      - ``CTRL``
      - RW

@@ -11,11 +11,13 @@
 #define WAC_REG_COUNT0    0x100u
 #define WAC_REG_COUNT(n)  (WAC_REG_COUNT0 + 4u * (unsigned)(n))
 
-#define WAC_ID_VALUE      0x57410100u
+#define WAC_ID_VALUE      0x57410101u
 #define WAC_ID_CODE_MASK  0xFFFF0000u  /* 0x5741 */
 #define WAC_ID_MAJOR_MASK 0x0000FF00u  /* 1 */
 #define WAC_ID_MAJOR_SHIFT 8u
-#define WAC_ID_MINOR_MASK 0x000000FFu  /* 0 */
+#define WAC_ID_MINOR_MASK 0x000000F0u  /* 0 */
+#define WAC_ID_MINOR_SHIFT 4u
+#define WAC_ID_PATCH_MASK 0x0000000Fu  /* 1 */
 
 /* CTRL */
 #define WAC_CTRL_ENABLE   0x00000001u
