@@ -45,8 +45,10 @@ Top-level tests
        ``tready_low_across_next_slot``
      - the lost-event rules at the output
    * - ``lowest_pt_crosses_neighbor``, ``no_track_in_two_sectors``
-     - ownership across sectors, checked against the neighbor sectors run
-       through the reference model
+     - ownership across sectors. A track reported by more than one sector
+       fails. This sector's reports are taken from the output and matched to
+       the truth by phi0, charge, cot(theta) and z0, and the neighbor sectors
+       run through the reference model
    * - ``efficiency_smoke``
      - efficiency for a few hundred single tracks above 3 GeV
    * - ``efficiency_all_layers``, ``efficiency_one_missing``
@@ -119,13 +121,24 @@ Top-level tests
    * - ``no_track_in_two_sectors_overlap``
      - the randomized run of ``no_track_in_two_sectors`` on the seed on which
        a P2 candidate takes a right-neighbor layer-5 hit below home_hi while
-       its window ends below home_hi. It counts double reports from the
-       model's run of this sector, so against the chip it relies on the
-       scoreboard
+       its window ends below home_hi. Like ``no_track_in_two_sectors``, it
+       counts this sector's reports from the output
    * - ``no_track_in_two_sectors_overlap_left``
      - a track whose layer-5 windows start at or above home_lo and still
        overlap the left neighbor's last layer-5 strip is reported once, by
        the left sector, and by this sector when that strip is absent
+   * - ``ownership_z_incompatible_left``
+     - a track whose hits lie in the sector right of an edge, and a cluster
+       on the left sector's last layer-5 strip that overlaps every layer-5
+       window of the right sector in phi and misses it in z. The cluster
+       counts for neither ownership condition, so the right sector reports
+       the track and the left one does not. The events put this sector on
+       either side of the edge in turn, with layer-5 windows across the edge
+       and inside the right sector
+   * - ``ownership_z_compatible_left``
+     - the same with the cluster on the track's z segment, where the left
+       sector makes the track with it. The right sector's P0 drops the track
+       with ``xsec_drop`` and the left sector reports it, exactly once
    * - ``z_noise_missing_layer``, ``z_noise_first_in_phi``
      - a noise hit that fits a road in phi and not in z, in a layer the track
        misses and ahead of the true hit in address order; the track is

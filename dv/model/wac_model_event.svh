@@ -434,7 +434,6 @@ class wac_event_proc;
   // ==========================================================================
   function void make_road(wac_seed seed, wac_hyp entry, wac_road road);
     for (int layer = 0; layer < NumLayers; layer++) begin
-      int usable = 0;
       bit first_lane = 1'b1;
 
       road.read[layer] = 1'b0;
@@ -481,11 +480,11 @@ class wac_event_proc;
         if (!(hit.lead <= road.win_hi[layer] && hit.trail >= road.win_lo[layer])) continue;
         road.overlap[layer].push_back(addr);
         if (!(hit.z_hi >= road.zwin_lo[layer] && hit.z_lo <= road.zwin_hi[layer])) continue;
-        usable++;
-        if (usable == 1) road.hit_a[layer] = addr;
-        if (usable == 2) road.hit_b[layer] = addr;
+        road.usable[layer].push_back(addr);
+        if (road.usable[layer].size() == 1) road.hit_a[layer] = addr;
+        if (road.usable[layer].size() == 2) road.hit_b[layer] = addr;
       end
-      if (usable > 2) begin
+      if (road.usable[layer].size() > 2) begin
         road.third[layer] = 1'b1;
         flags[FlagThirdHit] = 1'b1;
         count(CntThirdHit);
@@ -701,11 +700,11 @@ class wac_event_proc;
     return read_from(cand, side);
   endfunction
 
-  // Every layer-5 hit read for the seed that overlaps in phi counts, usable in
-  // z or not.
+  // Only usable layer-5 reads count. A neighbor hit that overlaps in phi but
+  // misses the z window neither reaches that side nor fits there.
   function bit read_from(wac_cand cand, src_e side);
-    foreach (cand.road.overlap[5][i])
-      if (store[5][cand.road.overlap[5][i]].src == side) return 1'b1;
+    foreach (cand.road.usable[5][i])
+      if (store[5][cand.road.usable[5][i]].src == side) return 1'b1;
     return 1'b0;
   endfunction
 

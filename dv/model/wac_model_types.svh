@@ -179,6 +179,7 @@ class wac_road;
   int hit_b[NumLayers];
   bit third[NumLayers];
   int overlap[NumLayers][$];  // read hits that overlap in phi, usable in z or not
+  int usable[NumLayers][$];  // read hits that overlap in phi and meet the z window
 endclass
 
 class wac_hyp;

@@ -18,6 +18,7 @@ package wac_tb_tests_pkg;
   localparam int  FlagBitLateWord = 14;
   localparam int  FlagBitTrunc0   = 16;
 
+  localparam bit [31:0] IdValue = 32'h5741_0101;  // block 0x5741, version 1.0.1
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
 
@@ -412,7 +413,7 @@ package wac_tb_tests_pkg;
     virtual task body();
       bit [31:0] value;
       env.read(RegId, value);
-      check(value == BlockId, $sformatf("ID reads 0x%08h", value));
+      check(value == IdValue, $sformatf("ID reads 0x%08h", value));
       env.read(12'h0fc, value, 1);
       check(value == 0, "unmapped address does not read zero");
       setup(1);
@@ -1241,7 +1242,7 @@ package wac_tb_tests_pkg;
       check(id_read.done && id_read.cycle == env.out_of_reset,
             $sformatf("APB access waiting at release completed in cycle %0d, out of reset in %0d",
                       id_read.cycle, env.out_of_reset));
-      check(id_read.rdata == BlockId && !id_read.slverr, "ID read after reset wrong");
+      check(id_read.rdata == IdValue && !id_read.slverr, "ID read after reset wrong");
       check(first_word.shares[0].first_cycle == env.out_of_reset,
             "link word waiting at release not taken in the first cycle");
       while (!env.links_idle()) env.tick();
@@ -1332,15 +1333,22 @@ package wac_tb_tests_pkg;
   // ==========================================================================
   // SECTOR BOUNDARIES
   // ==========================================================================
-  // A physical track is named by its truth entry. A reported track belongs to
-  // it when at least four of its hits are the truth clusters, compared by
-  // sector, layer, module and strip, because a merged pair reports the
-  // earlier of its two words.
+  // A physical track is named by its truth entry. A track of a neighbor's
+  // model run belongs to it when at least four of its hits are the truth
+  // clusters, compared by sector, layer, module and strip, because a merged
+  // pair reports the earlier of its two words. A beat of this sector's output
+  // belongs to it when its fitted values match the truth.
   class wac_test_sectors extends wac_test;
-    bit           crossing;      // one lowest-pT track per event crossing a boundary
+    localparam int  Phi0Window = 400;  // phi units between truth and fitted phi0
+    localparam real CotWindow = 0.1;
+    localparam real Z0WindowMm = 48.0;
+
+    bit           crossing;       // one lowest-pT track per event crossing a boundary
     int           reported_twice;
     int           reported_never;
     int           crossing_tracks;
+    int           reported_here;  // truth tracks matched by an output beat
+    int           unmatched;      // truth tracks in the model run of this sector and in no output beat
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -1385,6 +1393,27 @@ package wac_tb_tests_pkg;
           same++;
       end
       return same >= 4;
+    endfunction
+
+    // Track beats of this sector's output that match a truth track in phi0,
+    // charge, cot(theta) and z0. A beat carries no hit words, so the fitted
+    // values stand in for them.
+    function int output_reports(wac_rx_event rx_event, wac_truth truth);
+      int phi0 = PhiCentre + int'(truth.phi0_rad * PhiUnitsPerRad);
+      int count = 0;
+      if (rx_event == null) return 0;
+      foreach (rx_event.beats[k]) begin
+        bit [127:0] beat = rx_event.beats[k];
+        real        cot = beat_cot(beat) / 65536.0;
+        real        z0 = beat_z0(beat) / 64.0;
+        if (!is_track(beat)) continue;
+        if (beat_phi0(beat) - phi0 > Phi0Window || phi0 - beat_phi0(beat) > Phi0Window) continue;
+        if ((beat_rho(beat) < 0) != (truth.charge > 0)) continue;
+        if (cot - truth.cot_theta > CotWindow || truth.cot_theta - cot > CotWindow) continue;
+        if (z0 - truth.z0_mm > Z0WindowMm || truth.z0_mm - z0 > Z0WindowMm) continue;
+        count++;
+      end
+      return count;
     endfunction
 
     function wac_event_words words_of(bit [63:0] words[8][$]);
@@ -1461,13 +1490,21 @@ package wac_tb_tests_pkg;
                                 ev.tag));
         end
 
+        // this sector from the output, the neighbors from their model runs
         foreach (ev.truth[t]) begin
-          int sectors = 0;
+          bit here = output_reports(rx_event, ev.truth[t]) > 0;
+          int sectors = int'(here);
+          reported_here += int'(here);
           for (int side = 0; side < 3; side++) begin
             bit seen = 0;
             foreach (result[side].tracks[k])
               if (is_truth(result[side].tracks[k], side - 1, ev.truth[t])) seen = 1;
-            sectors += int'(seen);
+            if (side != 1) sectors += int'(seen);
+            else if (seen && !here) begin
+              unmatched++;
+              $display("INFO %s: tag 0x%02h: truth track %0d (pT %0.2f) is in the model run of this sector and matches no output beat",
+                       name, ev.tag, t, ev.truth[t].pt_gev);
+            end
           end
           if (sectors > 1) begin
             reported_twice++;
@@ -1486,6 +1523,8 @@ package wac_tb_tests_pkg;
       end
       $display("INFO %s: %0d tracks reported by two sectors, %0d crossing tracks lost of %0d", name,
                reported_twice, reported_never, crossing_tracks);
+      $display("INFO %s: %0d truth tracks matched by an output beat, %0d in the model run of this sector and in no output beat",
+               name, reported_here, unmatched);
     endtask
   endclass
 
@@ -2815,7 +2854,7 @@ package wac_tb_tests_pkg;
       check(id_read.done && id_read.cycle == env.out_of_reset,
             $sformatf("APB access waiting at release completed in cycle %0d, out of reset in %0d",
                       id_read.cycle, env.out_of_reset));
-      check(id_read.rdata == BlockId && !id_read.slverr, "ID read in the first cycle out of reset wrong");
+      check(id_read.rdata == IdValue && !id_read.slverr, "ID read in the first cycle out of reset wrong");
       foreach (first_word.shares[link])
         check(first_word.shares[link].first_cycle == env.out_of_reset,
               $sformatf("link %0d word waiting at release taken in cycle %0d, out of reset in %0d",
@@ -2890,6 +2929,25 @@ package wac_tb_tests_pkg;
       if (mx[k] + s < win_lo) win_lo = mx[k] + s;
       if (mn[k] + s > win_hi) win_hi = mn[k] + s;
     end
+  endfunction
+
+  // z window of one read layer at r-phi entry, 0 when the seed has no
+  // cot(theta) point and is not offered
+  function automatic bit z_window(wac_table_set set, int inner, int anchor, int z_lo[6],
+                                  int z_hi[6], int layer, output int zwin_lo, output int zwin_hi);
+    int       base, mx[8], mn[8];
+    bit [7:0] live;
+    bit [5:0] kept;
+    zwin_lo = 1 << 20;
+    zwin_hi = -(1 << 20);
+    if (!set.rz_lanes(inner, anchor, 6'h0, z_lo, z_hi, base, mx, mn, live, kept)) return 0;
+    for (int k = 0; k < NumLanes; k++) begin
+      int r = set.rz(layer, base + k);
+      if (!live[k]) continue;
+      if (mx[k] + r < zwin_lo) zwin_lo = mx[k] + r;
+      if (mn[k] + r > zwin_hi) zwin_hi = mn[k] + r;
+    end
+    return 1;
   endfunction
 
   // lanes left live once one more hit is taken
@@ -3406,6 +3464,204 @@ package wac_tb_tests_pkg;
     endtask
   endclass
 
+  // A track with all its hits in the sector right of an edge, its layer-5
+  // crossing just inside that sector, and one cluster on the last layer-5
+  // strip of the sector left of the edge. The cluster overlaps the layer-5
+  // window of every seed of the right sector in phi. Events alternate
+  // between windows that cross the edge and windows that stay inside, and
+  // between the edge at home_lo, where this sector is the right one, and the
+  // edge at home_hi, where it is the left one. The other sector of the edge
+  // runs through the model.
+  //
+  // With z_fits clear the cluster lies in the opposite z segment, misses
+  // every z window and gives the left sector no seed. So the right sector
+  // neither reaches the left one through it nor sees a fitting hit there,
+  // and must keep the track. With z_fits set the cluster is on the track's
+  // z segment and the left sector makes the track with it, so the right
+  // sector's P0 yields and the left sector reports the track.
+  class wac_test_ownership_z extends wac_test_boundary_layer5;
+    bit z_fits;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 8;
+      max_tries = 4000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      min_events = num_events;
+    endfunction
+
+    // The spec's rules on the stimulus, in each sector's own frame.
+    function bit edge_fits(wac_gen_event ev, bit home_right, bit window_inside, output string placement);
+      wac_table_set right_set = home_right ? env.tables[active_bank] : right_tables;
+      wac_table_set left_set = home_right ? left_tables : env.tables[active_bank];
+      bit [63:0]    right_words[NumLinks][$];
+      bit [63:0]    left_words[NumLinks][$];
+      int           home_lo = right_set.param_field(ParHomeLo, 15, 0);
+      int           lead[6], trail[6], z_lo[6], z_hi[6];
+      int           x_lead[6], x_trail[6], x_lo[6], x_hi[6];
+      int           base, mx[8], mn[8];
+      bit [5:0]     kept;
+      bit [7:0]     live;
+      bit           seeded = 0;
+      if (home_right) begin
+        right_words = ev.words;
+        left_words  = ev.left_words;
+      end else begin
+        right_words = ev.right_words;
+        left_words  = ev.words;
+      end
+      placement = "";
+
+      // right sector: every offered seed's layer-5 window placed and
+      // overlapping the cluster in phi, in z only with z_fits
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (!link_points(right_set, right_words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi))
+          return 0;
+      if (!link_points(right_set, right_words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi))
+        return 0;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int win_lo, win_hi, zwin_lo, zwin_hi;
+        int inner = inner_of(pair);
+        int anchor = anchor_of(pair);
+        if (!seed_lanes(right_set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor], base,
+                        mx, mn, live) || live == '0)
+          continue;
+        if (!z_window(right_set, inner, anchor, z_lo, z_hi, 5, zwin_lo, zwin_hi)) continue;
+        seeded |= (pair == 0);
+        road_window(right_set, base, mx, mn, live, 5, win_lo, win_hi);
+        if ((win_lo >= home_lo) != window_inside || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+        if ((x_hi[5] >= zwin_lo && x_lo[5] <= zwin_hi) != z_fits) return 0;
+        placement = {placement, $sformatf(" P%0d window %0d to %0d z %0d to %0d,", pair,
+                                          win_lo - home_lo, win_hi - home_lo, zwin_lo, zwin_hi)};
+      end
+      if (!seeded || track_lanes(right_set, lead, trail, 6'h3f, base) == '0) return 0;
+      if (!right_set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) || kept != 6'h3f)
+        return 0;
+      placement = $sformatf("%s cluster %0d to %0d z %0d to %0d (phi from home_lo)", placement,
+                            x_lead[5] - home_lo, x_trail[5] - home_lo, x_lo[5], x_hi[5]);
+
+      // left sector: the cluster and the track's hits 0 to 4 make the track
+      // with z_fits, and no seed of P0 or P1 without it
+      if (!link_points(left_set, left_words[5], 5, 6'h20, lead, trail, z_lo, z_hi)) return 0;
+      if (!link_points(left_set, left_words[LinkRight], LinkRight, 6'h1f, lead, trail, z_lo, z_hi))
+        return 0;
+      if (!z_fits) begin
+        for (int inner = 0; inner < 2; inner++)
+          if (left_set.rz_lanes(inner, 5, 6'h0, z_lo, z_hi, base, mx, mn, live, kept)) return 0;
+        return 1;
+      end
+      if (track_lanes(left_set, lead, trail, 6'h3f, base) == '0) return 0;
+      return left_set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) && kept == 6'h3f;
+    endfunction
+
+    function wac_gen_event ownership_event(bit [7:0] tag, bit home_right, bit window_inside, output real pt,
+                                           output string placement);
+      int boundary = home_right ? HomeLo : HomeHi;
+      int sector = home_right ? 0 : 1;
+      for (int tries = 0; tries < max_tries; tries++) begin
+        wac_gen_event ev = blank_event(tag);
+        int  offset = window_inside ? int'($urandom_range(180, 80)) : int'($urandom_range(40, 2));
+        int  charge = $urandom_range(1) ? 1 : -1;
+        real phi5 = real'(boundary + offset - PhiCentre) / PhiScale;
+        real rho;
+        int  zseg;
+        bit  ok = 1;
+        pt = 4.0 + $urandom_range(1600) / 100.0;
+        rho = -real'(charge) * 0.3 * FieldT / (2.0 * pt);
+        env.detector.add_track(ev, pt, charge, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
+                               (draw(100) - 50) * 1.0, (draw(100) - 50) / 100.0);
+        for (int layer = 0; layer < NumLayers; layer++)
+          if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != sector) ok = 0;
+        if (!ok) continue;
+        zseg = $rtoi($floor((ev.truth[0].z_mm[5] - real'(ZOriginMm)) / real'(SegLenMm)));
+        if (!z_fits) zseg = (zseg + NumZSegs / 2) % NumZSegs;
+        env.detector.add_cluster(ev, sector - 1, 5, modules_of(5) - 1, 0, Strips - 1, 0, zseg);
+        env.detector.finish_event(ev);
+        if (edge_fits(ev, home_right, window_inside, placement)) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      bit home_right_of[int];  // by tag
+      int reports[2][3] = '{default: 0};  // [home right][left, this sector, right]
+      int twice = 0;
+      if (failure != "") return;
+      setup();
+      for (int i = 0; i < num_events; i++) begin
+        bit           home_right = (i % 2 == 0);
+        bit           window_inside = (i % 4 >= 2);
+        string        where = home_right ? "left" : "right";
+        string        windows = window_inside ? "inside the right sector" : "across the edge";
+        real          pt;
+        string        placement;
+        wac_gen_event ev = ownership_event(next_tag, home_right, window_inside, pt, placement);
+        if (ev == null) begin
+          fail($sformatf("stimulus: no track at the %s edge with the cluster placed as the test needs",
+                         where));
+          return;
+        end
+        $display("INFO %s: tag 0x%02h pT %0.2f q %0d, %s edge, layer-5 windows %s:%s", name, ev.tag,
+                 pt, ev.truth[0].charge, where, windows, placement);
+        home_right_of[ev.tag] = home_right;
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+
+      for (int i = 1; i < env.sent.size(); i++) begin
+        wac_gen_event ev = env.sent[i].ev;
+        wac_rx_event  rx_event = header_of(env.sent[i]);
+        wac_result    left = env.probe(left_tables, ev.left_words);
+        wac_result    right = env.probe(right_tables, ev.right_words);
+        bit           home_right = home_right_of[ev.tag];
+        int           home = track_count(rx_event);
+        int           from_left = 0;
+        int           from_right = 0;
+        int           sectors;
+        bit           owner_here = (home_right != z_fits);
+        bit           dropped_flag;
+        string        where = home_right ? "left" : "right";
+        foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
+        foreach (right.tracks[k]) if (is_truth(right.tracks[k], 1, ev.truth[0])) from_right++;
+        reports[home_right][0] += from_left;
+        reports[home_right][1] += home;
+        reports[home_right][2] += from_right;
+        sectors = int'(home > 0) + int'(from_left > 0) + int'(from_right > 0);
+        $display("INFO %s: tag 0x%02h (%s edge) reported %0d times here, %0d on the left, %0d on the right",
+                 name, ev.tag, where, home, from_left, from_right);
+        if (sectors > 1) begin
+          twice++;
+          fail($sformatf("tag 0x%02h: track reported by %0d sectors", ev.tag, sectors));
+        end
+        check(home + from_left + from_right == 1,
+              $sformatf("tag 0x%02h: track reported %0d times over three sectors", ev.tag,
+                        home + from_left + from_right));
+
+        // owner and xsec_drop of the right sector of the edge
+        if (owner_here) check(home == 1, $sformatf("tag 0x%02h: this sector does not keep the track", ev.tag));
+        else if (home_right) check(from_left == 1,
+                                   $sformatf("tag 0x%02h: the left sector does not keep the track", ev.tag));
+        else check(from_right == 1, $sformatf("tag 0x%02h: the right sector does not keep the track", ev.tag));
+        dropped_flag = home_right ? (rx_event != null && rx_event.flags()[FlagBitXsecDrop]) :
+                                    right.flags[FlagXsecDrop];
+        check(dropped_flag == z_fits,
+              $sformatf("tag 0x%02h: xsec_drop %0b in the right sector of the edge, expected %0b",
+                        ev.tag, dropped_flag, z_fits));
+      end
+      for (int home_right = 1; home_right >= 0; home_right--) begin
+        string where = home_right ? "left" : "right";
+        $display("INFO %s: %s edge, %0d tracks, %0d reports on the left, %0d here, %0d on the right",
+                 name, where, num_events / 2, reports[home_right][0], reports[home_right][1],
+                 reports[home_right][2]);
+      end
+      $display("INFO %s: %0d events, %0d tracks reported by two sectors", name, num_events, twice);
+    endtask
+  endclass
+
   `include "wac_tb_tests_entry.svh"
   `include "wac_tb_tests_mutants.svh"
   `include "wac_tb_tests_stress.svh"
@@ -3574,6 +3830,11 @@ package wac_tb_tests_pkg;
       end
       "no_track_in_two_sectors_overlap_left": begin
         wac_test_overlap_left test = new(name, vif, seed);
+        return test;
+      end
+      "ownership_z_incompatible_left", "ownership_z_compatible_left": begin
+        wac_test_ownership_z test = new(name, vif, seed);
+        test.z_fits = (name == "ownership_z_compatible_left");
         return test;
       end
       default: begin
