@@ -1348,7 +1348,7 @@ package wac_tb_tests_pkg;
     int           reported_never;
     int           crossing_tracks;
     int           reported_here;  // truth tracks matched by an output beat
-    int           unmatched;      // truth tracks in the model run of this sector and in no output beat
+    int           unmatched;      // truth tracks of this sector's model run in no output beat
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -3494,7 +3494,8 @@ package wac_tb_tests_pkg;
     endfunction
 
     // The spec's rules on the stimulus, in each sector's own frame.
-    function bit edge_fits(wac_gen_event ev, bit home_right, bit window_inside, output string placement);
+    function bit edge_fits(wac_gen_event ev, bit home_right, bit window_inside,
+                           output string placement);
       wac_table_set right_set = home_right ? env.tables[active_bank] : right_tables;
       wac_table_set left_set = home_right ? left_tables : env.tables[active_bank];
       bit [63:0]    right_words[NumLinks][$];
@@ -3518,21 +3519,24 @@ package wac_tb_tests_pkg;
       // right sector: every offered seed's layer-5 window placed and
       // overlapping the cluster in phi, in z only with z_fits
       for (int layer = 0; layer < NumLayers; layer++)
-        if (!link_points(right_set, right_words[layer], layer, 6'h1 << layer, lead, trail, z_lo, z_hi))
+        if (!link_points(right_set, right_words[layer], layer, 6'h1 << layer, lead, trail, z_lo,
+                         z_hi))
           return 0;
-      if (!link_points(right_set, right_words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo, x_hi))
+      if (!link_points(right_set, right_words[LinkLeft], LinkLeft, 6'h20, x_lead, x_trail, x_lo,
+                       x_hi))
         return 0;
       for (int pair = 0; pair < NumPairs; pair++) begin
         int win_lo, win_hi, zwin_lo, zwin_hi;
         int inner = inner_of(pair);
         int anchor = anchor_of(pair);
-        if (!seed_lanes(right_set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor], base,
-                        mx, mn, live) || live == '0)
+        if (!seed_lanes(right_set, pair, lead[inner], trail[inner], lead[anchor], trail[anchor],
+                        base, mx, mn, live) || live == '0)
           continue;
         if (!z_window(right_set, inner, anchor, z_lo, z_hi, 5, zwin_lo, zwin_hi)) continue;
         seeded |= (pair == 0);
         road_window(right_set, base, mx, mn, live, 5, win_lo, win_hi);
-        if ((win_lo >= home_lo) != window_inside || x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
+        if ((win_lo >= home_lo) != window_inside) return 0;
+        if (x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
         if ((x_hi[5] >= zwin_lo && x_lo[5] <= zwin_hi) != z_fits) return 0;
         placement = {placement, $sformatf(" P%0d window %0d to %0d z %0d to %0d,", pair,
                                           win_lo - home_lo, win_hi - home_lo, zwin_lo, zwin_hi)};
@@ -3557,8 +3561,8 @@ package wac_tb_tests_pkg;
       return left_set.rz_lanes(0, 5, 6'h3f, z_lo, z_hi, base, mx, mn, live, kept) && kept == 6'h3f;
     endfunction
 
-    function wac_gen_event ownership_event(bit [7:0] tag, bit home_right, bit window_inside, output real pt,
-                                           output string placement);
+    function wac_gen_event ownership_event(bit [7:0] tag, bit home_right, bit window_inside,
+                                           output real pt, output string placement);
       int boundary = home_right ? HomeLo : HomeHi;
       int sector = home_right ? 0 : 1;
       for (int tries = 0; tries < max_tries; tries++) begin
@@ -3642,10 +3646,14 @@ package wac_tb_tests_pkg;
                         home + from_left + from_right));
 
         // owner and xsec_drop of the right sector of the edge
-        if (owner_here) check(home == 1, $sformatf("tag 0x%02h: this sector does not keep the track", ev.tag));
-        else if (home_right) check(from_left == 1,
-                                   $sformatf("tag 0x%02h: the left sector does not keep the track", ev.tag));
-        else check(from_right == 1, $sformatf("tag 0x%02h: the right sector does not keep the track", ev.tag));
+        if (owner_here)
+          check(home == 1, $sformatf("tag 0x%02h: this sector does not keep the track", ev.tag));
+        else if (home_right)
+          check(from_left == 1,
+                $sformatf("tag 0x%02h: the left sector does not keep the track", ev.tag));
+        else
+          check(from_right == 1,
+                $sformatf("tag 0x%02h: the right sector does not keep the track", ev.tag));
         dropped_flag = home_right ? (rx_event != null && rx_event.flags()[FlagBitXsecDrop]) :
                                     right.flags[FlagXsecDrop];
         check(dropped_flag == z_fits,
