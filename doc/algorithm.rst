@@ -239,7 +239,7 @@ seeds are spent. For every layer L that is read, the z window is
 in 17-bit signed mm, with no wrap, and a read hit meets it when
 h.z_hi >= zwin_lo[L] and h.z_lo <= zwin_hi[L]. A hit that overlaps in phi
 but not in z is not usable: it takes neither a hypothesis slot nor the third
-hit count, and the ownership rule below does not count it. The
+hit count, but it still counts as read for the ownership rule below. The
 layer-5 read that P0 and P1 make for the ownership rule gets its z window
 too, and its third usable hit counts like any other.
 
@@ -310,11 +310,10 @@ Ownership across sectors
 A track belongs to the sector of its anchor hit, and two sectors must never
 report the same track. Every candidate is checked against each neighbor X
 that it reaches in layer 5. It reaches the left neighbor when
-win_lo[5] < home_lo, or when one of the usable layer-5 hits read for the
-seed (up to eight, overlapping its window in phi and meeting its z window)
-came from the left neighbor. It reaches the right neighbor in the same way,
-with win_hi[5] >= home_hi or such a hit from the right neighbor. A neighbor
-hit that overlaps in phi but not in z counts for neither condition below. The modules of
+win_lo[5] < home_lo, or when one of the layer-5 hits read for the seed (up
+to eight) that overlap its window in phi came from the left neighbor, usable
+in z or not. It reaches the right neighbor in the same way, with
+win_hi[5] >= home_hi or such a hit from the right neighbor. The modules of
 two sectors overlap at their boundary, so a neighbor's layer-5 hit can lie
 inside home_lo to home_hi, and a window that stays inside can still hold a
 hit that the neighbor reports as its own. For P0 and P1 candidates, whose
@@ -325,8 +324,8 @@ this rule.
 Neighbor X can report the track when both of these hold:
 
 - X has a layer-5 hit that fits: X's layer-5 list in this event was cut, or
-  one of the usable layer-5 hits read for the seed (up to eight) came from
-  X;
+  one of the layer-5 hits read for the seed (up to eight) that overlap
+  its window in phi came from X, usable in z or not;
 - X can have received the track's inner hits: the candidate's layer-0 hit or
   its layer-1 hit came from X, or is a home hit among the eight nearest X's
   boundary (address below 16 for the left neighbor, address at or above

@@ -457,8 +457,8 @@ module wac_rphi_entry
 
   // Neighbor sources and third hits come straight from the layer selects,
   // which register them in the same cycle. The modules of two sectors overlap
-  // at the boundary, so a usable layer-5 read of a neighbor's hit reaches
-  // that neighbor even when the window stays inside the home range.
+  // at the boundary, so an overlapping layer-5 read of a neighbor's hit
+  // reaches that neighbor even when the window stays inside the home range.
   always_comb begin
     info_o             = info_q;
     info_o.nbr_left    = from_left[5];

@@ -95,7 +95,7 @@ package wac_rphi_pkg;
     logic                 cut_right;
     logic                 reach_left;   // layer 5 reaches that neighbor (window or read)
     logic                 reach_right;
-    logic                 nbr_left;     // a usable layer-5 hit came from that side
+    logic                 nbr_left;     // an overlapping layer-5 hit came from that side
     logic                 nbr_right;
     logic [NumLayers-1:0] third_hit;
     logic                 no_cot;       // no live cot(theta) lane

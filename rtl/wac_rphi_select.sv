@@ -46,6 +46,8 @@ module wac_rphi_select
   end
 
   // FIRST TWO USABLE IN ADDRESS ORDER
+  // A hit that overlaps in phi still marks its side for the ownership rule
+  // when it misses the z window.
   road_hit_t [NumRoadHits-1:0] hit_d;
   logic                        third_d;
   logic                        from_left_d;
@@ -71,6 +73,8 @@ module wac_rphi_select
           hit_d[found].src   = road_i.hits[read].src;
         end
         found++;
+      end
+      if (overlap[read]) begin
         from_left_d |= (road_i.hits[read].src == SrcLeft);
         from_right_d |= (road_i.hits[read].src == SrcRight);
       end
@@ -99,6 +103,5 @@ module wac_rphi_select
   `WAC_ASSERT_NEVER(SelectThirdWithoutTwo, third_o && !hit_o[1].valid)
   `WAC_ASSERT(SelectFirstUsable, hit_d[0].valid |-> meets_z(zwin_i, hit_d[0].z_lo, hit_d[0].z_hi))
   `WAC_ASSERT(SelectSecondUsable, hit_d[1].valid |-> meets_z(zwin_i, hit_d[1].z_lo, hit_d[1].z_hi))
-  `WAC_ASSERT(SelectSideUsable, (from_left_d || from_right_d) |-> (|usable))
 
 endmodule

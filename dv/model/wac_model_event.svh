@@ -700,11 +700,11 @@ class wac_event_proc;
     return read_from(cand, side);
   endfunction
 
-  // Only usable layer-5 reads count. A neighbor hit that overlaps in phi but
-  // misses the z window neither reaches that side nor fits there.
+  // Every layer-5 hit read for the seed that overlaps in phi counts, usable in
+  // z or not.
   function bit read_from(wac_cand cand, src_e side);
-    foreach (cand.road.usable[5][i])
-      if (store[5][cand.road.usable[5][i]].src == side) return 1'b1;
+    foreach (cand.road.overlap[5][i])
+      if (store[5][cand.road.overlap[5][i]].src == side) return 1'b1;
     return 1'b0;
   endfunction
 

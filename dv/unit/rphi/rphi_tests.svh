@@ -654,34 +654,28 @@ endtask
 
 // Tracks whose layer-5 road crosses a home bound, and tracks whose road stays
 // inside but reads a neighbor's layer-5 hit that lies inside the home range.
-// A neighbor hit that misses the z window neither reaches nor fits, so only a
-// cut list can still drop those candidates. P0 is disabled in bank 0, so that
-// only the ownership rule applies to the P2 seeds there, and P0 seeds run in
-// bank 1.
+// P0 is disabled in bank 0, so that only the ownership rule applies to the P2
+// seeds there, and P0 seeds run in bank 1.
 task automatic test_ownership();
-  owner_case_t cases [25] = '{
+  owner_case_t cases [21] = '{
     '{PairP2, 0, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
     '{PairP2, 0, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
     '{PairP2, 0, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
     '{PairP2, 0, 0, 0, 0, 1, 0, 0, "left layer-5 hit read, inner hits near the bound"},
-    '{PairP2, 0, 0, 0, 0, 1, 1, 1, "left layer-5 hit read outside the z window"},
+    '{PairP2, 0, 0, 0, 0, 1, 1, 0, "left layer-5 hit read outside the z window"},
     '{PairP2, 1, 0, 1, 0, 0, 0, 0, "right list cut, inner hits near the bound"},
     '{PairP2, 1, 0, 1, 1, 0, 0, 1, "right list cut, inner hits beyond the eight nearest"},
     '{PairP0, 0, 0, 0, 0, 0, 0, 1, "P0, left list complete, no left hit"},
     '{PairP0, 0, 0, 0, 0, 1, 0, 0, "P0, left layer-5 hit read"},
-    '{PairP0, 0, 0, 0, 0, 1, 1, 1, "P0, left layer-5 hit read outside the z window"},
-    '{PairP0, 0, 0, 1, 0, 1, 1, 0, "P0, left list cut, left hit read outside the z window"},
+    '{PairP0, 0, 0, 0, 0, 1, 1, 0, "P0, left layer-5 hit read outside the z window"},
     '{PairP2, 1, 1, 0, 0, 1, 0, 0, "window inside, right hit taken, inner hits near the bound"},
     '{PairP2, 1, 1, 0, 1, 1, 0, 1, "window inside, right hit taken, inner hits beyond the eight nearest"},
     '{PairP2, 0, 1, 0, 0, 1, 0, 0, "window inside, left hit taken, inner hits near the bound"},
     '{PairP2, 0, 1, 0, 1, 1, 0, 1, "window inside, left hit taken, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 1, 0, 0, 1, 1, 1, "window inside, left hit read outside the z window"},
-    '{PairP2, 1, 1, 0, 0, 1, 1, 1, "window inside, right hit read outside the z window"},
+    '{PairP2, 0, 1, 0, 0, 1, 1, 0, "window inside, left hit read outside the z window"},
     '{PairP0, 0, 1, 0, 0, 1, 0, 0, "P0, window inside, left hit read, inner hits near the bound"},
-    '{PairP0, 0, 1, 0, 0, 1, 1, 1, "P0, window inside, left hit read outside the z window"},
     '{PairP0, 0, 1, 0, 1, 1, 0, 1, "P0, window inside, left hit read, inner hits beyond the eight nearest"},
     '{PairP1, 0, 1, 0, 0, 1, 0, 0, "P1, window inside, left hit read, inner hits near the bound"},
-    '{PairP1, 0, 1, 0, 0, 1, 1, 1, "P1, window inside, left hit read outside the z window"},
     '{PairP0, 1, 1, 0, 0, 1, 0, 1, "P0, window inside, right hit read, inner hits near the bound"},
     '{PairP1, 1, 1, 0, 0, 1, 0, 1, "P1, window inside, right hit read, inner hits near the bound"},
     '{PairP0, 1, 1, 0, 1, 1, 0, 1, "P0, window inside, right hit read, inner hits beyond the eight nearest"}
