@@ -122,7 +122,7 @@ says so. The results note holds the longer measurements behind the rows.
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,004 to 5,289 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
-| no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` | `make test` |
+| no track reported twice | within a sector and across sectors | no duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left`, `boundary_layer5_both_sides`, `ownership_z_compatible_left` and `ownership_z_incompatible_left` | `make test` |
 | RTL against the reference model | bit-exact | 72 of 72 top-level tests pass, every beat and every counter compared | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
@@ -151,18 +151,21 @@ run on the released RTL, and `bank_tables` has no verdict.
   the right sector's P0 road in phi but not in z. The rule counts such a
   cluster whether it fits in z or not, so the right sector drops its P0
   candidate, and the left sector's P2 candidate reads the true hit and is
-  dropped as well. Both set `xsec_drop`. Counting the neighbor's layer-5 hit
-  only when it fits in z would keep these tracks, but it has not been shown
-  that this creates no double report. Two more are tracks at 3.00 GeV whose
+  dropped as well. Both set `xsec_drop`. `ownership_z_incompatible_left`
+  builds this case at both edges and fails for it (a known failure).
+  Counting the neighbor's layer-5 hit only when it fits in z was built and
+  kept these tracks, but in `efficiency_boundary_busy` it let two tracks of
+  4,000 be reported by both sectors. In each, a P2 candidate's layer-4
+  anchor was a noise hit two z segments from the true one, so its layer-5 z
+  window missed the true hit across the edge. The rule was therefore left
+  as it was. A test of the neighbor's hit against the candidate's inner hit
+  and the luminous window, which is what the neighbor's own P0 seed must
+  pass, might keep the tracks without the double reports, and it has not
+  been built. Two more are tracks at 3.00 GeV whose
   fit falls below the lowest selector limit, as in `efficiency_all_layers`,
   and the last took a noise hit in layer 1 in r-phi, after which r-z dropped
   the candidate. A longer run of 10,000 and 6,000 tracks lost 16, of which 13
   to the ownership rule, with 99.94 % and 99.83 %.
-- `no_track_in_two_sectors` and `no_track_in_two_sectors_overlap` count
-  double reports from the model's run of this sector, not from the block's
-  output, so against the block they rely on the scoreboard's beat
-  comparison. Before the ownership fix the seed 7007 failed only
-  there. `no_track_in_two_sectors_overlap_left` counts from the output.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
