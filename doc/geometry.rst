@@ -94,8 +94,9 @@ layer's count are zero.
 
 Here m is the module, (x_b, y_b) the beam-spot centre and phi_c = k w - w/2 +
 (m + 1/2) w/n the module centre in global phi. ``--sector k`` writes the
-geometry table of sector k for the neighbor sectors' models. The other
-tables do not depend on the sector.
+geometry table of sector k for the neighbor sectors' models, and the disk
+tables 8 and 9 in the same way. The other tables do not depend on the
+sector.
 
 A converted edge differs from the physical strip edge, corrected at the
 module centre, by at most 3.3 phi units (layer 2, from the pitch rounding
@@ -290,6 +291,12 @@ values below.
      - pt_limit of positive tracks, 104858, 62915, 39322, 26214 (3, 5, 8 and 12 GeV)
    * - 28 to 31
      - the same limits for negative tracks
+   * - 32 to 36
+     - disk tolerance 122 on every disk (see Endcap disks)
+   * - 37 to 41
+     - largest disk hit width 294 on every disk
+   * - 42 to 47
+     - zero
 
 The seed window of pair p is the largest \|D[p][c]\| over the grid. A
 compatible inner hit has A.lead - D <= I.trail and I.lead <= A.trail - D for
@@ -308,7 +315,9 @@ Analytic turn-on
 obtained by integrating the minmax function over curvature as in section II
 of "Trigger Processor Algorithm for a Tracking Detector in a Solenoidal
 Magnetic Field", together with the check that the tolerance covers the grid
-spacing. The script exits with an error when that check fails.
+spacing and the disk checks of the next section. The script exits with an
+error when the grid check, the disk tolerance check or the coverage check
+fails. ``--checks`` prints the checks without the turn-on.
 
 We integrate over phi0 as well as pT. Each pT bin of 0.5 GeV from 1 to 20 GeV gets
 4096 tracks per charge, with pT and phi0 stratified across the bin and the
@@ -357,3 +366,383 @@ The turn-on lies just below 3 GeV because the tolerance is rounded up.
 Without the extra 8 units the integration still loses a few tracks in 10^5
 (``all_six`` 0.99997 between 3.5 and 4.0 GeV) to the table rounding, so we
 keep them.
+
+Endcap disks
+------------
+
+Each end has five disks beyond the barrel. In one sector a disk has eight
+modules, equal phi wedges that tile the sector as layer 5 does, and every
+module spans the whole radial range of the disk. The strips are radial, so
+the phi pitch does not change with r, and a disk crossing fires strips by
+the barrel rule with n = 8. The r segments of every disk lie on one grid of
+boundaries, and both rows of a module fire the same r segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - disks
+     - D0 to D4 at \|z\| = 1100, 1340, 1650, 2100, 2700 mm, both ends alike
+   * - r boundaries
+     - r_b = 224 + 32 b mm, b = 0 to 28
+   * - r segments
+     - 28 of 32 mm in every module (b_origin = 0), segment floor((r - 224) / 32)
+   * - modules per disk per sector
+     - 8, equal phi wedges from r_0 to r_28
+   * - strips per row
+     - 1024, radial, pitch w / (1024 * 8) as on layer 5
+   * - rows
+     - 2, row 1 staggered by half a pitch
+   * - E grid
+     - E_t = 0.80 + 2.70 t / 31, t = 0 to 31, half step h = 2.70 / 62
+   * - families
+     - Fk is L0 to Lk and then D0 to D(4 - k), with disk Dj in slot 5 - j
+   * - barrel half length
+     - 1024 mm
+   * - disk acceptance
+     - \|cot\| up to 3.4, z0 in [-150, 150] mm
+
+A track at the + end has cot = +E_t in lane t, and one at the - end has
+cot = -E_t. Everything below is written for the + end, and the - end is its
+mirror image (z and z0 change sign). A track from z0 reaches the disk at z_d
+after a transverse path s = (z_d - z0) / cot, at radius
+r = sin(rho s) / rho, and crosses layer L at z = z0 + cot asin(r_L rho) /
+rho. The tables use the straight track (rho = 0), and the checks below use
+both rho = 0 and rho_max.
+
+Disk tables
+~~~~~~~~~~~
+
+One entry of table 8 serves both ends of a disk. All 40 entries are used.
+
+.. code-block:: text
+
+   pitch      = round(2^24 p_d),  p_d = w / 8192          (804)
+   row_offset = round(2^15 p_d)                           (2)
+   b_origin   = 0
+   phi_origin = round(0x8000 + 2^16 (m w/8 - w/2 - asin((y_b cos phi_c - x_b sin phi_c) / 672))) mod 2^16
+
+Here phi_c = k w - w/2 + (m + 1/2) w/8 is the module centre of sector k, and
+the beam-spot correction is taken at the mid radius 672 mm. Table 9 holds
+the phi origins of sectors k - 1 and k + 1, as table 7 does for the barrel.
+
+.. code-block:: text
+
+   table 10   T[b][c]  = round(asin(r_b rho_c) 2^16),   r_b in m
+   table 11   B[b][t]  = round(r_b E_t),                 mm
+   table 14   E[L][t]  = round(r_L E_t),                 mm, L = 0 to 4
+   table 13   Z[j][t]  = 1024 - E[j][t],                 mm, j = 1 to 4
+
+Table 12 gives, for disk d and point t, the r segments that a track can
+cross when its z0 lies in [z0_min, z0_max], its cot lies in
+[E_t - h, E_t + h] (both ends included) and \|rho\| <= rho_max. The lowest
+radius comes from the steepest, most curved track from z0_max, and the
+highest from the flattest straight track from z0_min. Both are widened by
+1 mm for the beam spot.
+
+.. code-block:: text
+
+   r_low  = sin(rho_max (z_d - z0_max) / (E_t + h)) / rho_max - 1
+   r_high = (z_d - z0_min) / (E_t - h) + 1
+   lo     = max(floor((r_low  - 224) / 32), 0)
+   hi     = min(floor((r_high - 224) / 32), 27)
+
+When r_low >= r_28 or r_high < r_0, no such track crosses the disk inside,
+and the word holds lo = 28 and hi = 27. The range over several lanes is then
+the lowest lo and the highest hi. On D0 the ranges run from (28, 27) at
+t = 0 to (1, 4) at t = 31, and on D4 the first 17 points are empty.
+
+Table 13 is the largest lane z0 with which a track at exactly E_t crosses
+layer j at \|z\| <= 1024, using the layer's E-grid constant so that it
+matches the lane arithmetic. We keep the half step out of the table. A lane's
+z0 interval is that of a track at exactly E_t, and a track between two
+points is judged in every live lane, so a slot whose lanes disagree comes
+out undecided. Moving the limit to E_t + h lost more families on the scan
+below (425, 611 and 2140 tracks for the three pairs instead of 232, 0 and
+63), so we did not.
+
+Table 15 holds the weights round(2^14 / sigma) of families F0 to F4, region
+(t >> 3 of the E lane) and slot, with sigma taken like the barrel's:
+
+- r-phi: a two-strip cluster, so sigma = 2 p / sqrt(12) with the loaded
+  pitch of the slot's surface. A disk slot has sigma 1.81 and weight 9036,
+  and a barrel slot has the value of its layer in table 6.
+- r-z: residuals are in units of 0.5 mm of z in every slot. A barrel slot
+  has one z segment widened by sqrt(1 + E^2), so sigma =
+  2 (32 / sqrt(12)) sqrt(1 + E^2) with E the E-grid value at
+  t = 8 region + 3.5. A disk slot has one r segment, which the track turns
+  into E times as much z, so its sigma is E times the barrel slot's.
+
+.. list-table:: r-z weights of table 15
+   :header-rows: 1
+
+   * - Region
+     - centre E
+     - barrel slot sigma
+     - weight
+     - disk slot sigma
+     - weight
+   * - 0
+     - 1.105
+     - 27.5
+     - 595
+     - 30.4
+     - 539
+   * - 1
+     - 1.802
+     - 38.1
+     - 430
+     - 68.6
+     - 239
+   * - 2
+     - 2.498
+     - 49.7
+     - 330
+     - 124.2
+     - 132
+   * - 3
+     - 3.195
+     - 61.9
+     - 265
+     - 197.6
+     - 83
+
+Words 128 + i hold the reciprocal seeds r[i] = round(2^17 / (1 + (i + 0.5) /
+256)), from 130816 at i = 0 to 65600 at i = 255. The seed is the reciprocal
+of the middle of [1 + i/256, 1 + (i + 1)/256), which is the value with the
+smallest largest relative error 1 - x r over that interval (at most 1/513),
+so one Newton step leaves about 2^-18.
+
+Disk tolerance, width and margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A disk hit can lie anywhere between the smallest radius that a track in the
+acceptance reaches on that disk and r_28. Over that range the grid spacing
+moves phi0 as on a barrel layer, and the beam-spot correction, folded in at
+672 mm, is off by the offset's share at the hit's own radius. With
+\|b\| = 0.224 mm the beam-spot offset from the axis,
+
+.. code-block:: text
+
+   r_reach[d] = max(r_0, sin(rho_max (z_d - 150) / 3.4) / rho_max)
+   disk_tol[d] = ceil(2^16 max over r in [r_reach[d], r_28] of
+                      (|r - r_ref| spacing / 2 + |b| |1/r - 1/672|)) + 8
+   disk_maxw[d] = ((16 pitch_d) >> 8) + 2 disk_tol[d]
+   disk_margin[d] = ceil(2^16 max bend) + disk_tol[d]
+
+with r in mm where it is divided and in m where it multiplies the spacing,
+and r_ref = 625 mm as for the barrel. The extra 8 units again cover the
+beam-spot width and rounding. Both terms are largest at r_28 on every disk
+(104.6 and 8.7 units), so every disk has the same tolerance.
+
+The bend between two crossings of a track at rho_max is
+rho_max times the difference of their transverse paths. The margin of disk
+d takes the largest bend over the tracks in the acceptance that cross disk
+d and the anchor surface inside, for the anchors that a hit of disk d can
+meet: D0 and D1 in every family that holds disk d, L4 with D0 in F4, and L5
+with D0 in the ownership rule. A sector sends its neighbors the disk
+clusters within disk_margin[d] of the shared boundary, by the barrel rule.
+
+.. list-table:: Per-disk values, phi units
+   :header-rows: 1
+
+   * - Disk
+     - r_reach (mm)
+     - needed
+     - tol
+     - maxw
+     - margin
+   * - D0
+     - 279.4
+     - 113.4
+     - 122
+     - 294
+     - 2098
+   * - D1
+     - 349.9
+     - 113.4
+     - 122
+     - 294
+     - 1606
+   * - D2
+     - 441.0
+     - 113.4
+     - 122
+     - 294
+     - 2820
+   * - D3
+     - 573.2
+     - 113.4
+     - 122
+     - 294
+     - 3895
+   * - D4
+     - 749.3
+     - 113.4
+     - 122
+     - 294
+     - 4738
+
+The bend of D0 is set by L4 in F4, and that of every other disk by D0.
+``python3 tools/wac_tables.py --checks`` prints these values.
+
+Coverage
+~~~~~~~~
+
+Every track with \|cot\| <= 3.4 and z0 in the luminous region must cross
+all six surfaces of at least one family inside (layers at -1024 <= z <
+1024, disks at r_0 <= r < r_28), within that family's grid (the barrel grid
+for F5, the E grid for the others). The check takes both rho = 0 and
+rho_max and runs at the corners and on a scan:
+
+- corners: z0 = -150 and +150, with cot just below and just above the value
+  at which each layer is crossed at z = 1024 and each disk at r_0 and r_28,
+  and cot = 3.4 (42 tracks per curvature, since the edges of L0 and r_0 lie
+  beyond cot = 3.4);
+- scan: z0 in steps of 0.5 mm and cot from 0 to 3.4 in steps of 0.0005
+  (4,087,401 tracks per curvature).
+
+The check passes with the reference geometry, with no track left without a
+family on the corners or the scan at either curvature. The tightest case is
+a track that just misses a layer and has to reach its family's last disk
+inside r_28.
+
+.. list-table:: Last disk of F(j - 1) for a track crossing layer j at z = 1024, mm
+   :header-rows: 1
+
+   * - Transition
+     - straight, z0 = -150
+     - straight, z0 = +150
+     - rho_max, z0 = -150
+     - rho_max, z0 = +150
+   * - L1 to D4
+     - 898.2
+     - 1079.5
+     - 897.2
+     - 1077.7
+   * - L2 to D3
+     - 958.3
+     - 1115.6
+     - 957.2
+     - 1113.7
+   * - L3 to D2
+     - 996.6
+     - 1115.6
+     - 995.6
+     - 1114.0
+   * - L4 to D1
+     - 1040.7
+     - 1116.5
+     - 1040.0
+     - 1115.4
+   * - L5 to D0
+     - 1064.7
+     - 1087.0
+     - 1064.5
+     - 1086.6
+
+The margin to r_28 = 1120 mm is 3.5 mm at the worst (L4 to D1). Disks D1 to
+D3 sit at 1340, 1650 and 2100 mm for this. At 1350, 1700 and 2150 mm three
+regions of about 0.04 in cot at z0 near +150 mm had no family, and
+boundaries from 264 mm would have closed them as well, at the cost of wider
+tolerances and margins.
+
+``make tables`` runs the check and fails when a track has no family.
+
+Family of a disk-anchored seed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A seed anchored on D0 (inner L0 or L1) or on D1 (inner L0) decides slots 1
+to 4 from its two hits. The specification does not give this step yet, and
+we assumed the following rule. The inner hit is its z segment widened by
+ztol (17 mm on L0, 12 mm on L1) and the disk hit is its r segment. At lane
+t the two hits and the luminous window give
+
+.. code-block:: text
+
+   lo[t] = max(z0_min, z_lo - E[i][t], z_d - B[b + 1][t])
+   hi[t] = min(z0_max, z_hi - E[i][t], z_d - B[b][t])
+
+and the eight lanes are picked as for a seed's cot(theta) lanes. At a live
+lane, slot j is barrel when hi[t] <= Z[j][t], disk when lo[t] > Z[j][t] and
+undecided otherwise. The slot is barrel or disk when every live lane says so,
+and undecided when they differ. An inner L1 fixes slot 1 to barrel and a D1
+anchor fixes slot 4 to disk. At the - end the same test applies to the
+mirrored interval [-hi, -lo].
+
+We ran the rule over every inner z segment and anchor r segment of each
+pair, so over every seed that the lane test lets through. No seed leaves
+more than one slot undecided. On one lane, the z0 interval is at most 66
+mm wide while the limits of neighboring layers lie at least 104 mm apart.
+Over the live lanes of one seed, the radius at which the track leaves the
+barrel spans at most 33 mm, against at least 130 mm between layers 1 to 4.
+
+.. list-table:: Seeds by undecided slots
+   :header-rows: 1
+
+   * - Pair
+     - seeds
+     - none undecided
+     - one undecided
+     - two or more
+   * - L0 and D0
+     - 212
+     - 188
+     - 24
+     - 0
+   * - L1 and D0
+     - 149
+     - 133
+     - 16
+     - 0
+   * - L0 and D1
+     - 199
+     - 175
+     - 24
+     - 0
+
+We then took the straight tracks of a scan (z0 in steps of 1 mm, cot from
+0.01 to 3.4 in steps of 0.001) that cross both seed surfaces inside, and
+compared each seed's decision with the track. A wrong slot is decided
+against the track's real crossing, and a family is lost when the pair can
+seed a family that the track crosses in full but the seed's one or two
+families are not among them.
+
+.. list-table:: Seeds of true tracks, straight tracks
+   :header-rows: 1
+
+   * - Pair
+     - seeds
+     - no live lane
+     - one undecided
+     - wrong slot
+     - family lost
+   * - L0 and D0
+     - 727920
+     - 0
+     - 138183
+     - 347
+     - 347
+   * - L1 and D0
+     - 537406
+     - 369
+     - 73864
+     - 102
+     - 102
+   * - L0 and D1
+     - 663422
+     - 180
+     - 117524
+     - 122
+     - 55
+
+Every wrong slot has its layer crossed near the barrel end. The tracks
+without a live lane lie at z0 from +130 to +150 mm. Their nearest lane
+places the disk hit's z0 beyond the luminous window, because the disk's r
+segment is not widened for the half step as the barrel hits are by ztol.
+Widening the disk hit's z0 extent by 15 mm, or the luminous window of this
+test by 15 mm, removes them on the straight scan. The seed's family rule and
+this widening belong to the disk track path, which is not built yet, so
+these figures are the table tool's estimate for it (``--checks``, rho = 0 and
+rho_max, the second giving 346 and 152 seeds without a lane).

@@ -239,3 +239,222 @@ def fit_model(mask, region):
 def fit_solution(model, weight):
     normal = model.T @ (weight[:, None] * model)
     return np.linalg.solve(normal, model.T * weight)
+
+
+# DISKS
+DISK_Z_MM = (1100.0, 1340.0, 1650.0, 2100.0, 2700.0)  # |z| of D0 to D4, both ends
+NUM_DISKS = 5
+DISK_MODULES = 8
+R_ORIGIN_MM = 224
+R_SEG_MM = 32
+NUM_RSEGS = 28
+DISK_MID_MM = 672.0  # radius of the disk beam-spot correction
+B_ORIGIN = 0
+BARREL_HALF_MM = 1024
+COT_ACCEPT = 3.4
+E_LOW = 0.80
+E_SPAN = 2.70
+E_HALF_STEP = E_SPAN / (NUM_GRID - 1) / 2.0
+RANGE_SLACK_MM = 1.0  # beam-spot offset and width in the disk r ranges
+NUM_FAMILIES = 6  # F0 to F5, F5 is the barrel
+NUM_SLOTS = 6
+NUM_RECIP = 256
+RECIP_BITS = 17
+
+
+def r_bound(b):
+    return float(R_ORIGIN_MM + R_SEG_MM * b)
+
+
+R_OUTER_MM = r_bound(NUM_RSEGS)
+
+
+def r_segment(r_mm):
+    return np.floor((np.asarray(r_mm) - R_ORIGIN_MM) / R_SEG_MM).astype(np.int64)
+
+
+def e_grid(t):
+    return E_LOW + E_SPAN * t / (NUM_GRID - 1.0)
+
+
+def disk_pitch_rad():
+    return SECTOR_RAD / DISK_MODULES / STRIPS
+
+
+def disk_pitch_fixed():
+    return rnd(disk_pitch_rad() * PHI_SCALE * 256.0)
+
+
+def disk_row_offset():
+    return rnd(disk_pitch_rad() * PHI_SCALE / 2.0)
+
+
+def disk_phi_origin(sector, module):
+    width = SECTOR_RAD / DISK_MODULES
+    local_lo = -SECTOR_RAD / 2.0 + module * width
+    centre = sector * SECTOR_RAD + local_lo + width / 2.0
+    return rnd(CENTRE + (local_lo - beam_shift(DISK_MID_MM, centre)) * PHI_SCALE) & 0xFFFF
+
+
+def disk_geometry_table(sector):
+    origin = np.zeros((NUM_DISKS, 8), dtype=np.int64)
+    for disk in range(NUM_DISKS):
+        for module in range(DISK_MODULES):
+            origin[disk, module] = disk_phi_origin(sector, module)
+    return origin
+
+
+def disk_neighbor_table(sector):
+    return np.stack((disk_geometry_table(sector - 1), disk_geometry_table(sector + 1)))
+
+
+def disk_rphi_const(b, c):
+    return rnd(math.asin(r_bound(b) / 1000.0 * rho_grid(c)) * PHI_SCALE)
+
+
+def disk_rz_const(b, t):
+    return rnd(r_bound(b) * e_grid(t))
+
+
+def egrid_const(layer, t):
+    return rnd(RADII_MM[layer] * e_grid(t))
+
+
+# Transverse path length in mm from the axis to radius r_mm at curvature rho
+# (per metre, 1 / (2 R)), and the radius reached after a path of s_mm
+def arc_length(r_mm, rho):
+    r_mm = np.asarray(r_mm, dtype=float)
+    if rho == 0.0:
+        return r_mm
+    return np.arcsin(r_mm / 1000.0 * rho) / rho * 1000.0
+
+
+def arc_radius(s_mm, rho):
+    s_mm = np.asarray(s_mm, dtype=float)
+    if rho == 0.0:
+        return s_mm
+    return np.sin(np.minimum(s_mm / 1000.0 * rho, np.pi / 2.0)) / rho * 1000.0
+
+
+# Lowest and highest r segment of disk d for tracks within half a step of
+# E point t, z0 in the luminous region and pT above the lowest threshold.
+# Lowest above highest (28 and 27) means the disk is missed.
+def disk_r_range(disk, t):
+    z_mm = DISK_Z_MM[disk]
+    r_low = arc_radius((z_mm - Z0_MAX_MM) / (e_grid(t) + E_HALF_STEP), RHO_MAX) - RANGE_SLACK_MM
+    r_high = (z_mm - Z0_MIN_MM) / (e_grid(t) - E_HALF_STEP) + RANGE_SLACK_MM
+    if r_low >= R_OUTER_MM or r_high < r_bound(0):
+        return NUM_RSEGS, NUM_RSEGS - 1
+    return max(int(r_segment(r_low)), 0), min(int(r_segment(r_high)), NUM_RSEGS - 1)
+
+
+# Largest lane z0 with which a track at E point t crosses layer j inside the
+# barrel, with the layer's E-grid constant
+def family_limit(layer, t):
+    return BARREL_HALF_MM - egrid_const(layer, t)
+
+
+# Surface of each slot in family k: ("L", layer) or ("D", disk)
+def family_surfaces(k):
+    return [("L", slot) if slot <= k else ("D", NUM_SLOTS - 1 - slot) for slot in range(NUM_SLOTS)]
+
+
+# Crossing radii of disk d that tracks in the acceptance can reach
+def disk_reach(disk):
+    r_low = float(arc_radius((DISK_Z_MM[disk] - Z0_MAX_MM) / COT_ACCEPT, RHO_MAX))
+    return max(r_bound(0), r_low), R_OUTER_MM
+
+
+# Phi error in rad at radius r: the grid spacing against the reference radius,
+# and the beam-spot correction taken at the mid radius instead of r
+def disk_phi_error(r_mm):
+    r_mm = np.asarray(r_mm, dtype=float)
+    offset = math.hypot(BEAM_X_MM, BEAM_Y_MM)
+    return (np.abs(r_mm - R_REF_MM) / 1000.0 * SPACING / 2.0
+            + offset * np.abs(1.0 / r_mm - 1.0 / DISK_MID_MM))
+
+
+def disk_tolerance_need(disk):
+    r_low, r_high = disk_reach(disk)
+    radii = np.append(np.linspace(r_low, r_high, 20001), (R_REF_MM, DISK_MID_MM))
+    radii = radii[(radii >= r_low) & (radii <= r_high)]
+    return float(disk_phi_error(radii).max() * PHI_SCALE)
+
+
+def disk_tolerance(disk):
+    return math.ceil(disk_tolerance_need(disk)) + TOL_EXTRA
+
+
+def disk_max_width(disk):
+    return ((16 * disk_pitch_fixed()) >> 8) + 2 * disk_tolerance(disk)
+
+
+# Feasible cot range (+ end) of a track from z0 at curvature rho that crosses
+# every listed surface inside, or None
+def cot_window(z0, rho, surfaces):
+    low, high = 0.0, COT_ACCEPT
+    for kind, index in surfaces:
+        if kind == "L":
+            high = min(high, (BARREL_HALF_MM - z0) / float(arc_length(RADII_MM[index], rho)))
+        else:
+            z_mm = DISK_Z_MM[index] - z0
+            low = max(low, z_mm / float(arc_length(R_OUTER_MM, rho)))
+            high = min(high, z_mm / float(arc_length(r_bound(0), rho)))
+    return (low, high) if low <= high else None
+
+
+# Anchors that meet a hit of disk d: D0 and D1 in every family with a disk,
+# L4 with D0 in F4, and L5 with D0 in the ownership rule
+def disk_margin_anchors(disk):
+    anchors = [("D", 0), ("D", 1)]
+    if disk == 0:
+        anchors += [("L", 4), ("L", 5)]
+    return [anchor for anchor in anchors if anchor != ("D", disk)]
+
+
+def disk_bend(disk, anchor):
+    z0_values = np.append(np.linspace(Z0_MIN_MM, Z0_MAX_MM, 3001), (Z0_MIN_MM, Z0_MAX_MM))
+    largest = 0.0
+    for z0 in z0_values:
+        window = cot_window(z0, RHO_MAX, [("D", disk), anchor])
+        if window is None:
+            continue
+        for cot in window:
+            if cot <= 0.0:
+                continue
+            path = (DISK_Z_MM[disk] - z0) / cot
+            if anchor[0] == "L":
+                other = float(arc_length(RADII_MM[anchor[1]], RHO_MAX))
+            else:
+                other = (DISK_Z_MM[anchor[1]] - z0) / cot
+            largest = max(largest, abs(path - other) / 1000.0 * RHO_MAX)
+    return largest
+
+
+def disk_overlap_margin(disk):
+    largest = max(disk_bend(disk, anchor) for anchor in disk_margin_anchors(disk))
+    return math.ceil(largest * PHI_SCALE) + disk_tolerance(disk)
+
+
+# DISK FAMILY FIT
+def e_region_cot(region):
+    return e_grid(region * REGION_POINTS + (REGION_POINTS - 1) / 2.0)
+
+
+def disk_sigma_rphi():
+    return 2.0 * disk_pitch_fixed() / 256.0 / math.sqrt(12.0)
+
+
+# r-z residuals are in 0.5 mm of z in every slot, so a disk slot's r sigma is
+# carried over by the region's centre cot
+def family_sigma(k, region, slot):
+    kind, index = family_surfaces(k)[slot]
+    cot = e_region_cot(region)
+    sigma_mm = SEG_LEN_MM / math.sqrt(12.0) * math.sqrt(1.0 + cot ** 2)
+    if kind == "L":
+        return sigma_rphi(index), sigma_mm / RZ_UNIT_MM
+    return disk_sigma_rphi(), R_SEG_MM / SEG_LEN_MM * cot * sigma_mm / RZ_UNIT_MM
+
+
+def recip_seed(i):
+    return rnd(2.0 ** RECIP_BITS / (1.0 + (i + 0.5) / NUM_RECIP))
