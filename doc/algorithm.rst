@@ -94,6 +94,74 @@ an event are written, the index of every layer is
 so idx(128) = stop. On a sorted run, idx(b) is the first address whose lead
 is in bin b or above.
 
+Disk hits
+---------
+
+A disk word is converted like a barrel word, with the disk geometry entry
+g of (b, d, m) for disk d and module m. A word from a disk neighbor link
+takes the phi origin of (b, side, d, m) in table 9 instead, as table 7 does
+for the barrel.
+
+.. code-block:: text
+
+   lead  = g.phi_origin + (row ? g.row_offset : 0) + ((strip * g.pitch) >> 8)
+   trail = lead + (((width + 1) * g.pitch) >> 8)
+   rb    = min(g.b_origin + rseg, 27)
+   z_lo  = rb,  z_hi = rb + 1          (boundary numbers, not mm)
+
+The row merge is the one above, where two clusters pair only when they have
+the same disk, end, module and r segment. A share's pending cluster is also
+emitted when the end changes. The disk hit is then widened by the disk's
+tolerance and moved into this sector's frame,
+
+.. code-block:: text
+
+   lead  = lead  - disk_tol[d] + offset
+   trail = trail + disk_tol[d] + offset
+
+with the offsets of the barrel links. The boundary numbers are not widened.
+
+Disk runs
+---------
+
+Store j holds the barrel run of layer j at addresses 0 to 79 and, for j = 1
+to 5, the two end runs of disk 5 - j in the region 80 to 167. Store 0 holds
+layer 0 alone. Each end run is laid out like a barrel run moved up by 80, in
+its own run address:
+
+- home hit i of the end (counting from zero in emission order) at run
+  address 88 + i;
+- left-neighbor hit j of the end at 87 - j;
+- right-neighbor hit j of the end at 88 + n_home + j, with n_home the home
+  hits of that end in this event.
+
+The run is [start, stop) in run addresses with start = 88 - n_left and
+stop = 88 + n_home + n_right, and home_end = 88 + n_home. The run address of
+the negative end is its store address. The positive end fills the region
+from the top, so a hit at run address a is at store address 247 - a. With
+at most 64 home and 8 overlap hits per disk and side over both ends, the two
+runs never meet. A hit's identity is its store, its store address and the
+event.
+
+The order check runs per stream and end. A disk home hit, or a disk
+neighbor hit of the same disk, of the positive end that follows one of the
+negative end in its share is dropped as an order error. Within an end, a
+home or right-neighbor hit whose lead is below the previous kept hit of that
+stream, end and disk, or a left-neighbor hit whose lead is above it, is
+dropped as an order error. An order error takes no address.
+
+Each end run has its own bin index in run addresses, built at the same time
+as the barrel index and by the same rule,
+
+.. code-block:: text
+
+   idx(b) = start + (number of hits in the run with bin(lead) < b),  0 <= b <= 128
+
+A read of a run by run address returns the hits at run addresses a to
+a + 3 (a quad) or a to a + 7 (a road read), which for the positive end are
+the store addresses 247 - a down to 247 - a - 7. An address at or past the
+run's stop is empty.
+
 Seed pairs and the curvature bound
 ----------------------------------
 
@@ -321,23 +389,98 @@ anchor is the layer-5 hit itself, the layer-5 window and its eight reads are
 made at entry in the same way as for the other layers, and they serve only
 this rule.
 
-Neighbor X can report the track when both of these hold:
+The rule in this sector decides whether X will report the track, so it must
+hold whenever X's own seed generator would accept the track, and it may use
+only what X receives and tests. X seeds the track with its P0 from the
+track's layer-0 hit, or with its P1 from its layer-1 hit, and a layer-5 hit
+of its own as the anchor. An inner hit I of the candidate (its layer-0 hit
+and its layer-1 hit, where the mask has them) can have been received by X
+when it came from X, or when it is a home hit among the eight nearest X's
+boundary (address below 16 for the left neighbor, address at or above
+home_end - 8 for the right one, with home_end of the hit's layer).
 
-- X has a layer-5 hit that fits: X's layer-5 list in this event was cut, or
-  one of the layer-5 hits read for the seed (up to eight) that overlap
-  its window in phi came from X, usable in z or not;
-- X can have received the track's inner hits: the candidate's layer-0 hit or
-  its layer-1 hit came from X, or is a home hit among the eight nearest X's
-  boundary (address below 16 for the left neighbor, address at or above
-  home_end - 8 for the right one).
+Neighbor X can report the track when either of these holds:
+
+- the candidate reaches X, X's layer-5 list in this event was cut, and X can
+  have received the candidate's layer-0 hit or its layer-1 hit;
+- one of the layer-5 hits h read for the seed (up to eight, valid and below
+  stop, whether or not they overlap the window) came from X and fits an
+  inner hit I of the candidate that X can have received, in phi and in z
+  (below). Such a read also makes the candidate reach X.
 
 A P2 candidate is dropped when some neighbor it reaches can report the
 track, because that neighbor's P0 owns it. A P0 or P1 candidate is dropped
 when its left neighbor can report the track, so that of two sectors that
 both see a fitting layer-5 hit, the one on the left keeps the track. A
 dropped candidate sets ``xsec_drop`` and counts. The rule errs towards
-dropping when the overlap list was cut, because a track reported twice is
-worse than one lost.
+dropping, because a track reported twice is worse than one lost.
+
+The z test does not use the candidate's layer-5 z window, which comes from
+its anchor. A P2 candidate whose layer-4 anchor is a noise hit a few z
+segments from the true one has a window that can miss the true layer-5 hit
+across the edge, while X seeds the track from that hit. Instead h is tested
+against the layer-5 z values that any straight line through I and the
+luminous window can reach. With I of layer L (0 or 1), the z extents as the
+hit store holds them (12-bit signed, ztol included) and z0_min, z0_max the
+luminous window of the event's bank:
+
+.. code-block:: text
+
+   d_lo     = I.z_lo - z0_max                                (13-bit signed)
+   d_hi     = I.z_hi - z0_min
+   reach_lo = z0_max + ((K[L] * d_lo) >>> 12) - 4            (17-bit signed)
+   reach_hi = z0_min + ((K[L] * d_hi) >>> 12) + 4
+   fits     = (h.z_hi >= reach_lo) and (h.z_lo <= reach_hi)
+
+with K[0] = 16384 (r_5 / r_0 = 4 in units of 2^-12) and K[1] = 11070
+(round(2^12 r_5 / r_1) with r_1 = 370 mm, r_5 = 1000 mm). ``>>>`` is an
+arithmetic shift, so it rounds towards minus infinity. Products take 27
+bits, and no sum wraps. The constants are fixed by the reference geometry
+and are not loaded.
+
+The test is never narrower than X's cot(theta) test of the seed (I, h). That
+test passes at a point t only with an integer z0 in [z0_min, z0_max] for
+which z0 + R[L][t] lies in I's extent and z0 + R[5][t] in h's extent. With
+R[L][t] = r_L cot_t + e_L and \|e_L\| <= 1/2, as the table generator writes
+it, and k = r_5 / r_L:
+
+.. code-block:: text
+
+   z0 + R[5][t] = k (z0 + R[L][t]) - (k - 1) z0 + e_5 - k e_L
+
+so h must meet [k I.z_lo - (k - 1) z0_max - (k + 1)/2,
+k I.z_hi - (k - 1) z0_min + (k + 1)/2]. This holds for every cot(theta),
+on the grid or off it. The margin of 4 mm covers (k + 1)/2 (2.5 for layer
+0, 1.86 for layer 1), the shift, which can lower a product by up to 1, and
+the error of K[1], which moves a product by at most 0.28 for \|d\| <= 4095.
+The extents carry ztol on both sides in both sectors, because X converts
+and widens the same words with the same tables. An extent whose z_lo is
+above its z_hi fails X's test and can pass this one, which only adds drops.
+The bound assumes that X loads the same r-z table and luminous window as
+this sector.
+
+In phi, h fits I when it overlaps the candidate's layer-5 window widened on
+both sides by the width of I:
+
+.. code-block:: text
+
+   w = I.trail - I.lead                                     (19-bit signed)
+   h.lead  <= win_hi[5] + w
+   h.trail >= win_lo[5] - w
+
+X's P0 or P1 seed needs a point c with h.lead - I.trail <= D[p][c] <=
+h.trail - I.lead, with D[p][c] = S[5][c] - S[i][c] as the table generator
+writes it, so h overlaps I's interval projected to layer 5 at c. Let c be a
+lane at which the candidate is live. There I overlaps the seed's interval
+[mx, mn] (the seed's own inner hit at every live lane, a road hit at the
+lanes it was taken at), and [mx + S[5][c], mn + S[5][c]] lies inside the
+window, so h lies within w of the window. The test is therefore never
+narrower than X's curvature bound at the candidate's live lanes, and it
+does not depend on how far a noise anchor narrows the window inside them.
+A point of X outside those lanes is not covered. X's pair window adds
+nothing, because it holds every compatible pair. Both edges are converted
+in both sectors from the same words with the same origins, and the frame
+offset cancels in a difference.
 
 Candidate cap
 -------------

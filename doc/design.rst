@@ -32,7 +32,7 @@ Dataflow
      - Job
      - Rate
    * - ``wac_ingest``
-     - frames events from eight links, caps, flags, times every event
+     - frames events from fifteen links, caps, flags, times every event
      - one word per link per cycle
    * - ``wac_edge_former``
      - converts strips to phi edges and a z extent, merges the two rows
@@ -161,6 +161,15 @@ grid point, a seed that passed the seed generator always has a live lane
 there. The drop at r-phi entry, which spends the seed step and counts in
 counter 22, is reached only with other tables.
 
+The ownership test (``wac_rphi_own``, one per seed slot) runs beside the
+road reads. The seed's inner hit is tested against the eight layer-5 reads
+as they arrive, and hits A and B of the other inner layer in the cycle after
+their select. The phi test is one add and one compare per read. The z reach
+is a shift for layer 0 and one constant multiply for layer 1, each in its
+own cycle, so the reads' z offsets are held for three cycles. The fits join
+the seed's info four cycles after it leaves entry, long before acceptance,
+so the pipeline latency is unchanged.
+
 Both minmax views update a lane with the same module, ``wac_minmax_lane``.
 It compares the hit's edges with the lane bounds and picks the new width
 mn - mx from four differences formed beside the compares. r-phi keeps that
@@ -175,28 +184,357 @@ We keep three event buffers wherever an event's data lives longer than 128
 cycles. The event timer gives each accepted event the next buffer in turn
 and carries its number in the descriptor. This is not the sequence number
 mod 3, which breaks when the 8-bit sequence number wraps. The hit store is
-the main one. A
-layer's run of hits is one sorted list of at most 80 entries: eight
-left-neighbor slots below the home base, 64 home slots, and the right
-neighbor's hits appended after the last home hit. Eight banks by address let
-a road read eight consecutive hits in one cycle (four reads missed about 6 %
-of true hits per layer at the caps, see Road windows in ``algorithm.rst``).
-Every bank is one fakeregfile_64x64 macro holding the three buffers (30 of its
-64 words). Each layer has two read copies for the two r-phi seed slots, and
-the seed generator has five more (layers 0, 0, 1, 4 and 5), which read four
-consecutive hits per cycle from their eight banks. That gives 136 macros, 68
-more than with four banks; every copy has the same banks so that one write
-arbitration serves all copies of a layer.
+the main one.
+
+Store j holds the barrel run of layer j, and stores 1 to 5 also hold the
+two end runs of disk 5 - j (see Disk runs in ``algorithm.rst``). A barrel
+run is one sorted list of at most 80 entries: eight left-neighbor slots
+below the home base, 64 home slots, and the right neighbor's hits appended
+after the last home hit. Eight banks by address let a road read eight
+consecutive hits in one cycle (four reads missed about 6 % of true hits per
+layer at the caps, see Road windows in ``algorithm.rst``). Store address a
+of buffer b is in bank a mod 8, at macro word b D + a / 8, with D = 10 words
+per bank and buffer in store 0 and D = 21 in stores 1 to 5.
+
+.. list-table:: Address map of store j
+   :header-rows: 1
+
+   * - Run
+     - Run addresses
+     - Store address of run address a
+   * - barrel layer j
+     - 0 to 79, home from 8
+     - a
+   * - negative end of disk 5 - j (j = 1 to 5)
+     - 80 to 167, home from 88
+     - a
+   * - positive end of disk 5 - j (j = 1 to 5)
+     - 80 to 167, home from 88
+     - 247 - a
+
+The positive end's store address 247 - a is bank 7 - (a mod 8) in row
+30 - a / 8, so a read of a positive run fetches the eight banks as usual,
+takes the rows from the top of the region down, and reverses the banks
+before the rotation. A consumer sees run addresses only.
+
+Writes
+~~~~~~
+
+Every bank of a store has one write port, which all read copies of the
+store share. In each cycle it takes the barrel home hit that arrived in the
+previous cycle, which has no queue. Otherwise it takes the first of these
+that has a hit for the bank, looking first only at hits of a buffer whose
+index strobe came in an earlier cycle and then at all:
+
+#. the head of the disk home queue of the bank
+#. the head of the barrel left queue of the bank
+#. the first ready barrel right queue whose hit lands in the bank
+#. the head of the disk left queue of the bank
+#. the first ready disk right queue whose hit lands in the bank
+
+Before an event's strobe no buffer has a pending strobe with hits left,
+because the previous event's hits all landed before its index was ready, so
+the order is then the fixed one above.
+
+A right queue is ready once the home share of its event has ended, because
+right hit j lands at home_end + j. The queues are ``wac_fifo`` instances in
+flops, eight of each kind per store.
+
+.. list-table:: Write queues of one store
+   :header-rows: 1
+
+   * - Queue
+     - Indexed by
+     - Depth
+     - Entry
+   * - barrel left
+     - bank (hit j goes to bank 7 - j, row 0)
+     - 2
+     - buffer, hit
+   * - barrel right
+     - j
+     - 2
+     - buffer, hit
+   * - disk home
+     - bank of the store address
+     - 3
+     - buffer, row, hit
+   * - disk left
+     - bank of the store address
+     - 2
+     - buffer, row, hit
+   * - disk right
+     - place k of the hit in its disk's share, over both ends (k < 8)
+     - 2
+     - buffer, end, j, hit
+
+A depth of two covers two events that meet in one queue. The disk home
+queue needs a third place. A bank takes two disk home hits in a row when a
+positive end whose last hit is in bank 0 is followed by a negative end,
+and a third when the next event's share starts at once with a negative hit.
+The barrel home write can take the same bank in two cycles in a row when
+its events meet in the same way, so three hits can wait there at once.
+After an older event's strobe a later event's queued hits can also wait
+behind that event's last writes, for up to seven cycles. In that time the
+disk home stream reaches a bank at most twice (at its end change), and the
+older event keeps at most one disk home hit in the queue, so three places
+still hold. A neighbor queue takes at most one hit of an event.
+The left hits of the two ends of a disk never share a bank in one event,
+because the negative end fills banks 7 downward and the positive end banks
+0 upward, eight hits at most over both.
+
+Bin counts are taken when a hit arrives, so a write may still wait in a
+queue at the index strobe, and it must land before the index is ready at
+s + 96, when reads may start. Hits can arrive until the cycle before the
+strobe, because the last link word of a window of 80 cycles reaches the
+store about seven cycles later and s can equal t0, and a home share may end
+in the strobe cycle itself. The worst case for one bank is then:
+
+- the last barrel home hit is written by the strobe cycle;
+- of the two disk home hits that can meet in the bank, the first is written
+  by the strobe cycle, because two barrel home hits in a row never share a
+  bank within an event;
+- one disk home, one barrel left, one disk left, one barrel right and two
+  disk right hits remain, six writes, which end by s + 94.
+
+The strobe cycle itself keeps the fixed order, because the strobe comes late
+in the cycle from the event timer and the seal that the write port reads is
+registered. That cycle already goes to the barrel home or the first disk
+home hit whenever the worst case above has them. From the next cycle on, a
+later event's queued hits never go ahead of the six, so only its barrel home
+hits can take the bank first. They fill consecutive addresses at one per
+cycle at most, so they take a given bank at most once in any eight cycles,
+and the six writes end by s + 95, one cycle before the index is ready. Without the strobe rule, a later event's disk home, left and
+right hits could each take the bank once, and two of them in the wrong
+cycles pushed the end past the build. The formal write proof covers store 0
+alone, whose drain ends within seven cycles of the strobe. The assertions
+``UnwrittenAtRead`` and ``WriteAfterSeal`` check every store in simulation.
+
+The order check runs per stream, end and disk, with one lead register per
+stream, because the first hit of each end is always kept. A disk neighbor
+list covers both ends of its disk, so a word with ``cut`` sets the cut bit
+of both end runs of its disk and buffer.
+
+Reads
+~~~~~
+
+Each store has two road copies for the two r-phi seed slots, store 5 has a
+third for the ownership rule of the disk track path, and the seed generator
+has five quad copies (stores 0, 0, 1, 4 and 5), which read four consecutive
+hits per cycle from their eight banks. That gives 18 copies and 144 macros.
+Every copy has the same banks so that one write arbitration serves all
+copies of a store. A request names its run with ``run_e``. Store 0 takes
+``RunBarrel`` only, and every copy of stores 1 to 5 can read all three runs.
 
 The bin index turns a phi value into the first address at or above its bin.
 It is built from per-bin counts with a prefix sum after the event closes, so
 no memory is searched. It has 128 bins of 512 phi units, and it stays in
-flops because every cycle needs up to 15 lookups.
+flops because every cycle needs up to 16 lookups. Each store has one index
+per run, 16 in all, and every index entry has 7 bits: a barrel entry is the
+run address itself and a disk entry the run address less 80, both at most
+80. The lookup adds the base back after the entry is picked. The indexes
+hold 43,008 flops (3 buffers x 128 bins x 7 bits each), 26,880 more than the
+six barrel indexes alone, and an 8-bit entry would have added another
+6,144.
 
-The output scheduler keeps eight result buffers on a free list instead of a
-fixed mod-3 assignment. A receiver that holds TREADY low in the middle of an
-event can keep one buffer busy for many slots, and a fixed assignment would
-let a later event overwrite the tracks still being sent.
+.. list-table:: Ports of ``wac_hit_store``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``hit_i``
+     - in
+     - ``ef_out_t`` x 15
+     - edge former output per link. Link j and links 6, 7 feed store j,
+       link 8 + d and links 13, 14 feed store 5 - d
+   * - ``evt_open_i``, ``index_i``
+     - in
+     - ``buf_strobe_t``
+     - buffer open, and the index strobe at s + 88
+   * - ``open_link_en_i``
+     - in
+     - 7
+     - ``LINK_EN`` of the event that opens, valid with ``evt_open_i`` (bit 0
+       is link 8)
+   * - ``run_o``
+     - out
+     - ``run_t`` [3][6]
+     - barrel run bounds per buffer and layer
+   * - ``disk_run_o``
+     - out
+     - ``run_t`` [3][5][2]
+     - end run bounds per buffer, disk and end in run addresses, the end
+       numbered by ``end_minus`` (end 0 positive, ``RunPlus``). Valid from
+       the buffer's index strobe until the buffer opens again
+   * - ``road_req_i``, ``road_rsp_o``
+     - in, out
+     - [2][6]
+     - road reads per slot and store, response three cycles later
+   * - ``own_road_req_i``, ``own_road_rsp_o``
+     - in, out
+     - one
+     - road read of store 5 for the ownership rule of the disk track path,
+       timed like a road read
+   * - ``range_req_i``, ``range_rsp_o``
+     - in, out
+     - [3]
+     - index lookups of stores 0, 1 and 0 (the inner layers of P0, P1 and
+       P2), response one cycle later
+   * - ``quad_req_i``, ``quad_rsp_o``
+     - in, out
+     - [5]
+     - four-hit reads of stores 0, 0, 1, 4 and 5, response two cycles later
+   * - ``flag_o``, ``cnt_inc_o``
+     - out
+     -
+     - order errors of every stream, as flag and counter 3
+
+Disk front end
+--------------
+
+The ingest takes the seven disk links beside the eight barrel links.
+``LINK_EN`` arrives as ``link_en_i`` and is registered with the link words.
+TVALID of a masked link is cleared at the ports, so the arming and the
+framer never see its words, which only count in counter 26. The share of a
+masked link never ends with a beat, because the ingest sends no end for it.
+Instead it counts as ended when its event opens, in the framer and in the
+hit store alike, so the close, the arming and the placement of right disk
+hits wait for the enabled links only. The ingest passes the event's disk
+link enables to the store with the open strobe (``open_link_en_i``), and
+``wac_hit_ends`` marks the home, left and right shares of a masked link as
+ended when it clears the buffer. This holds because ``LINK_EN`` cannot
+change while the block is enabled or an event is in flight, which the
+assertion ``LinkEnHeld`` checks.
+
+Enabled disk links are framed like the barrel links. The framer keeps a
+64-word count per disk home share and an 8-word count per disk and side for
+the disk neighbor links, both over the two ends, next to the barrel counts
+of each slot. The slot freed by an event that link 0 opens and closes in the
+same cycle can be reopened only by the highest enabled link. The opener
+works this out for links 7 to 14 in parallel and picks one with the
+registered mask.
+
+With fifteen links, the link-order logic in front of the opening decision
+grows, and we moved four pieces off that path:
+
+- The arming works on the words at the ports, one cycle ahead of the
+  framer, and the framer reads the pass bits from the input register.
+  ``armed_o`` is delayed by one register, so ``STATUS.armed`` keeps its
+  timing.
+- The framer sends the flags of an open accepted slot in every cycle,
+  worked out from the joins alone. A flag update with no flag set changes
+  nothing.
+- The ingest picks the first two queued share ends of a link without a
+  borrow chain.
+- The event timer keeps the next sequence number in a register. It is stale
+  in the cycle after a step, which never accepts an event.
+
+``make synth-unit UNIT=wac_ingest`` then gives 4,344 um2 in 29,851 cells,
+and the worst path before placement has 6.3 ps of slack, from the input
+word register through the opening decision to the timer's buffer record.
+
+The seven disk links have their own edge formers, one per link, which
+convert disk words with the disk geometry (table 8, or table 9 for the
+origins of a neighbor link) and emit ``ef_hit_t`` with ``disk`` set, the
+disk number in ``layer``, the end in ``end_minus`` and the boundary numbers
+in ``z_lo`` and ``z_hi``. Disk d is written into store 5 - d, in the region
+80 to 167 (see Disk runs in ``algorithm.rst``). Each bank of a store has one
+write port, shared by the barrel home stream, the disk home stream and the
+neighbor FIFOs of both kinds (see Writes). Every bank is still one
+fakeregfile_64x64, which now holds 21 words per buffer in stores 1 to 5, 63
+of its 64 words.
+
+Reads name a run with ``run_e`` (``RunBarrel``, ``RunMinus``, ``RunPlus``)
+and give run addresses. The hit store maps a run address of the positive
+end to its store address and reads it mirrored, so a consumer never sees
+the direction in which an end fills. The seed generator and the r-phi
+pipeline read only barrel runs until the disk track path is built.
+
+Two signals of ``wac_top`` are the testbench's view of the stores, because
+no disk hit reaches the output yet. ``ef_out`` holds the edge formers'
+outputs, one ``ef_out_t`` per link, in the order in which the store takes
+them per link. ``disk_run`` (``run_t`` per buffer, disk and end, in run
+addresses) holds the bounds of every end run from the index strobe of its
+buffer until the buffer opens for a later event. Its end index is the
+word's ``end_minus``, so index 0 is the end at positive z.
+
+An ``ef_out_t`` beat carries a hit when ``valid`` is set and the end of the
+link's share when ``last`` is set, with the share's last hit or alone. The
+fields of a beat are meaningful as follows:
+
+- ``data.seq`` and ``data.buffer`` whenever ``valid`` or ``last`` is set;
+- the rest of ``data`` only with ``valid``;
+- ``cut`` only with ``valid`` on a neighbor link. A home link holds ``cut``
+  low on every beat with ``valid`` or ``last`` set.
+
+A beat with ``valid`` and ``last`` both low carries nothing. The store gives
+none of its fields a meaning, ``cut`` included.
+
+Area and timing of the disk front end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each changed unit or part was synthesized alone with ``make synth-unit``,
+with the committed configuration and constraints, and timed before
+placement at the slow corner. The last column compares with the same unit
+in the ``make synth`` run of version 1.0.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or part
+     - Area (um2)
+     - Cells
+     - Worst slack (ps)
+     - Added by the disks (um2)
+   * - ``wac_ingest``, fifteen links
+     - 4,344
+     - 29,851
+     - 6.3
+     - 1,680
+   * - ``wac_edge_former``, disk home link (``Disk 1``), five of them
+     - 778
+     - 5,672
+     - 881.6
+     - 3,890 for five
+   * - ``wac_edge_former``, disk neighbor link (``Source SrcLeft``,
+       ``Disk 1``), two of them
+     - 1,348
+     - 12,442
+     - 251.7
+     - 2,697 for two
+   * - ``wac_hit_layer``, ``Layer 5`` (barrel run of layer 5 and both end
+       runs of D0)
+     - 18,887
+     - 149,030
+     - -426.4 at ``wr_addr_o``, 20.6 inside
+     - 11,762 for its ``wac_hit_ends``, about 58,800 for five
+   * - the extra road-read copy of store 5
+     - 1,834
+     - 8 macros
+     -
+     - 1,834
+   * - ``wac_config`` with the disk tables
+     - 92,518
+     - 647,247
+     - 279.7
+     - 65,088
+
+The disks add about 134,000 um2 in these runs, so the block with the disk
+front end comes to about 0.44 mm2 against the 0.5 mm2 target of the
+requirements, before the disk track path. The disk tables of ``wac_config``
+in flops (tables 10, 11, 14 and 15) and the ten disk bin indexes (about
+3,750 um2 each) are most of it.
+
+The write port of a store with disks misses the clock in this run. The path
+starts at the read pointer of a right queue in ``wac_hit_ends``, forms the
+queue head's store address, goes through the right-queue choice and the
+bank choice, each in two passes, and leaves at ``wr_addr_o`` with 30 % of
+the period as output delay. Registering the head address in the queue
+moved the miss into the choice (-44.7 ps inside, -285.0 ps at the port), so
+that change was not kept. The write must be pipelined, and the "Writes"
+budget then taken again.
 
 Memories
 --------
@@ -208,8 +546,9 @@ Memories
      - Organisation
      - Macros
    * - hit store
-     - 6 layers x 8 banks x 2 copies, plus 5 seed copies x 8 banks, 3 x 10 x 64 bits each
-     - 136 fakeregfile_64x64
+     - 18 copies (12 road, one ownership, 5 seed) x 8 banks, 3 x 10 x 64
+       bits each in store 0 and 3 x 21 x 64 bits in stores 1 to 5
+     - 144 fakeregfile_64x64
    * - candidate FIFO
      - 2 banks by write parity, 64 entries of one candidate each
      - fakeregfile_64x64, six per bank
@@ -220,6 +559,18 @@ Memories
    * - fit constants (table 5)
      - 2 banks x 176 words of 192 bits, one single-port RAM per bank
      - fakeram7_256x32, six per bank
+   * - reciprocal seeds (table 15, words 128 to 383)
+     - 2 banks x 256 words of 18 bits, one single-port RAM per bank
+     - fakeram7_256x32, one per bank
+   * - disk boundary constants (tables 10 and 11)
+     - 2 tables x 2 banks x 928 words of 16 bits, 59,392 flops
+     - none, flops (see below)
+   * - E-grid layer constants (table 14)
+     - 2 banks x 160 words of 16 bits, 5,120 flops
+     - none, flops (see below)
+   * - disk-family fit weights (table 15, words 0 to 119)
+     - 2 banks x 120 words of 32 bits, 7,680 flops
+     - none, flops (see below)
    * - selector payload
      - 2 events x 32 tracks of 104 bits
      - fakeregfile_64x64, two
@@ -229,12 +580,23 @@ Memories
 
 The other tables, the parameters and the bin index are flops. Tables 0 to 4
 and 6 are read by many units in the same cycle, and the bin index serves up
-to 15 lookups per cycle, so a macro with one or two ports would not serve
+to 16 lookups per cycle, so a macro with one or two ports would not serve
 them. The seed generator's spread constants (2 banks x 3 pairs x 32 points
 of 14 bits, 2,688 flops) are derived from table 4 and follow it one cycle
 later. The kept list's compare fields are flops too, because every candidate
 is compared with all 32 kept tracks in one pass. ``make synth`` reports the
 area of every unit and the macro count.
+
+The disk tables follow the same rule. Tables 10 and 11 stay in flops because
+every r-phi and r-z stage of the disk track path will read many boundary
+rows of them per cycle, as the barrel stages read tables 2 and 4. Table 14
+is the E-grid counterpart of table 4 for layers 0 to 4 and will be read the
+same way, and the weights of table 15 will be read side by side like those
+of table 6. The reciprocal seeds of table 15 (9,216 bits over both banks)
+need no parallel read, so they sit in one RAM per bank, read and written
+like table 5. Tables 8, 9, 12 and 13 hold under 4,096 bits each. No unit
+reads tables 10 to 15 yet, so they stay inside ``wac_config`` and are
+reached only through ``TBL_DATA``.
 
 Table reads
 -----------
@@ -260,6 +622,10 @@ of its rows.
        z0 limits of the parameters
    * - ``wac_seed_cot``
      - the r-z rows of its pair's inner layer and of the anchor layer
+   * - ``wac_rphi_own``
+     - the z0 limits and the seed windows of P0 and P1 from the parameters,
+       and no table rows, because the ownership z reach scales by the fixed
+       radii of layers 0, 1 and 5
    * - ``wac_edge_former``, home link
      - the geometry (table 1) of the link's layer, with that layer's phi and
        z tolerances
@@ -267,3 +633,9 @@ of its rows.
      - the geometry of every layer with the phi origins of its side (table 7)
        in place of the home origins, the tolerances of every layer and the
        sector width
+   * - ``wac_edge_former``, disk home link
+     - the disk geometry (table 8) of the link's disk, with that disk's phi
+       tolerance
+   * - ``wac_edge_former``, disk neighbor link
+     - the disk geometry of every disk with the phi origins of its side
+       (table 9), the phi tolerances of every disk and the sector width

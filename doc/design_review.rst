@@ -5,8 +5,12 @@ The plan was broken on purpose before the RTL was written. Reviewers who had
 only the requirements and the plan walked concrete cases through it and
 reported faults they could show. A second reading later added the rows
 marked R2, a review of the back end's specification added the rows marked
-R3, a review of the feature-complete build added the rows marked R4, and the
-unit layouts added the row marked R5. Every row below held for the plan,
+R3, a review of the feature-complete build added the rows marked R4, the
+unit layouts added the row marked R5, and the boundary efficiency tests
+added the row marked R6. The plan for the endcap disks was reviewed once
+before its design, by a reviewer who had the requirements, the plan and the
+specification of version 1.0, and its findings are the rows marked EC.
+Every row below held for the plan,
 and the fix is now part of the specification. The last column names the
 test or run that covers the row, and says so where it does not exist yet.
 
@@ -246,3 +250,77 @@ test or run that covers the row, and says so where it does not exist yet.
      - ``make test`` and ``make formal`` unchanged. ``make pnr`` is clean
        for ``wac_rz_step`` and ``wac_edge_former`` and has no result yet for
        ``wac_rphi_stage`` and ``wac_seed_cot``.
+   * - R6-1
+     - A noise cluster in the left sector's layer 5 overlaps the right
+       sector's P0 window in phi but not in z. It counted for the ownership
+       rule, so the right sector dropped its P0 candidate, and the left
+       sector's P2 candidate read the true hit and was dropped as well.
+       Seven of 10,000 edge tracks were reported by neither sector.
+       Counting only reads inside the candidate's layer-5 z window kept
+       them, but a P2 candidate with a noise layer-4 anchor then missed the
+       true hit in z, and two of 4,000 tracks were reported by both sectors.
+     - high
+     - A neighbor's layer-5 read counts only when it fits an inner hit that
+       the neighbor can have received: in z by a bound on all straight lines
+       through that hit and the luminous window, and in phi by the layer-5
+       window widened by the inner hit's width. A first build kept the bare
+       overlap with the window, and a P2 candidate with a noise anchor in
+       ``no_track_in_two_sectors_overlap`` missed the true hit by a few phi
+       units and was reported by both sectors. A second build used the
+       seed window of the neighbor's pair instead, which lost 23 of 4,000
+       tracks in ``efficiency_boundary_busy``.
+     - ``ownership_z_incompatible_left``, ``ownership_z_compatible_left``,
+       ``efficiency_boundary``, ``efficiency_boundary_busy``,
+       ``no_track_in_two_sectors*`` and ``rphi_ownership`` (unit), all
+       passing with the widened window.
+   * - EC-1
+     - With one endcap family (L0, L1, D0 to D3), a track at \|cot\| = 4 and
+       z0 = +60 mm misses L0 and L1 and is never seeded. Above \|cot\| = 2.36
+       it misses L1, so it has five surfaces at most and none may be missing.
+     - high
+     - Families Fk of L0 to Lk and disks D0 to D(4 - k), five disks per end,
+       disk Dj in slot 5 - j, and a range of \|cot\| up to 3.4, where every
+       track crosses L0.
+     - The coverage check of ``make tables`` at the corners and on a scan
+       (``geometry.rst``, Disks). Efficiency per family is not built yet.
+   * - EC-2
+     - At 3 GeV and \|cot\| near 1.1, a track's L5 hit and its disk anchor
+       lie about 1,970 phi units apart, so about 8 % of these tracks have a
+       sector edge between them. One sector keeps the track by its L5
+       anchor and the other by its disk anchor.
+     - high
+     - The ownership rule reads the neighbor's slot-5 overlap in both runs
+       of store 5 for every family, which needs one more road-read copy of
+       store 5.
+     - The store 5 read copy is built. The rule and its two-sector test
+       belong to the disk track path, which is not built yet.
+   * - EC-3
+     - cot(theta) in 18 signed bits at 2^-16 saturates at 2.0, and the fit
+       constants per mask and region miss least squares by hundreds of LSB
+       for disk hits, whose lever arm moves with z0.
+     - high
+     - A track word with a cot(theta) LSB chosen by family, and per-track
+       coefficients from the normal equations with a loaded reciprocal
+       table.
+     - Table 15 holds the reciprocal seeds and weights. The fit of disk
+       tracks is not built yet.
+   * - EC-4
+     - With disk modules in rings that overlap in phi, module order is not
+       phi order, so an inner-ring noise cluster before the track's
+       outer-ring cluster makes the track hit an order error.
+     - high
+     - A disk's modules in a sector are phi wedges across its whole r
+       range, so module order is phi order. The order check runs per end.
+     - ``disk_every_module`` and ``disk_links_at_caps``, compared with the
+       model, with no order error.
+   * - EC-5
+     - Two end runs of 80 addresses beside the barrel run need 240
+       addresses, 30 words per bank and 90 for three buffers, past the
+       64-word macros. Hit addresses outgrow 7 bits.
+     - high
+     - The two end runs of a disk share one region of 88 addresses and fill
+       it from both ends, 168 addresses and 63 of 64 words in all. Hit
+       addresses are 8 bits.
+     - ``disk_full_overlap_lists`` and ``disk_links_at_caps``, the
+       hit-store unit testbench at both ends' caps, and the assertion that
+       no run overruns its region.

@@ -1,8 +1,9 @@
 Waconia-TF interface
 ====================
 
-Waconia-TF sits on one sector board. Eight 64-bit AXI4-Stream links bring the
-clusters of one crossing, an APB4 slave loads the tables, and one 128-bit
+Waconia-TF sits on one sector board. Fifteen 64-bit AXI4-Stream links bring
+the clusters of one crossing, eight from the barrel and seven from the endcap
+disks, an APB4 slave loads the tables, and one 128-bit
 AXI4-Stream link carries the found tracks to the trigger. Everything runs on one
 clock, ``clk_i``, near 533 MHz. This note gives what is seen at the ports and in
 the registers. The algorithm that turns hits into tracks is in
@@ -30,20 +31,19 @@ Ports
        synchronizer (two cycles)
    * - ``link_tvalid_i``
      - in
-     - 8
-     - link valid. Links 0 to 5 are the home layers 0 to 5, link 6 is the
-       left neighbor, link 7 the right neighbor
+     - 15
+     - link valid, link numbers in the table below
    * - ``link_tready_o``
      - out
-     - 8
+     - 15
      - link ready. Low in reset, high at all other times
    * - ``link_tdata_i``
      - in
-     - 8 x 64
+     - 15 x 64
      - link word, format below
    * - ``link_tlast_i``
      - in
-     - 8
+     - 15
      - last word of this link's share of an event
    * - ``out_tvalid_o``
      - out
@@ -87,10 +87,33 @@ Ports
      - 1
      - error response, see the register map
 
+Links
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Carries
+   * - 0 to 5
+     - home clusters of barrel layers 0 to 5
+   * - 6, 7
+     - barrel overlap clusters of the left and the right neighbor sector
+   * - 8 to 12
+     - home clusters of disks D0 to D4, both ends
+   * - 13, 14
+     - disk overlap clusters of the left and the right neighbor sector
+
+Links 8 to 14 are the disk links. Each can be masked with ``LINK_EN``, and
+after reset all seven are masked, so the block then behaves exactly as the
+barrel-only block of version 1.0. The disk data path is built up to the hit
+store (see ``algorithm.rst``, Disk runs). Disk hits are framed, converted,
+stored and indexed, but no seed or track uses them yet.
+
 Link word
 ---------
 
-Home and neighbor links share one 64-bit word.
+All links share one 64-bit word.
 
 .. list-table::
    :header-rows: 1
@@ -112,11 +135,13 @@ Home and neighbor links share one 64-bit word.
        word of the layer's list
    * - 53:51
      - ``layer``
-     - layer 0 to 5. On a home link it must equal the link number
+     - layer 0 to 5. On a home link it must equal the link number. On a disk
+       link it is the disk, 0 to 4, and on a disk home link it must equal
+       the link number minus 8
    * - 50:45
      - ``module_id``
-     - module 0 to 7 of the layer in the sending sector. Values 8 to 63 are
-       reserved, and such a word is dropped as an order error
+     - module 0 to 7 of the layer or disk in the sending sector. Values 8 to
+       63 are reserved, and such a word is dropped as an order error
    * - 44
      - ``row``
      - row of the staggered pair, 0 or 1
@@ -128,8 +153,17 @@ Home and neighbor links share one 64-bit word.
      - number of strips minus one
    * - 27:22
      - ``zseg``
-     - z segment of the strips
-   * - 21:0
+     - z segment of the strips. On a disk link, the r segment, 0 to 27.
+       Values 28 to 63 are reserved, and such a word is dropped as an order
+       error
+   * - 21
+     - ``disk``
+     - set on every cluster word of a disk link. Ignored on a barrel link
+   * - 20
+     - ``end_minus``
+     - disk links only, the cluster lies on the disk at negative z. Ignored
+       on a barrel link
+   * - 19:0
      - reserved
      - ignored
 
@@ -147,6 +181,15 @@ The link contract, which the senders keep:
   eight at most, with ``cut`` set when more were within the margin. The left
   neighbor's order is therefore decreasing phi and the right neighbor's
   increasing phi, and a module's rows interleave in that order.
+- A disk home share carries the clusters of its disk at positive z first
+  and then those at negative z. Within an end, clusters come in increasing
+  module number and, within a module, in non-decreasing leading edge.
+- A disk neighbor share carries the disks in increasing order. For each disk
+  it carries the sending sector's clusters of the disk at positive z whose
+  leading edge lies within the disk's overlap margin of the shared
+  boundary, nearest the boundary first, and then those at negative z in the
+  same way. It sends the first eight of that list and sets ``cut`` on every
+  word of the disk when the list was longer.
 - Shares of consecutive events start at least 56 cycles apart on every link.
   A link may stall (TVALID low) anywhere.
 
@@ -181,7 +224,7 @@ A word on link *k* with tag *T* is handled as follows, in order:
 #. Otherwise a new event opens with t0 equal to this cycle, if a slot is
    free. If both slots are busy, the word is dropped as a late word.
 
-An event closes when all eight links have ended their shares or at
+An event closes when every enabled link has ended its share or at
 t0 + W_IN, whichever comes first, but never before or together with an older
 open event. An event whose own close comes while an older event is open
 closes in the cycle after the older event closes, and takes its words until
@@ -212,17 +255,37 @@ Each accepted event is released at exactly t0 + 384. Two internal points in
 time are fixed to s: the bin index is built at s + 88, seeding starts at
 S_SEED = s + 96, and the fitter starts at S_FIT = s + 252.
 
+A masked link takes no part in framing. Its words never open an event,
+join one or end a share. Its share of every accepted event ends in the
+cycle in which the event opens, with no word, no flag and no count. It
+counts as ended wherever a share's end is awaited: for the close, and in the
+hit store, where the right-neighbor hits of a disk are placed once the
+disk's home share has ended. With the home link of a disk masked and the
+right disk neighbor link enabled, those hits are placed from run address 88,
+as behind an empty home share. Every word taken on a masked link, in any
+state of the block, is dropped and counts in counter 26, and it counts
+nowhere else.
+
 Checks and caps on the words of an accepted event, in this order:
 
 - A home word whose ``layer`` differs from its link, a neighbor word with
   layer 6 or 7, or a word with a reserved module number, is dropped as an
-  order error. Empty-frame words are not checked.
+  order error. On a disk link, a word with ``disk`` clear, a disk home word
+  whose ``layer`` differs from its link number minus 8, a disk neighbor word
+  with layer 5 to 7, or a word with a reserved r segment is dropped as an
+  order error too. Empty-frame words are not checked.
 - Home layer: the first 64 well-formed cluster words of the share are kept.
   Further words are dropped, set ``trunc[layer]`` and count as cluster
   truncations.
 - Neighbor layer: the first 8 well-formed cluster words per layer per
   neighbor are kept. Further words are dropped, set ``nbr_trunc`` and count
   as neighbor truncations.
+- Disk home share: the first 64 well-formed cluster words of the share,
+  over both ends, are kept. Further words are dropped, set
+  ``disk_trunc[disk]`` and count in counter 24.
+- Disk neighbor share: the first 8 well-formed cluster words per disk, over
+  both ends, are kept. Further words are dropped, set ``disk_nbr_trunc`` and
+  count in counter 25.
 
 Words absorbed by an early or overrun event are neither checked nor counted,
 except that a forced end of one of its shares counts as a missing TLAST.
@@ -233,10 +296,10 @@ Enable and disable
 After reset the block is disabled. Software loads the tables, switches to
 the loaded bank and sets ``CTRL.enable``.
 
-On enable every link is unarmed. A link becomes armed-pending when it sends
-a TLAST. The block records the tags of the words it sees while any link is
-unarmed, up to the last four distinct tags. When every link has sent a TLAST
-since enable, all links are armed, and from then on a word whose tag is one
+On enable every enabled link is unarmed. A link becomes armed-pending when
+it sends a TLAST. The block records the tags of the words it sees on enabled
+links while any enabled link is unarmed, up to the last four distinct tags.
+When every enabled link has sent a TLAST since enable, all links are armed, and from then on a word whose tag is one
 of the recorded tags is still dropped as a disabled drop. The first word with
 any other tag opens the first event and the record is cleared. So the first
 framed event is whole on every link.
@@ -276,10 +339,10 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - ``class_count``
      - eight 6-bit counts of tracks per class before the top-eight cut,
        class 0 in bits 51:46
-   * - 45:24
+   * - 45:18
      - ``flags``
      - event flags, table below
-   * - 23:0
+   * - 17:0
      - reserved
      - zero
 
@@ -341,6 +404,12 @@ Every beat is 128 bits. Bits 127:124 give its kind.
      - ``late_cand``
      - a candidate reached duplicate removal in the cycle before the
        event's S_FIT or later
+   * - 23:19
+     - ``disk_trunc[4:0]``
+     - disk home share over 64 clusters (bit 19 is disk D0)
+   * - 18
+     - ``disk_nbr_trunc``
+     - a neighbor disk over 8 clusters
 
 .. list-table:: Track beat (kind 2)
    :header-rows: 1
@@ -446,9 +515,9 @@ PSLVERR, and writes to them are ignored with PSLVERR.
    * - 0x000
      - ``ID``
      - RO
-     - 0x5741_0101. Bits 31:16 are the block code 0x5741, bits 15:8 the
+     - 0x5741_0102. Bits 31:16 are the block code 0x5741, bits 15:8 the
        major version (1), bits 7:4 the minor version (0) and bits 3:0 the
-       patch (1), so the version reads 1.0.1
+       patch (2), so the version reads 1.0.2
    * - 0x004
      - ``CTRL``
      - RW
@@ -472,20 +541,35 @@ PSLVERR, and writes to them are ignored with PSLVERR.
      - RW
      - table word at ``TBL_ADDR``. Every access, read or write, then adds
        one to ``TBL_ADDR``
+   * - 0x018
+     - ``LINK_EN``
+     - RW
+     - bits 6:0 enable disk links 8 to 14 (bit 0 is link 8). Reset 0
+   * - 0x020 + 4 d
+     - ``DISK_Z[d]``
+     - RW
+     - d = 0 to 4, bits 11:0, \|z\| of disk Dd in mm, the same at both
+       ends. Reset 0
    * - 0x100 + 4 n
      - ``COUNT[n]``
      - RW
      - 32-bit saturating counter n. Any write clears it
 
 A write with ``pstrb_i`` not all ones responds with PSLVERR and writes
-nothing. An access to ``TBL_DATA`` with a table number that is not in the table list,
+nothing. A write to ``LINK_EN`` or ``DISK_Z`` while ``CTRL.enable`` is set
+or an event is in flight (``STATUS`` bits 10:8 not zero) responds with
+PSLVERR and writes nothing, so both stay fixed while events are framed. An access to ``TBL_DATA`` with a table number that is not in the table list,
 or with ``TBL_ADDR`` at or past the table's size, responds with PSLVERR,
 writes nothing and still advances ``TBL_ADDR``. A write to the active bank
 while ``CTRL.enable`` is set, or to a bank that an event in flight was framed
 under, responds with PSLVERR and writes nothing. A read of any bank is
-allowed, except of table 5, whose read follows the bank rule of a write (not
-the ``pstrb_i`` rule) and otherwise reads zero with PSLVERR. Table 5 sits in one single-port RAM per
-bank that the fitter reads in every cycle of a busy event.
+allowed, except of table 5 and of words 128 to 383 of table 15, whose reads
+follow the bank rule of a write (not the ``pstrb_i`` rule) and otherwise
+read zero with PSLVERR. Table 5 sits in one single-port RAM per bank that
+the fitter reads in every cycle of a busy event, and the reciprocal seeds
+of table 15 sit in one single-port RAM per bank (one table word per RAM
+word), read by the same rule. Such a read takes its data from the RAM, read
+in the APB setup phase, so it needs no wait state.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -543,6 +627,12 @@ bank that the fitter reads in every cycle of a busy event.
    * - 23
      - candidates that reached duplicate removal in the cycle before their
        event's S_FIT or later
+   * - 24
+     - disk home cluster words dropped by the 64 cap
+   * - 25
+     - disk neighbor cluster words dropped by the 8 cap
+   * - 26
+     - words taken on masked links
 
 Bank switch
 -----------
@@ -574,7 +664,7 @@ reads".
      - Layout
    * - parameters
      - 0
-     - 32
+     - 48
      - below
    * - geometry
      - 1
@@ -605,6 +695,71 @@ reads".
      - 96
      - word 48 side + 8 layer + module, bits 15:0: the phi origin that the
        neighbor sector loads for that module (side 0 left, 1 right)
+   * - disk geometry
+     - 8
+     - 80
+     - entry e = 8 disk + module, words 2e and 2e + 1, below. One entry
+       serves both ends of a disk
+   * - disk neighbor phi origins
+     - 9
+     - 80
+     - word 40 side + 8 disk + module, bits 15:0, as table 7
+   * - disk r-phi boundary constants
+     - 10
+     - 928
+     - word 32 b + c for boundary b = 0 to 28 and curvature point c, bits
+       15:0 signed, round(asin(r_b rho_c) 2^16)
+   * - disk r-z boundary constants
+     - 11
+     - 928
+     - word 32 b + t for boundary b and E-grid point t, bits 15:0 signed mm,
+       round(r_b E_t)
+   * - disk r ranges
+     - 12
+     - 160
+     - word 32 d + t for disk d and E-grid point t, bits 5:0 the lowest and
+       bits 13:8 the highest r segment that a track at t can cross on disk d
+   * - family limits
+     - 13
+     - 128
+     - word 32 (j - 1) + t for slot j = 1 to 4 and E-grid point t, bits 11:0
+       signed mm, the largest z0 with which a track at t crosses layer j
+       inside the barrel
+   * - E-grid layer constants
+     - 14
+     - 160
+     - word 32 L + t for layers 0 to 4, bits 15:0 signed mm, round(r_L E_t)
+   * - disk-family fit constants
+     - 15
+     - 384
+     - words 0 to 119, weight of family k, region and slot in word
+       24 k + 6 region + slot, bits 15:0 r-phi and 31:16 r-z, signed. Words
+       128 to 383, reciprocal seeds, bits 17:0 unsigned. Words 120 to 127
+       read zero
+
+.. list-table:: Disk geometry entry (table 8)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 2e
+     - 15:0
+     - ``phi_origin``, phi of the leading edge of strip 0 of row 0, with the
+       beam-spot correction folded in
+   * - 2e
+     - 31:16
+     - ``pitch``, phi per strip, 8 fraction bits
+   * - 2e + 1
+     - 7:0
+     - ``row_offset``, phi offset of row 1 against row 0
+   * - 2e + 1
+     - 13:8
+     - ``b_origin``, boundary at the inner edge of r segment 0 of the module
+
+The boundaries r_b, the E grid and the values of tables 10 to 15 of the
+reference geometry are in ``geometry.rst``. Tables 10 to 15 are loaded,
+banked and switched like the others, and no unit reads them yet.
 
 .. list-table:: Geometry entry
    :header-rows: 1
@@ -679,6 +834,15 @@ reads".
      - 17:0
      - selector limit pt_limit[side][j] in word 24 + 4 side + j, unsigned
        \|rho\| in 2^-20 per metre
+   * - 32 to 36
+     - 11:0
+     - edge tolerance of disks D0 to D4, phi units
+   * - 37 to 41
+     - 11:0
+     - largest hit width of disks D0 to D4, phi units
+   * - 42 to 47
+     -
+     - unused, read zero
 
 .. list-table:: Fit-constant entry (table 5)
    :header-rows: 1
@@ -747,6 +911,7 @@ output is low. In the first cycle out of reset TREADY and PREADY are high, a
 link word is taken (and dropped as a disabled drop, since the block is
 disabled), and an APB access completes normally. A reset loses every event
 in flight, clears the tables' bank selection to bank 0, clears the counters,
+masks the disk links (``LINK_EN`` 0), clears ``DISK_Z``,
 and leaves the table contents unknown. Software must reload the tables. The
 block has one clock domain, so there is no partial reset.
 
@@ -781,3 +946,13 @@ Where requests meet
      - the counter is cleared and the increment is lost
    * - the output busy at an event's slot
      - the event is lost
+   * - barrel and disk hits, home and neighbor, for one bank in one cycle
+     - barrel home first, then the queued hits of an event whose bin index
+       is being built, then the other queued hits. Among queued hits, disk
+       home goes ahead of the neighbor FIFOs. Every hit is written before
+       the bin index is ready
+   * - a word on a masked link with the tag of an open event
+     - dropped and counted in counter 26, the event does not see it
+   * - a ``LINK_EN`` or ``DISK_Z`` write while enabled or with events in
+       flight
+     - PSLVERR, nothing written
