@@ -19,11 +19,18 @@ package wac_pkg;
   // ==========================================================================
   // LINKS AND EVENTS
   // ==========================================================================
-  localparam int unsigned NumLayers = 6;
+  localparam int unsigned NumLayers = 6;  // barrel layers, and slots of a family
   localparam int unsigned NumHome = 6;
-  localparam int unsigned NumLinks = 8;
+  localparam int unsigned NumDisks = 5;  // disks per end
+  localparam int unsigned NumEnds = 2;
+  localparam int unsigned NumBarrelLinks = 8;
+  localparam int unsigned NumDiskLinks = NumDisks + 2;
+  localparam int unsigned NumLinks = NumBarrelLinks + NumDiskLinks;  // 15
   localparam int unsigned LinkLeft = 6;
   localparam int unsigned LinkRight = 7;
+  localparam int unsigned LinkDisk0 = 8;  // 8..12, disks D0..D4
+  localparam int unsigned LinkDiskLeft = 13;
+  localparam int unsigned LinkDiskRight = 14;
   localparam int unsigned LinkW = 64;
   localparam int unsigned OutW = 128;
   localparam int unsigned TagW = 8;
@@ -33,8 +40,8 @@ package wac_pkg;
   localparam int unsigned WidthW = 4;
   localparam int unsigned ZSegW = 6;
 
-  localparam int unsigned MaxHome = 64;  // home clusters per layer per event
-  localparam int unsigned MaxNbr = 8;  // overlap clusters per layer per neighbor
+  localparam int unsigned MaxHome = 64;  // home clusters per layer, or per disk over both ends
+  localparam int unsigned MaxNbr = 8;  // overlap clusters per layer, or disk, per neighbor
   localparam int unsigned MaxSeeds = 128;
   localparam int unsigned MaxCands = 64;
   localparam int unsigned MaxTracks = 32;
@@ -43,18 +50,20 @@ package wac_pkg;
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [2:0] layer_t;
 
-  // link word, 64 bits, identical on home and neighbor links
+  // link word, 64 bits, identical on every link
   typedef struct packed {
     tag_t              tag;        // [63:56]
     logic              empty;      // [55] frame with no cluster
-    logic              cut;        // [54] neighbor list of this layer was cut
-    layer_t            layer;      // [53:51]
+    logic              cut;        // [54] neighbor list of this layer or disk was cut
+    layer_t            layer;      // [53:51] layer, or disk on a disk link
     logic [5:0]        module_id;  // [50:45]
     logic              row;        // [44]
     logic [StripW-1:0] strip;      // [43:32] first strip of the cluster
     logic [WidthW-1:0] width;      // [31:28] strips minus one
-    logic [ZSegW-1:0]  zseg;       // [27:22]
-    logic [21:0]       reserved;   // [21:0] ignored
+    logic [ZSegW-1:0]  zseg;       // [27:22] z segment, or r segment on a disk link
+    logic              disk;       // [21] disk surface, disk links only
+    logic              end_minus;  // [20] disk at negative z, disk links only
+    logic [19:0]       reserved;   // [19:0] ignored
   } link_word_t;
 
   // ==========================================================================
@@ -67,7 +76,10 @@ package wac_pkg;
   localparam int unsigned ZTolW = 8;  // z tolerance, mm
   localparam int unsigned ConstW = 16;  // signed table constants
 
+  localparam int unsigned DiskZW = 12;  // unsigned |z| of a disk, 1 mm
+
   typedef logic [PhiW-1:0] phi_t;
+  typedef logic [DiskZW-1:0] disk_z_t;
   typedef logic signed [Phi0W-1:0] phi0_t;
   typedef logic signed [ZW-1:0] z_t;
   typedef logic signed [ConstW-1:0] const_t;
@@ -91,11 +103,17 @@ package wac_pkg;
   // ==========================================================================
   // HIT STORE
   // ==========================================================================
-  localparam int unsigned HitAddrW = 7;  // address within a layer run, 0..79
+  localparam int unsigned HitAddrW = 8;  // address within a store, 0..167
   localparam int unsigned HomeBase = 8;  // first home address
-  localparam int unsigned RunMax = 80;
+  localparam int unsigned RunMax = 80;  // barrel run, addresses 0..79
+  localparam int unsigned DiskBase = 80;  // disk region, addresses 80..167
+  localparam int unsigned DiskRegion = 88;
+  localparam int unsigned DiskHomeBase = DiskBase + HomeBase;  // first home run address of an end
+  localparam int unsigned StoreMax = DiskBase + DiskRegion;  // 168
+  localparam int unsigned MirrorSum = DiskBase + StoreMax - 1;  // 247, address of the + end is 247 - run address
   localparam int unsigned NumBanks = 8;  // banked by address mod 8
-  localparam int unsigned BankDepth = 10;  // words per bank per event buffer
+  localparam int unsigned BankDepth = 10;  // words per bank per event buffer, barrel run
+  localparam int unsigned BankDepthDisk = StoreMax / NumBanks;  // 21, stores 1..5
   localparam int unsigned QuadReads = 4;  // consecutive hits per seed-generator read
   localparam int unsigned RoadReads = 8;  // consecutive hits per road read
   localparam int unsigned NumBufs = 3;  // event buffers, in turn per accepted event
@@ -107,10 +125,21 @@ package wac_pkg;
   typedef logic [1:0] buf_t;
   typedef logic [BinW-1:0] bin_t;
 
-  // edge former output towards the hit store
+  // Store j holds the barrel run of layer j and, for j = 1..5, the two end
+  // runs of disk 5 - j. Run addresses of the + end are mirrored.
+  typedef enum logic [1:0] {
+    RunBarrel = 2'd0,
+    RunMinus  = 2'd1,
+    RunPlus   = 2'd2
+  } run_e;
+
+  // edge former output towards the hit store. A disk hit has disk set, its
+  // disk number in layer and its boundaries b and b + 1 in hit.z_lo and z_hi.
   typedef struct packed {
     seq_t   seq;
     buf_t   buffer;
+    logic   disk;
+    logic   end_minus;
     layer_t layer;
     hit_t   hit;
   } ef_hit_t;
@@ -150,18 +179,26 @@ package wac_pkg;
   typedef logic [GridW-1:0] grid_t;
 
   typedef enum logic [3:0] {
-    TblParam = 4'd0,
-    TblGeom  = 4'd1,
-    TblRphi  = 4'd2,
-    TblSeed  = 4'd3,
-    TblRz    = 4'd4,
-    TblFit   = 4'd5,
-    TblAux   = 4'd6,
-    TblNbr   = 4'd7
+    TblParam     = 4'd0,
+    TblGeom      = 4'd1,
+    TblRphi      = 4'd2,
+    TblSeed      = 4'd3,
+    TblRz        = 4'd4,
+    TblFit       = 4'd5,
+    TblAux       = 4'd6,
+    TblNbr       = 4'd7,
+    TblDiskGeom  = 4'd8,
+    TblDiskNbr   = 4'd9,
+    TblDiskRphi  = 4'd10,
+    TblDiskRz    = 4'd11,
+    TblDiskRange = 4'd12,
+    TblFamily    = 4'd13,
+    TblEgrid     = 4'd14,
+    TblDiskFit   = 4'd15
   } table_e;
 
   // word counts per table (32-bit words)
-  localparam int unsigned ParamWords = 32;
+  localparam int unsigned ParamWords = 48;
   localparam int unsigned GeomWords = NumLayers * NumModules * 2;  // 96
   localparam int unsigned RphiWords = NumLayers * NumGrid;  // 192
   localparam int unsigned SeedWords = NumPairs * NumGrid;  // 96
@@ -175,6 +212,22 @@ package wac_pkg;
   localparam int unsigned AuxWords = 96;
   localparam int unsigned NumSides = 2;  // neighbor links: 0 left, 1 right
   localparam int unsigned NbrWords = NumSides * NumLayers * NumModules;  // 96
+  localparam int unsigned NumRSeg = 28;  // r segments of the common boundary grid
+  localparam int unsigned NumBounds = NumRSeg + 1;  // boundaries r_0..r_28
+  localparam int unsigned RSegW = 6;
+  localparam int unsigned NumFamilySlots = 4;  // slots 1..4 can be barrel or disk
+  localparam int unsigned DiskGeomWords = NumDisks * NumModules * 2;  // 80
+  localparam int unsigned DiskNbrWords = NumSides * NumDisks * NumModules;  // 80
+  localparam int unsigned DiskRphiWords = NumBounds * NumGrid;  // 928
+  localparam int unsigned DiskRzWords = NumBounds * NumGrid;  // 928
+  localparam int unsigned DiskRangeWords = NumDisks * NumGrid;  // 160
+  localparam int unsigned FamilyWords = NumFamilySlots * NumGrid;  // 128
+  localparam int unsigned EgridWords = (NumLayers - 1) * NumGrid;  // 160, layers 0..4
+  localparam int unsigned NumDiskFamilies = 5;  // F0..F4
+  localparam int unsigned DiskFitWeightWords = NumDiskFamilies * NumRegions * NumLayers;  // 120
+  localparam int unsigned DiskFitRecip0 = 128;  // first reciprocal word
+  localparam int unsigned NumRecip = 256;
+  localparam int unsigned DiskFitWords = DiskFitRecip0 + NumRecip;  // 384
   localparam int unsigned TblAddrW = 11;
 
   // parameter table word addresses
@@ -191,6 +244,8 @@ package wac_pkg;
   localparam int unsigned ParTol0 = 12;  // 12..17, [11:0] phi and [23:16] z tolerance per layer
   localparam int unsigned ParMaxW0 = 18;  // 18..23, [11:0] largest hit width per layer
   localparam int unsigned ParPtThresh0 = 24;  // 24..31, selector |rho| limits
+  localparam int unsigned ParDiskTol0 = 32;  // 32..36, [11:0] phi tolerance per disk
+  localparam int unsigned ParDiskMaxW0 = 37;  // 37..41, [11:0] largest hit width per disk
 
   // fit auxiliary table word addresses
   localparam int unsigned AuxRho0 = 0;  // 0..31, [17:0] rho of grid point c
@@ -198,6 +253,14 @@ package wac_pkg;
   localparam int unsigned AuxLever0 = 64;  // 64..69, [15:0] r-phi, [31:16] r-z lever arm
   localparam int unsigned AuxWeight0 = 70;  // 70..93, [15:0] r-phi, [31:16] r-z weight
   localparam int unsigned AuxShift = 94;  // [4:0] rho, [12:8] phi0, [20:16] cot, [28:24] z0
+
+  // disk geometry entry, two words, one entry for both ends of a disk
+  typedef struct packed {
+    logic [RSegW-1:0] b_origin;    // word 1 [13:8], boundary of r segment 0
+    logic [7:0]       row_offset;  // word 1 [7:0], phi units
+    logic [15:0]      pitch;       // word 0 [31:16], phi units per strip, 8 fraction bits
+    phi_t             phi_origin;  // word 0 [15:0]
+  } disk_geom_t;
 
   // geometry entry, two words
   typedef struct packed {
@@ -225,7 +288,9 @@ package wac_pkg;
     logic [NumLayers-1:0][TolW-1:0]  tol;
     logic [NumLayers-1:0][ZTolW-1:0] ztol;
     logic [NumLayers-1:0][TolW-1:0]  max_width;
-    logic [1:0][3:0][17:0]           pt_limit;       // [charge][level], |rho| limits
+    logic [1:0][3:0][17:0]           pt_limit;        // [charge][level], |rho| limits
+    logic [NumDisks-1:0][TolW-1:0]   disk_tol;
+    logic [NumDisks-1:0][TolW-1:0]   disk_max_width;
   } params_t;
 
   // ==========================================================================
@@ -262,23 +327,25 @@ package wac_pkg;
   // EVENT DESCRIPTOR AND FLAGS
   // ==========================================================================
   typedef struct packed {
-    logic [NumLayers-1:0] trunc;         // home layer over 64 clusters
-    logic                 nbr_trunc;     // neighbor layer over 8 clusters
+    logic [NumLayers-1:0] trunc;           // home layer over 64 clusters
+    logic                 nbr_trunc;       // neighbor layer over 8 clusters
     logic                 late_word;
     logic                 order_err;
-    logic                 early_prev;    // an early event was dropped since the last header
-    logic                 overrun_prev;  // an overrun event was dropped since the last header
-    logic                 no_tlast;      // a link started a new tag without TLAST
-    logic                 seed_cut;      // seed budget ended with anchors not examined
-    logic                 seed_wide;     // a seed range wider than 8 grid points
-    logic                 third_hit;     // a third hit overlapped a road window
-    logic                 cand_cut;      // candidates over the cap of 64
-    logic                 hyp_drop;      // live hypotheses dropped
-    logic                 xsec_drop;     // candidates dropped by the ownership rule
-    logic                 rz_drop;       // a candidate or a hit dropped in r-z
-    logic                 kept_cut;      // a distinct track over the kept-list size
-    logic                 sel_cut;       // a track beyond eight in its class
-    logic                 late_cand;     // a candidate too late for its list
+    logic                 early_prev;      // an early event was dropped since the last header
+    logic                 overrun_prev;    // an overrun event was dropped since the last header
+    logic                 no_tlast;        // a link started a new tag without TLAST
+    logic                 seed_cut;        // seed budget ended with anchors not examined
+    logic                 seed_wide;       // a seed range wider than 8 grid points
+    logic                 third_hit;       // a third hit overlapped a road window
+    logic                 cand_cut;        // candidates over the cap of 64
+    logic                 hyp_drop;        // live hypotheses dropped
+    logic                 xsec_drop;       // candidates dropped by the ownership rule
+    logic                 rz_drop;         // a candidate or a hit dropped in r-z
+    logic                 kept_cut;        // a distinct track over the kept-list size
+    logic                 sel_cut;         // a track beyond eight in its class
+    logic                 late_cand;       // a candidate too late for its list
+    logic [NumDisks-1:0]  disk_trunc;      // disk over 64 clusters over both ends
+    logic                 disk_nbr_trunc;  // a neighbor disk over 8 clusters
   } evt_flags_t;
 
   typedef struct packed {
@@ -449,8 +516,8 @@ package wac_pkg;
     logic [7:0]                 lost;         // [107:100] events lost since last header
     logic [5:0]                 ntracks;      // [99:94]
     logic [NumClasses-1:0][5:0] class_count;  // [93:46]
-    evt_flags_t                 flags;        // [45:24]
-    logic [23:0]                reserved;
+    evt_flags_t                 flags;        // [45:18]
+    logic [17:0]                reserved;
   } header_beat_t;
 
   typedef struct packed {
@@ -478,7 +545,7 @@ package wac_pkg;
   // REGISTERS
   // ==========================================================================
   localparam int unsigned ApbAddrW = 12;
-  localparam logic [31:0] BlockId = 32'h5741_0101;
+  localparam logic [31:0] BlockId = 32'h5741_0102;
 
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h004;
@@ -486,6 +553,8 @@ package wac_pkg;
   localparam logic [ApbAddrW-1:0] RegTblSel = 12'h00C;
   localparam logic [ApbAddrW-1:0] RegTblAddr = 12'h010;
   localparam logic [ApbAddrW-1:0] RegTblData = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegLinkEn = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegDiskZ0 = 12'h020;  // 0x020..0x030, one per disk
   localparam logic [ApbAddrW-1:0] RegCount0 = 12'h100;
 
   typedef enum logic [4:0] {
@@ -512,10 +581,13 @@ package wac_pkg;
     CntDupDrop      = 5'd20,
     CntSelBelow     = 5'd21,
     CntSeedNoCot    = 5'd22,
-    CntLateCand     = 5'd23
+    CntLateCand     = 5'd23,
+    CntDiskTrunc    = 5'd24,
+    CntDiskNbrTrunc = 5'd25,
+    CntMaskedDrop   = 5'd26
   } counter_e;
 
-  localparam int unsigned NumCounters = 24;
+  localparam int unsigned NumCounters = 27;
   localparam int unsigned CntIncW = 5;
 
   typedef logic [NumCounters-1:0][CntIncW-1:0] cnt_inc_t;
@@ -556,12 +628,14 @@ package wac_pkg;
   typedef struct packed {
     logic valid;
     buf_t buffer;
+    run_e run;
     phi_t phi;
   } road_req_t;
 
   typedef struct packed {
     logic valid;
     buf_t buffer;
+    run_e run;
     phi_t lo;
     phi_t hi;
   } range_req_t;
@@ -574,7 +648,8 @@ package wac_pkg;
   typedef struct packed {
     logic      valid;
     buf_t      buffer;
-    hit_addr_t addr;
+    run_e      run;
+    hit_addr_t addr;    // run address
   } quad_req_t;
 
   typedef struct packed {

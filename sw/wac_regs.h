@@ -8,16 +8,19 @@
 #define WAC_REG_TBL_SEL   0x00Cu
 #define WAC_REG_TBL_ADDR  0x010u
 #define WAC_REG_TBL_DATA  0x014u
+#define WAC_REG_LINK_EN   0x018u
+#define WAC_REG_DISK_Z0   0x020u
+#define WAC_REG_DISK_Z(d) (WAC_REG_DISK_Z0 + 4u * (unsigned)(d))
 #define WAC_REG_COUNT0    0x100u
 #define WAC_REG_COUNT(n)  (WAC_REG_COUNT0 + 4u * (unsigned)(n))
 
-#define WAC_ID_VALUE      0x57410101u
+#define WAC_ID_VALUE      0x57410102u
 #define WAC_ID_CODE_MASK  0xFFFF0000u  /* 0x5741 */
 #define WAC_ID_MAJOR_MASK 0x0000FF00u  /* 1 */
 #define WAC_ID_MAJOR_SHIFT 8u
 #define WAC_ID_MINOR_MASK 0x000000F0u  /* 0 */
 #define WAC_ID_MINOR_SHIFT 4u
-#define WAC_ID_PATCH_MASK 0x0000000Fu  /* 1 */
+#define WAC_ID_PATCH_MASK 0x0000000Fu  /* 2 */
 
 /* CTRL */
 #define WAC_CTRL_ENABLE   0x00000001u
@@ -29,6 +32,16 @@
 #define WAC_STATUS_SWITCH_PENDING  0x00000004u
 #define WAC_STATUS_IN_FLIGHT_MASK  0x00000700u
 #define WAC_STATUS_IN_FLIGHT_SHIFT 8u
+
+/* LINK_EN AND DISK_Z */
+/* Both are written only while CTRL.enable is clear and no event is in
+   flight, otherwise the write responds with PSLVERR. */
+#define WAC_LINK_DISK0             8u   /* links 8 to 12 are disks D0 to D4 */
+#define WAC_LINK_DISK_LEFT         13u
+#define WAC_LINK_DISK_RIGHT        14u
+#define WAC_LINK_EN_MASK           0x0000007Fu
+#define WAC_LINK_EN(link)          (1u << ((unsigned)(link) - WAC_LINK_DISK0))
+#define WAC_DISK_Z_MASK            0x00000FFFu  /* |z| of the disk, mm */
 
 /* TBL_SEL AND TBL_ADDR */
 #define WAC_TBL_SEL_TABLE_MASK     0x0000000Fu
@@ -47,8 +60,16 @@
 #define WAC_TBL_FIT     5u  /* RAM, no access to a bank in use */
 #define WAC_TBL_AUX     6u
 #define WAC_TBL_NBR     7u
+#define WAC_TBL_DISK_GEOM  8u
+#define WAC_TBL_DISK_NBR   9u
+#define WAC_TBL_DISK_RPHI  10u
+#define WAC_TBL_DISK_RZ    11u
+#define WAC_TBL_DISK_RANGE 12u
+#define WAC_TBL_FAMILY     13u
+#define WAC_TBL_EGRID      14u
+#define WAC_TBL_DISK_FIT   15u  /* words 128 to 383 in RAM, like table 5 */
 
-#define WAC_PARAM_WORDS 32u
+#define WAC_PARAM_WORDS 48u
 #define WAC_GEOM_WORDS  96u
 #define WAC_RPHI_WORDS  192u
 #define WAC_SEED_WORDS  96u
@@ -56,6 +77,14 @@
 #define WAC_FIT_WORDS   1056u
 #define WAC_AUX_WORDS   96u
 #define WAC_NBR_WORDS   96u
+#define WAC_DISK_GEOM_WORDS  80u
+#define WAC_DISK_NBR_WORDS   80u
+#define WAC_DISK_RPHI_WORDS  928u
+#define WAC_DISK_RZ_WORDS    928u
+#define WAC_DISK_RANGE_WORDS 160u
+#define WAC_FAMILY_WORDS     128u
+#define WAC_EGRID_WORDS      160u
+#define WAC_DISK_FIT_WORDS   384u
 
 #define WAC_NUM_BANKS   2u
 #define WAC_NUM_LAYERS  6u
@@ -64,6 +93,9 @@
 #define WAC_NUM_PAIRS   3u
 #define WAC_NUM_REGIONS 4u
 #define WAC_NUM_FIT_MASKS 22u
+#define WAC_NUM_DISKS   5u
+#define WAC_NUM_BOUNDS  29u  /* boundaries r_0 to r_28 */
+#define WAC_NUM_DISK_FAMILIES 5u
 
 /* PARAMETER WORDS */
 #define WAC_PAR_PAIR_ENABLE       0u
@@ -79,6 +111,8 @@
 #define WAC_PAR_TOL(layer)        (12u + (unsigned)(layer))
 #define WAC_PAR_MAX_WIDTH(layer)  (18u + (unsigned)(layer))
 #define WAC_PAR_PT_LIMIT(side, level) (24u + 4u * (unsigned)(side) + (unsigned)(level))
+#define WAC_PAR_DISK_TOL(disk)    (32u + (unsigned)(disk))
+#define WAC_PAR_DISK_MAX_WIDTH(disk) (37u + (unsigned)(disk))
 
 /* PARAMETER FIELDS */
 #define WAC_PAR_PAIR_P0              0x00000001u
@@ -99,6 +133,8 @@
 #define WAC_PAR_TOL_MASK             0x00000FFFu
 #define WAC_PAR_MAX_WIDTH_MASK       0x00000FFFu
 #define WAC_PAR_PT_LIMIT_MASK        0x0003FFFFu  /* |rho|, 2^-20 per metre */
+#define WAC_PAR_DISK_TOL_MASK        0x00000FFFu
+#define WAC_PAR_DISK_MAX_WIDTH_MASK  0x00000FFFu
 
 /* GEOMETRY ENTRIES */
 #define WAC_GEOM_ENTRY(layer, module) (WAC_NUM_MODULES * (unsigned)(layer) + (unsigned)(module))
@@ -128,6 +164,47 @@
 #define WAC_NBR_WORD(side, layer, module) \
   (48u * (unsigned)(side) + 8u * (unsigned)(layer) + (unsigned)(module))
 #define WAC_NBR_PHI_ORIGIN_MASK    0x0000FFFFu
+
+/* DISK GEOMETRY, TABLE 8 */
+/* One entry serves both ends of a disk. Word 0 holds the phi origin and
+   pitch as in table 1. */
+#define WAC_DISK_GEOM_ENTRY(disk, module) (WAC_NUM_MODULES * (unsigned)(disk) + (unsigned)(module))
+#define WAC_DISK_GEOM_WORD0(disk, module) (2u * WAC_DISK_GEOM_ENTRY(disk, module))
+#define WAC_DISK_GEOM_WORD1(disk, module) (2u * WAC_DISK_GEOM_ENTRY(disk, module) + 1u)
+#define WAC_DISK_GEOM_ROW_OFFSET_MASK  0x000000FFu  /* word 1 */
+#define WAC_DISK_GEOM_ROW_OFFSET_SHIFT 0u
+#define WAC_DISK_GEOM_B_ORIGIN_MASK    0x00003F00u  /* word 1, boundary of r segment 0 */
+#define WAC_DISK_GEOM_B_ORIGIN_SHIFT   8u
+
+/* DISK NEIGHBOR PHI ORIGINS, TABLE 9 */
+#define WAC_DISK_NBR_WORD(side, disk, module) \
+  (40u * (unsigned)(side) + 8u * (unsigned)(disk) + (unsigned)(module))
+#define WAC_DISK_NBR_PHI_ORIGIN_MASK 0x0000FFFFu
+
+/* DISK AND E-GRID CONSTANTS, TABLES 10 TO 14 */
+/* Tables 10, 11 and 14 hold WAC_CONST_MASK words. */
+#define WAC_DISK_RPHI_WORD(bound, grid)  (WAC_NUM_GRID * (unsigned)(bound) + (unsigned)(grid))
+#define WAC_DISK_RZ_WORD(bound, grid)    (WAC_NUM_GRID * (unsigned)(bound) + (unsigned)(grid))
+#define WAC_DISK_RANGE_WORD(disk, grid)  (WAC_NUM_GRID * (unsigned)(disk) + (unsigned)(grid))
+#define WAC_DISK_RANGE_LO_MASK     0x0000003Fu  /* lowest r segment */
+#define WAC_DISK_RANGE_LO_SHIFT    0u
+#define WAC_DISK_RANGE_HI_MASK     0x00003F00u  /* highest r segment */
+#define WAC_DISK_RANGE_HI_SHIFT    8u
+#define WAC_FAMILY_WORD(slot, grid) (WAC_NUM_GRID * ((unsigned)(slot) - 1u) + (unsigned)(grid))
+#define WAC_FAMILY_MASK            0x00000FFFu  /* signed mm, slots 1 to 4 */
+#define WAC_EGRID_WORD(layer, grid) (WAC_NUM_GRID * (unsigned)(layer) + (unsigned)(grid))
+
+/* DISK-FAMILY FIT CONSTANTS, TABLE 15 */
+/* Words 120 to 127 read zero. The reciprocal seeds follow the bank rule of
+   a write for reads too, like table 5. */
+#define WAC_DISK_FIT_WEIGHT(family, region, slot) \
+  (24u * (unsigned)(family) + 6u * (unsigned)(region) + (unsigned)(slot))
+#define WAC_DISK_FIT_RPHI_MASK     0x0000FFFFu  /* signed */
+#define WAC_DISK_FIT_RPHI_SHIFT    0u
+#define WAC_DISK_FIT_RZ_MASK       0xFFFF0000u  /* signed */
+#define WAC_DISK_FIT_RZ_SHIFT      16u
+#define WAC_DISK_FIT_RECIP(i)      (128u + (unsigned)(i))
+#define WAC_DISK_FIT_RECIP_MASK    0x0003FFFFu  /* unsigned */
 
 /* FIT CONSTANTS, TABLE 5 */
 /* Entry 22 region + rank of the mask among the masks with at least four
@@ -189,6 +266,31 @@
 #define WAC_CNT_SEL_BELOW      21u
 #define WAC_CNT_SEED_NO_COT    22u
 #define WAC_CNT_LATE_CAND      23u
-#define WAC_NUM_COUNTERS       24u
+#define WAC_CNT_DISK_TRUNC     24u
+#define WAC_CNT_DISK_NBR_TRUNC 25u
+#define WAC_CNT_MASKED_DROP    26u
+#define WAC_NUM_COUNTERS       27u
+
+/* HEADER FLAGS */
+/* Bit numbers in the 128-bit header beat. */
+#define WAC_HDR_TRUNC(layer)        (40u + (unsigned)(layer))
+#define WAC_HDR_NBR_TRUNC           39u
+#define WAC_HDR_LATE_WORD           38u
+#define WAC_HDR_ORDER_ERR           37u
+#define WAC_HDR_EARLY_PREV          36u
+#define WAC_HDR_OVERRUN_PREV        35u
+#define WAC_HDR_NO_TLAST            34u
+#define WAC_HDR_SEED_CUT            33u
+#define WAC_HDR_SEED_WIDE           32u
+#define WAC_HDR_THIRD_HIT           31u
+#define WAC_HDR_CAND_CUT            30u
+#define WAC_HDR_HYP_DROP            29u
+#define WAC_HDR_XSEC_DROP           28u
+#define WAC_HDR_RZ_DROP             27u
+#define WAC_HDR_KEPT_CUT            26u
+#define WAC_HDR_SEL_CUT             25u
+#define WAC_HDR_LATE_CAND           24u
+#define WAC_HDR_DISK_TRUNC(disk)    (19u + (unsigned)(disk))
+#define WAC_HDR_DISK_NBR_TRUNC      18u
 
 #endif
