@@ -84,6 +84,7 @@ module wac_event_timer
   buffer_use_t [    NumBufs-1:0]             buffer_d;
   seq_t                                      seq_q;
   seq_t                                      seq_d;
+  seq_t                                      seq_next_q;  // seq_q + 1, a cycle late after a step
   buf_t                                      buf_q;
   buf_t                                      buf_d;
   time_t                                     prev_s_q;
@@ -282,7 +283,7 @@ module wac_event_timer
       buffer_d[buf_q].free_at   = start + BufferHold;
       buffer_d[buf_q].entry     = free_entry;
 
-      seq_d                     = seq_q + 1'b1;
+      seq_d                     = seq_next_q;
       buf_d                     = (buf_q == buf_t'(NumBufs - 1)) ? '0 : buf_q + 1'b1;
       prev_s_d                  = start;
       prev_valid_d              = 1'b1;
@@ -297,6 +298,7 @@ module wac_event_timer
       entry_q         <= '0;
       buffer_q        <= '0;
       seq_q           <= '0;
+      seq_next_q      <= seq_t'(1);
       buf_q           <= '0;
       prev_s_q        <= '0;
       prev_valid_q    <= 1'b0;
@@ -320,6 +322,7 @@ module wac_event_timer
       entry_q         <= entry_d;
       buffer_q        <= buffer_d;
       seq_q           <= seq_d;
+      seq_next_q      <= seq_q + 1'b1;
       buf_q           <= buf_d;
       prev_s_q        <= prev_s_d;
       prev_valid_q    <= prev_valid_d;
@@ -388,6 +391,10 @@ module wac_event_timer
   `WAC_ASSERT(BufferSteps, alloc_i |=> buf_q == (($past(buf_q) == buf_t'(NumBufs - 1)) ? '0 : $past
                            (buf_q) + 1'b1))
   `WAC_ASSERT(BufferHeld, !alloc_i |=> $stable(buf_q))
+  // The next sequence number is registered, so that the opening decision
+  // only selects it. It is stale in the cycle after a step, which never
+  // accepts an event.
+  `WAC_ASSERT(SeqNextReady, alloc_i |-> seq_next_q == seq_q + 1'b1)
 
   // With a previous start, accepted events are at least EarlyGap cycles apart,
   // which bounds the release spacing and the number in flight.

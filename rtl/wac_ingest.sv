@@ -1,4 +1,4 @@
-// Ingest of the eight cluster links, event framing and the event timer.
+// Ingest of the cluster links, event framing and the event timer.
 module wac_ingest
   import wac_pkg::*;
 (
@@ -15,12 +15,13 @@ module wac_ingest
     input  logic [NumLinks-1:0]            link_tlast_i,
 
     // configuration
-    input  logic                      enable_i,
-    input  logic                      active_bank_i,
-    input  params_t [NumBanksCfg-1:0] params_i,
-    output logic                      armed_o,
-    output logic    [NumBanksCfg-1:0] bank_busy_o,
-    output logic    [            3:0] in_flight_o,
+    input  logic                       enable_i,
+    input  logic                       active_bank_i,
+    input  logic    [NumDiskLinks-1:0] link_en_i,      // bit 0 is link LinkDisk0
+    input  params_t [ NumBanksCfg-1:0] params_i,
+    output logic                       armed_o,
+    output logic    [ NumBanksCfg-1:0] bank_busy_o,
+    output logic    [             3:0] in_flight_o,
 
     // words towards the edge formers
     output logic       [NumLinks-1:0] word_valid_o,
@@ -33,43 +34,84 @@ module wac_ingest
     output logic       [NumLinks-1:0] word_bank_o,
 
     // event strobes
-    output buf_strobe_t evt_open_o,
-    output buf_strobe_t index_o,
-    output evt_strobe_t seed_start_o,
-    output evt_strobe_t fit_start_o,
-    output evt_strobe_t release_o,
-    output cnt_inc_t    cnt_inc_o
+    output buf_strobe_t                    evt_open_o,
+    output logic        [NumDiskLinks-1:0] open_link_en_o,  // disk links of the opening event
+    output buf_strobe_t                    index_o,
+    output evt_strobe_t                    seed_start_o,
+    output evt_strobe_t                    fit_start_o,
+    output evt_strobe_t                    release_o,
+    output cnt_inc_t                       cnt_inc_o
 );
 
   localparam int unsigned NumSlots = 2;
   localparam int unsigned EntryW = $clog2(MaxInFlight);
-  localparam int unsigned NumEnds = 2 * NumSlots + 2;
+  localparam int unsigned NumShareEnds = 2 * NumSlots + 2;  // share ends per link and cycle
 
   // ==========================================================================
   // INPUT REGISTER
   // ==========================================================================
-  logic       [NumLinks-1:0] in_valid_q;
-  link_word_t [NumLinks-1:0] in_word_q;
-  logic       [NumLinks-1:0] in_last_q;
-  logic                      in_enable_q;
-  logic                      in_bank_q;
-  time_t                     time_q;  // input cycle of the words held here
+  // A word of a masked link is dropped here, so the arming and the framer
+  // never see it. It only counts.
+  logic       [    NumLinks-1:0] link_on;
+  logic       [    NumLinks-1:0] port_valid;
+  logic       [    NumLinks-1:0] pass;
+  logic                          armed;
+  logic       [    NumLinks-1:0] in_valid_q;
+  link_word_t [    NumLinks-1:0] in_word_q;
+  logic       [    NumLinks-1:0] in_last_q;
+  logic       [    NumLinks-1:0] in_pass_q;
+  logic                          in_enable_q;
+  logic                          in_bank_q;
+  logic       [NumDiskLinks-1:0] in_link_en_q;
+  logic       [NumDiskLinks-1:0] in_masked_q;
+  logic                          armed_q;
+  time_t                         time_q;  // input cycle of the words held here
+
+  assign link_on    = {link_en_i, {NumBarrelLinks{1'b1}}};
+  assign port_valid = link_tvalid_i & link_on;
+
+  // The arming takes the words at the ports, a cycle ahead of the framer, so
+  // that the framer reads its pass bits from a register. The armed status is
+  // delayed by the same cycle.
+  wac_ingest_arming u_arming (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (port_valid),
+      .word_i   (link_tdata_i),
+      .last_i   (link_tlast_i),
+      .enable_i (enable_i),
+      .enabled_i(link_on),
+      .pass_o   (pass),
+      .armed_o  (armed)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q  <= '0;
-      in_last_q   <= '0;
-      in_enable_q <= 1'b0;
-      in_bank_q   <= 1'b0;
-      time_q      <= '0;
+      in_valid_q   <= '0;
+      in_last_q    <= '0;
+      in_pass_q    <= '0;
+      in_enable_q  <= 1'b0;
+      in_bank_q    <= 1'b0;
+      in_link_en_q <= '0;
+      in_masked_q  <= '0;
+      armed_q      <= 1'b0;
+      time_q       <= '0;
     end else begin
-      in_valid_q  <= link_tvalid_i;
-      in_last_q   <= link_tlast_i;
-      in_enable_q <= enable_i;
-      in_bank_q   <= active_bank_i;
-      time_q      <= time_q + 1'b1;
+      in_valid_q   <= port_valid;
+      in_last_q    <= link_tlast_i;
+      in_pass_q    <= pass;
+      in_enable_q  <= enable_i;
+      in_bank_q    <= active_bank_i;
+      in_link_en_q <= link_en_i;
+      in_masked_q  <= link_tvalid_i[NumLinks-1:NumBarrelLinks] & ~link_en_i;
+      armed_q      <= armed;
+      time_q       <= time_q + 1'b1;
     end
   end
+
+  logic [NumLinks-1:0] in_link_on;
+
+  assign in_link_on = {in_link_en_q, {NumBarrelLinks{1'b1}}};
 
   always_ff @(posedge clk_i) begin
     in_word_q <= link_tdata_i;
@@ -78,6 +120,7 @@ module wac_ingest
   // TREADY is the released reset itself, so a word is taken in the first cycle
   // out of reset, as PREADY allows an access there.
   assign link_tready_o = {NumLinks{rst_ni}};
+  assign armed_o       = armed_q;
 
   // ==========================================================================
   // WINDOW
@@ -90,45 +133,33 @@ module wac_ingest
   assign window = (win_in > 7'(WinMax)) ? 7'(WinMax) : (win_in == '0) ? 7'd1 : win_in;
 
   // ==========================================================================
-  // ARMING, FRAMER AND EVENT TIMER
+  // FRAMER AND EVENT TIMER
   // ==========================================================================
-  logic       [   NumLinks-1:0]              pass;
-  logic                                      early;
-  logic                                      overrun;
-  seq_t                                      open_seq;
-  buf_t                                      open_buf;
-  logic       [     EntryW-1:0]              open_entry;
-  logic       [MaxInFlight-1:0]              entry_valid;
-  tag_t       [MaxInFlight-1:0]              entry_tag;
-  logic                                      released_valid;
-  tag_t                                      released_tag;
-  logic                                      alloc;
-  tag_t                                      alloc_tag;
-  evt_flags_t                                alloc_flags;
-  evt_flags_t                                open_flags;
-  logic       [   NumSlots-1:0]              flag_valid;
-  logic       [   NumSlots-1:0][ EntryW-1:0] flag_entry;
-  evt_flags_t [   NumSlots-1:0]              flag_bits;
-  logic                                      late;
-  logic       [   NumLinks-1:0]              fwd_valid;
-  seq_t       [   NumLinks-1:0]              fwd_seq;
-  buf_t       [   NumLinks-1:0]              fwd_buf;
-  logic       [   NumLinks-1:0]              fwd_bank;
-  logic       [   NumLinks-1:0][NumEnds-1:0] end_valid;
-  seq_t       [   NumLinks-1:0][NumEnds-1:0] end_seq;
-  buf_t       [   NumLinks-1:0][NumEnds-1:0] end_buf;
-  cnt_inc_t                                  cnt_inc;
-
-  wac_ingest_arming u_arming (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (in_valid_q),
-      .word_i  (in_word_q),
-      .last_i  (in_last_q),
-      .enable_i(in_enable_q),
-      .pass_o  (pass),
-      .armed_o (armed_o)
-  );
+  logic                                           early;
+  logic                                           overrun;
+  seq_t                                           open_seq;
+  buf_t                                           open_buf;
+  logic       [     EntryW-1:0]                   open_entry;
+  logic       [MaxInFlight-1:0]                   entry_valid;
+  tag_t       [MaxInFlight-1:0]                   entry_tag;
+  logic                                           released_valid;
+  tag_t                                           released_tag;
+  logic                                           alloc;
+  tag_t                                           alloc_tag;
+  evt_flags_t                                     alloc_flags;
+  evt_flags_t                                     open_flags;
+  logic       [   NumSlots-1:0]                   flag_valid;
+  logic       [   NumSlots-1:0][      EntryW-1:0] flag_entry;
+  evt_flags_t [   NumSlots-1:0]                   flag_bits;
+  logic                                           late;
+  logic       [   NumLinks-1:0]                   fwd_valid;
+  seq_t       [   NumLinks-1:0]                   fwd_seq;
+  buf_t       [   NumLinks-1:0]                   fwd_buf;
+  logic       [   NumLinks-1:0]                   fwd_bank;
+  logic       [   NumLinks-1:0][NumShareEnds-1:0] end_valid;
+  seq_t       [   NumLinks-1:0][NumShareEnds-1:0] end_seq;
+  buf_t       [   NumLinks-1:0][NumShareEnds-1:0] end_buf;
+  cnt_inc_t                                       cnt_inc;
 
   wac_ingest_framer u_framer (
       .clk_i           (clk_i),
@@ -136,8 +167,9 @@ module wac_ingest
       .valid_i         (in_valid_q),
       .word_i          (in_word_q),
       .last_i          (in_last_q),
-      .pass_i          (pass),
+      .pass_i          (in_pass_q),
       .enable_i        (in_enable_q),
+      .enabled_i       (in_link_on),
       .bank_i          (in_bank_q),
       .window_i        (window),
       .early_i         (early),
@@ -203,39 +235,60 @@ module wac_ingest
   // An end that finds the port taken waits one cycle in a deferred register.
   // It is needed when two accepted events end on one link in one cycle, and
   // the next accepted event cannot start on that link for 30 cycles or more.
-  logic        [NumLinks-1:0]            word_valid_q;
-  link_word_t  [NumLinks-1:0]            word_q;
-  seq_t        [NumLinks-1:0]            word_seq_q;
-  buf_t        [NumLinks-1:0]            word_buf_q;
-  logic        [NumLinks-1:0]            word_bank_q;
-  logic        [NumLinks-1:0]            end_q;
-  seq_t        [NumLinks-1:0]            end_seq_q;
-  buf_t        [NumLinks-1:0]            end_buf_q;
-  logic        [NumLinks-1:0]            defer_q;
-  seq_t        [NumLinks-1:0]            defer_seq_q;
-  buf_t        [NumLinks-1:0]            defer_buf_q;
-  logic        [NumLinks-1:0]            end_d;
-  seq_t        [NumLinks-1:0]            end_seq_d;
-  buf_t        [NumLinks-1:0]            end_buf_d;
-  logic        [NumLinks-1:0]            defer_d;
-  seq_t        [NumLinks-1:0]            defer_seq_d;
-  buf_t        [NumLinks-1:0]            defer_buf_d;
-  logic        [NumLinks-1:0][NumEnds:0] queued;  // deferred end, then this cycle's
-  buf_strobe_t                           evt_open_q;
-  cnt_inc_t                              cnt_inc_q;
+  logic        [    NumLinks-1:0]                 word_valid_q;
+  link_word_t  [    NumLinks-1:0]                 word_q;
+  seq_t        [    NumLinks-1:0]                 word_seq_q;
+  buf_t        [    NumLinks-1:0]                 word_buf_q;
+  logic        [    NumLinks-1:0]                 word_bank_q;
+  logic        [    NumLinks-1:0]                 end_q;
+  seq_t        [    NumLinks-1:0]                 end_seq_q;
+  buf_t        [    NumLinks-1:0]                 end_buf_q;
+  logic        [    NumLinks-1:0]                 defer_q;
+  seq_t        [    NumLinks-1:0]                 defer_seq_q;
+  buf_t        [    NumLinks-1:0]                 defer_buf_q;
+  logic        [    NumLinks-1:0]                 end_d;
+  seq_t        [    NumLinks-1:0]                 end_seq_d;
+  buf_t        [    NumLinks-1:0]                 end_buf_d;
+  logic        [    NumLinks-1:0]                 defer_d;
+  seq_t        [    NumLinks-1:0]                 defer_seq_d;
+  buf_t        [    NumLinks-1:0]                 defer_buf_d;
+  logic        [    NumLinks-1:0][NumShareEnds:0] queued;  // deferred end, then this cycle's
+  buf_strobe_t                                    evt_open_q;
+  logic        [NumDiskLinks-1:0]                 open_link_en_q;
+  logic        [NumDiskLinks-1:0]                 masked_q;  // in step with the framer's tally
+  cnt_inc_t                                       cnt_total;
+  cnt_inc_t                                       cnt_inc_q;
+
+  always_comb begin
+    cnt_total                = cnt_inc;
+    cnt_total[CntMaskedDrop] = CntIncW'($countones(masked_q));
+  end
+
+  function automatic logic [NumShareEnds:0] below_end(int unsigned index);
+    return (NumShareEnds + 1)'((1 << index) - 1);
+  endfunction
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      seq_t [NumEnds:0] queued_seq;
-      buf_t [NumEnds:0] queued_buf;
-      logic [NumEnds:0] first_end;
-      logic [NumEnds:0] second_end;
+      seq_t [NumShareEnds:0] queued_seq;
+      buf_t [NumShareEnds:0] queued_buf;
+      logic [NumShareEnds:0] first_end;
+      logic [NumShareEnds:0] second_end;
 
-      queued[k]      = {end_valid[k], defer_q[k]};
-      queued_seq     = {end_seq[k], defer_seq_q[k]};
-      queued_buf     = {end_buf[k], defer_buf_q[k]};
-      first_end      = queued[k] & ~(queued[k] - 1'b1);
-      second_end     = (queued[k] & ~first_end) & ~((queued[k] & ~first_end) - 1'b1);
+      queued[k]  = {end_valid[k], defer_q[k]};
+      queued_seq = {end_seq[k], defer_seq_q[k]};
+      queued_buf = {end_buf[k], defer_buf_q[k]};
+
+      // The first two queued ends are found from the ends below each one
+      // rather than by a borrow chain, because the ends of the new event
+      // come late in the cycle.
+      for (int q = 0; q <= NumShareEnds; q++) begin
+        first_end[q] = queued[k][q] && ((queued[k] & below_end(q)) == '0);
+      end
+      for (int q = 0; q <= NumShareEnds; q++) begin
+        second_end[q] = queued[k][q] && ((queued[k] & below_end(q)) != '0) &&
+            ((queued[k] & ~first_end & below_end(q)) == '0);
+      end
 
       end_d[k]       = |first_end;
       defer_d[k]     = |second_end;
@@ -243,7 +296,7 @@ module wac_ingest
       end_buf_d[k]   = '0;
       defer_seq_d[k] = '0;
       defer_buf_d[k] = '0;
-      for (int q = 0; q <= NumEnds; q++) begin
+      for (int q = 0; q <= NumShareEnds; q++) begin
         end_seq_d[k] |= first_end[q] ? queued_seq[q] : '0;
         end_buf_d[k] |= first_end[q] ? queued_buf[q] : '0;
         defer_seq_d[k] |= second_end[q] ? queued_seq[q] : '0;
@@ -254,17 +307,21 @@ module wac_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_valid_q <= '0;
-      end_q        <= '0;
-      defer_q      <= '0;
-      evt_open_q   <= '0;
-      cnt_inc_q    <= '0;
+      word_valid_q   <= '0;
+      end_q          <= '0;
+      defer_q        <= '0;
+      evt_open_q     <= '0;
+      open_link_en_q <= '0;
+      masked_q       <= '0;
+      cnt_inc_q      <= '0;
     end else begin
-      word_valid_q <= fwd_valid;
-      end_q        <= end_d;
-      defer_q      <= defer_d;
-      evt_open_q   <= '{valid: alloc, buffer: open_buf};
-      cnt_inc_q    <= cnt_inc;
+      word_valid_q   <= fwd_valid;
+      end_q          <= end_d;
+      defer_q        <= defer_d;
+      evt_open_q     <= '{valid: alloc, buffer: open_buf};
+      open_link_en_q <= in_link_en_q;
+      masked_q       <= in_masked_q;
+      cnt_inc_q      <= cnt_total;
     end
   end
 
@@ -288,6 +345,7 @@ module wac_ingest
   assign word_end_seq_o = end_seq_q;
   assign word_end_buf_o = end_buf_q;
   assign evt_open_o     = evt_open_q;
+  assign open_link_en_o = open_link_en_q;
   assign cnt_inc_o      = cnt_inc_q;
 
   // ==========================================================================
@@ -298,9 +356,13 @@ module wac_ingest
   for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert
     `WAC_ASSERT(EndNotLost, $countones(queued[k]) <= 2)
     // an end that belongs before the word must not wait behind it
-    `WAC_ASSERT_NEVER(EndBehindWord, fwd_valid[k] && $countones(queued[k][NumEnds-1:0]) > 1)
+    `WAC_ASSERT_NEVER(EndBehindWord, fwd_valid[k] && $countones(queued[k][NumShareEnds-1:0]) > 1)
   end
   `WAC_ASSERT(TreadyHigh, $past(rst_ni) |-> link_tready_o == '1)
+  `WAC_ASSERT_NEVER(MaskedWordForwarded, |(fwd_valid & ~in_link_on))
+  `WAC_ASSERT_NEVER(MaskedShareEnded, |(end_d & ~in_link_on))
+  // the configuration refuses a LINK_EN write while enabled or with events in flight
+  `WAC_ASSERT(LinkEnHeld, enable_i || in_flight_o != '0 |=> $stable(link_en_i))
   `WAC_ASSERT_KNOWN(WordValidKnown, word_valid_o)
   `WAC_ASSERT_KNOWN(WordEndKnown, word_end_o)
   `WAC_ASSERT(OpenStrobeOneCycle, evt_open_o.valid |=> !evt_open_o.valid)

@@ -12,7 +12,8 @@ module wac_ingest_arming
     input  link_word_t [NumLinks-1:0] word_i,
     input  logic       [NumLinks-1:0] last_i,
     input  logic                      enable_i,
-    output logic       [NumLinks-1:0] pass_o,    // word goes through every framing step
+    input  logic       [NumLinks-1:0] enabled_i,  // links that take part, masked ones do not
+    output logic       [NumLinks-1:0] pass_o,     // word goes through every framing step
     output logic                      armed_o
 );
 
@@ -47,7 +48,7 @@ module wac_ingest_arming
   always_comb begin
     tlast_seen = valid_i & last_i;
     for (int k = 0; k < NumLinks; k++) begin
-      armed_at[k]  = enable_i && (armed_q || &(pending_q | (tlast_seen & below(k))));
+      armed_at[k]  = enable_i && (armed_q || &(pending_q | ~enabled_i | (tlast_seen & below(k))));
       recorded[k]  = valid_i[k] && enable_i && !armed_at[k];
 
       in_record[k] = 1'b0;
@@ -72,7 +73,7 @@ module wac_ingest_arming
   // NEXT STATE
   // ==========================================================================
   assign pending_d = enable_i ? (pending_q | tlast_seen) : '0;
-  assign armed_d   = enable_i && (armed_q || &pending_d);
+  assign armed_d   = enable_i && (armed_q || &(pending_d | ~enabled_i));
 
   // The record keeps the last four distinct tags seen by unarmed links, by
   // their latest occurrence, with this cycle's words ahead of the stored ones.
@@ -143,5 +144,7 @@ module wac_ingest_arming
   `WAC_ASSERT_NEVER(RecordWhileArmed, armed_q && |recorded)
   `WAC_ASSERT(ArmedUntilDisable, armed_q && enable_i |=> armed_q)
   `WAC_ASSERT(ArmedOnlyEnabled, armed_q |-> $past(enable_i))
+  `WAC_ASSERT_NEVER(MaskedWord, |(valid_i & ~enabled_i))
+  `WAC_ASSERT_NEVER(MaskedPending, |(pending_q & ~$past(enabled_i)))
 
 endmodule

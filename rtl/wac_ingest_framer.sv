@@ -3,8 +3,8 @@ module wac_ingest_framer
   import wac_pkg::*;
 #(
     localparam int unsigned NumSlots = 2,
-    localparam int unsigned EntryW   = $clog2(MaxInFlight),
-    localparam int unsigned NumEnds  = 2 * NumSlots + 2
+    localparam int unsigned EntryW = $clog2(MaxInFlight),
+    localparam int unsigned NumShareEnds = 2 * NumSlots + 2
 ) (
     input logic clk_i,
     // The disable iff of the assertion macros counts as a synchronous use.
@@ -16,10 +16,11 @@ module wac_ingest_framer
     input logic       [NumLinks-1:0] valid_i,
     input link_word_t [NumLinks-1:0] word_i,
     input logic       [NumLinks-1:0] last_i,
-    input logic       [NumLinks-1:0] pass_i,    // armed, goes through every step
+    input logic       [NumLinks-1:0] pass_i,     // armed, goes through every step
+    input logic       [NumLinks-1:0] enabled_i,  // takes part in framing, masked links do not
     input logic                      enable_i,
     input logic                      bank_i,
-    input logic       [         6:0] window_i,  // W_IN, 1 to 80
+    input logic       [         6:0] window_i,   // W_IN, 1 to 80
 
     // state of the event timer
     input logic                   early_i,
@@ -43,36 +44,42 @@ module wac_ingest_framer
     output logic                                  late_o,
 
     // per link outcome, the last end applies after the word and the others before it
-    output logic     [NumLinks-1:0]              fwd_valid_o,
-    output seq_t     [NumLinks-1:0]              fwd_seq_o,
-    output buf_t     [NumLinks-1:0]              fwd_buf_o,
-    output logic     [NumLinks-1:0]              fwd_bank_o,
-    output logic     [NumLinks-1:0][NumEnds-1:0] end_valid_o,
-    output seq_t     [NumLinks-1:0][NumEnds-1:0] end_seq_o,
-    output buf_t     [NumLinks-1:0][NumEnds-1:0] end_buf_o,
-    output cnt_inc_t                             cnt_inc_o
+    output logic     [NumLinks-1:0]                   fwd_valid_o,
+    output seq_t     [NumLinks-1:0]                   fwd_seq_o,
+    output buf_t     [NumLinks-1:0]                   fwd_buf_o,
+    output logic     [NumLinks-1:0]                   fwd_bank_o,
+    output logic     [NumLinks-1:0][NumShareEnds-1:0] end_valid_o,
+    output seq_t     [NumLinks-1:0][NumShareEnds-1:0] end_seq_o,
+    output buf_t     [NumLinks-1:0][NumShareEnds-1:0] end_buf_o,
+    output cnt_inc_t                                  cnt_inc_o
 );
 
-  localparam int unsigned NumNbr = NumLinks - NumHome;
   localparam int unsigned HomeCountW = $clog2(MaxHome + 1);
   localparam int unsigned NbrCountW = $clog2(MaxNbr + 1);
   localparam int unsigned HistoryDepth = 4;
   localparam int unsigned LastLink = NumLinks - 1;
-  localparam int unsigned NumPreEnds = NumEnds - 1;
+  localparam int unsigned NumPreEnds = NumShareEnds - 1;
   localparam int unsigned NumOpens = 3;  // first, second and reopened event
 
+  // kept cluster words of an event's shares, disks over both ends
   typedef struct packed {
-    logic                                            open;
-    logic                                            accepted;
-    logic [6:0]                                      left;        // window cycles still to come
-    tag_t                                            tag;
-    logic [EntryW-1:0]                               entry;
-    seq_t                                            seq;
-    buf_t                                            buffer;
-    logic                                            bank;
-    logic [NumLinks-1:0]                             ended;
-    logic [NumHome-1:0][HomeCountW-1:0]              home_count;
-    logic [NumNbr-1:0][NumLayers-1:0][NbrCountW-1:0] nbr_count;
+    logic [NumHome-1:0][HomeCountW-1:0]                home;
+    logic [NumSides-1:0][NumLayers-1:0][NbrCountW-1:0] nbr;
+    logic [NumDisks-1:0][HomeCountW-1:0]               disk;
+    logic [NumSides-1:0][NumDisks-1:0][NbrCountW-1:0]  disk_nbr;
+  } counts_t;
+
+  typedef struct packed {
+    logic                open;
+    logic                accepted;
+    logic [6:0]          left;      // window cycles still to come
+    tag_t                tag;
+    logic [EntryW-1:0]   entry;
+    seq_t                seq;
+    buf_t                buffer;
+    logic                bank;
+    logic [NumLinks-1:0] ended;
+    counts_t             count;
   } slot_t;
 
   function automatic logic [NumLinks-1:0] below(int unsigned link);
@@ -85,6 +92,39 @@ module wac_ingest_framer
 
   function automatic logic [HistoryDepth-1:0] kept(int unsigned pushes);
     return HistoryDepth'((1 << (HistoryDepth - pushes)) - 1);
+  endfunction
+
+  // home links, barrel and disk, cap the whole share
+  function automatic logic home_link(int unsigned link);
+    return (link < NumHome) || (link >= LinkDisk0 && link < LinkDiskLeft);
+  endfunction
+
+  // whether the count of a link's word is full, per layer or disk on a neighbor link
+  function automatic logic at_cap(counts_t count, int unsigned link, layer_t layer);
+    if (link < NumHome) begin
+      return count.home[link] == HomeCountW'(MaxHome);
+    end else if (link < NumBarrelLinks) begin
+      return count.nbr[link-LinkLeft][layer] == NbrCountW'(MaxNbr);
+    end else if (link < LinkDiskLeft) begin
+      return count.disk[link-LinkDisk0] == HomeCountW'(MaxHome);
+    end else begin
+      return count.disk_nbr[link-LinkDiskLeft][layer] == NbrCountW'(MaxNbr);
+    end
+  endfunction
+
+  function automatic counts_t counted(counts_t count, int unsigned link, layer_t layer);
+    counts_t next;
+    next = count;
+    if (link < NumHome) begin
+      next.home[link] = count.home[link] + 1'b1;
+    end else if (link < NumBarrelLinks) begin
+      next.nbr[link-LinkLeft][layer] = count.nbr[link-LinkLeft][layer] + 1'b1;
+    end else if (link < LinkDiskLeft) begin
+      next.disk[link-LinkDisk0] = count.disk[link-LinkDisk0] + 1'b1;
+    end else begin
+      next.disk_nbr[link-LinkDiskLeft][layer] = count.disk_nbr[link-LinkDiskLeft][layer] + 1'b1;
+    end
+    return next;
   endfunction
 
   // ==========================================================================
@@ -162,10 +202,31 @@ module wac_ingest_framer
       cluster[k] = !word_i[k].empty;
       if (k < NumHome) begin
         malformed[k] = (word_i[k].layer != layer_t'(k)) || (word_i[k].module_id >= 6'(NumModules));
-      end else begin
+      end else if (k < NumBarrelLinks) begin
         malformed[k] = (word_i[k].layer >= layer_t'(NumLayers))
                      || (word_i[k].module_id >= 6'(NumModules));
+      end else begin
+        malformed[k] = !word_i[k].disk || (word_i[k].module_id >= 6'(NumModules))
+                     || (word_i[k].zseg >= ZSegW'(NumRSeg));
+        if (k < LinkDiskLeft) begin
+          malformed[k] |= word_i[k].layer != layer_t'(k - LinkDisk0);
+        end else begin
+          malformed[k] |= word_i[k].layer >= layer_t'(NumDisks);
+        end
       end
+    end
+  end
+
+  // The highest enabled link is the last to see an event opened by link 0,
+  // so only it can reopen the slot that event frees.
+  logic [NumLinks-1:0] last_link;
+  tag_t                last_tag;
+
+  always_comb begin
+    last_tag = '0;
+    for (int k = 0; k < NumLinks; k++) begin
+      last_link[k] = enabled_i[k] && !(|(enabled_i & ~through(k)));
+      last_tag |= {TagW{last_link[k]}} & word_i[k].tag;
     end
   end
 
@@ -251,6 +312,8 @@ module wac_ingest_framer
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .pass_i         (pass_i),
+      .enabled_i      (enabled_i),
+      .last_link_i    (last_link),
       .tag_i          (tag),
       .last_i         (last_i),
       .same_tag_i     (same_tag),
@@ -295,7 +358,7 @@ module wac_ingest_framer
   assign overrun_second = second_found && !early_i && overrun_i;
   assign early_reopen   = reopen && (early_i || !overrun_i);
   assign overrun_reopen = reopen && !early_i && overrun_i;
-  assign in_reopen      = {reopen, {(NumLinks - 1) {1'b0}}};
+  assign in_reopen      = last_link & {NumLinks{reopen}};
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
@@ -308,8 +371,8 @@ module wac_ingest_framer
   // CHECKS AND CAPS
   // ==========================================================================
   logic [NumLinks-1:0]               order_err;
-  logic [NumLinks-1:0]               home_trunc;
-  logic [NumLinks-1:0]               nbr_trunc;
+  logic [NumLinks-1:0]               home_trunc;  // barrel or disk home link
+  logic [NumLinks-1:0]               nbr_trunc;  // barrel or disk neighbor link
   logic [NumLinks-1:0][NumSlots-1:0] keep_join;
 
   always_comb begin
@@ -322,17 +385,13 @@ module wac_ingest_framer
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_join[k][s]) begin
           accepted_word = slot_q[s].accepted;
-          if (k < NumHome) begin
-            full = slot_q[s].home_count[k] == HomeCountW'(MaxHome);
-          end else begin
-            full = slot_q[s].nbr_count[k-NumHome][word_i[k].layer] == NbrCountW'(MaxNbr);
-          end
+          full          = at_cap(slot_q[s].count, k, word_i[k].layer);
         end
       end
 
       order_err[k]   = accepted_word && cluster[k] && malformed[k];
-      home_trunc[k]  = accepted_word && cluster[k] && !malformed[k] && full && (k < NumHome);
-      nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && (k >= NumHome);
+      home_trunc[k]  = accepted_word && cluster[k] && !malformed[k] && full && home_link(k);
+      nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && !home_link(k);
       fwd_valid_o[k] = accepted_word && cluster[k] && !malformed[k] && !full;
       for (int s = 0; s < NumSlots; s++) begin
         keep_join[k][s] = slot_join[k][s] && cluster[k] && !malformed[k] && !full;
@@ -372,38 +431,48 @@ module wac_ingest_framer
         end_seq_o[k][NumSlots+a] = slot_q[slot_by_age[a]].seq;
         end_buf_o[k][NumSlots+a] = slot_q[slot_by_age[a]].buffer;
       end
-      end_valid_o[k][NumPreEnds-1] = forced_first[k] && accept_first;
-      end_seq_o[k][NumPreEnds-1]   = open_seq_i;
-      end_buf_o[k][NumPreEnds-1]   = open_buf_i;
+      end_valid_o[k][NumPreEnds-1]   = forced_first[k] && accept_first;
+      end_seq_o[k][NumPreEnds-1]     = open_seq_i;
+      end_buf_o[k][NumPreEnds-1]     = open_buf_i;
 
-      end_valid_o[k][NumEnds-1]    = last_i[k] && in_first[k] && accept_first;
-      end_seq_o[k][NumEnds-1]      = open_seq_i;
-      end_buf_o[k][NumEnds-1]      = open_buf_i;
+      end_valid_o[k][NumShareEnds-1] = last_i[k] && in_first[k] && accept_first;
+      end_seq_o[k][NumShareEnds-1]   = open_seq_i;
+      end_buf_o[k][NumShareEnds-1]   = open_buf_i;
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_join[k][s]) begin
-          end_valid_o[k][NumEnds-1] = last_i[k] && slot_q[s].accepted;
-          end_seq_o[k][NumEnds-1]   = slot_q[s].seq;
-          end_buf_o[k][NumEnds-1]   = slot_q[s].buffer;
+          end_valid_o[k][NumShareEnds-1] = last_i[k] && slot_q[s].accepted;
+          end_seq_o[k][NumShareEnds-1]   = slot_q[s].seq;
+          end_buf_o[k][NumShareEnds-1]   = slot_q[s].buffer;
         end
       end
     end
   end
 
-  // event flags of the open slots
+  // Event flags of the open slots. They are worked out from the joins alone,
+  // apart from the new event's outcome, and sent in every cycle of an
+  // accepted slot, because ORing no flag changes nothing.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       flag_bits_o[s] = '0;
       for (int k = 0; k < NumLinks; k++) begin
-        if (slot_join[k][s]) begin
-          if (k < NumHome) begin
-            flag_bits_o[s].trunc[k] = home_trunc[k];
+        if (slot_join[k][s] && cluster[k]) begin
+          if (malformed[k]) begin
+            flag_bits_o[s].order_err = 1'b1;
+          end else if (at_cap(slot_q[s].count, k, word_i[k].layer)) begin
+            if (k < NumHome) begin
+              flag_bits_o[s].trunc[k] = 1'b1;
+            end else if (k < NumBarrelLinks) begin
+              flag_bits_o[s].nbr_trunc = 1'b1;
+            end else if (k < LinkDiskLeft) begin
+              flag_bits_o[s].disk_trunc[k-LinkDisk0] = 1'b1;
+            end else begin
+              flag_bits_o[s].disk_nbr_trunc = 1'b1;
+            end
           end
-          flag_bits_o[s].nbr_trunc |= nbr_trunc[k];
-          flag_bits_o[s].order_err |= order_err[k];
         end
         flag_bits_o[s].no_tlast |= forced[k][s];
       end
-      flag_valid_o[s] = slot_q[s].open && slot_q[s].accepted && (flag_bits_o[s] != '0);
+      flag_valid_o[s] = slot_q[s].open && slot_q[s].accepted;
       flag_entry_o[s] = slot_q[s].entry;
     end
 
@@ -467,8 +536,13 @@ module wac_ingest_framer
   always_comb begin
     cnt_inc_o = '0;
     for (int k = 0; k < NumLinks; k++) begin
-      cnt_inc_o[CntClusterTrunc] += CntIncW'(tally_q.home_trunc[k]);
-      cnt_inc_o[CntNbrTrunc] += CntIncW'(tally_q.nbr_trunc[k]);
+      if (k < NumBarrelLinks) begin
+        cnt_inc_o[CntClusterTrunc] += CntIncW'(tally_q.home_trunc[k]);
+        cnt_inc_o[CntNbrTrunc] += CntIncW'(tally_q.nbr_trunc[k]);
+      end else begin
+        cnt_inc_o[CntDiskTrunc] += CntIncW'(tally_q.home_trunc[k]);
+        cnt_inc_o[CntDiskNbrTrunc] += CntIncW'(tally_q.nbr_trunc[k]);
+      end
       cnt_inc_o[CntLateWord] += CntIncW'(tally_q.late[k]);
       cnt_inc_o[CntOrderErr] += CntIncW'(tally_q.order_err[k]);
       cnt_inc_o[CntDisabledDrop] += CntIncW'(tally_q.dropped[k]);
@@ -506,21 +580,15 @@ module wac_ingest_framer
       // an accepted event reads its counts, and that is the first one.
       vacant = !slot_live[s] || (!slot_wait[s] && &(slot_q[s].ended | end_exist[s]));
       if (vacant) begin
-        slot_d[s].left       = window_left;
-        slot_d[s].entry      = open_entry_i;
-        slot_d[s].seq        = open_seq_i;
-        slot_d[s].buffer     = open_buf_i;
-        slot_d[s].bank       = bank_i;
-        slot_d[s].home_count = '0;
-        slot_d[s].nbr_count  = '0;
+        slot_d[s].left   = window_left;
+        slot_d[s].entry  = open_entry_i;
+        slot_d[s].seq    = open_seq_i;
+        slot_d[s].buffer = open_buf_i;
+        slot_d[s].bank   = bank_i;
+        slot_d[s].count  = '0;
         for (int k = 0; k < NumLinks; k++) begin
           if (in_first[k] && cluster[k] && !malformed[k]) begin
-            if (k < NumHome) begin
-              slot_d[s].home_count[k] = HomeCountW'(1);
-            end else begin
-              slot_d[s].nbr_count[k-NumHome][word_i[k].layer] =
-                  slot_d[s].nbr_count[k-NumHome][word_i[k].layer] + 1'b1;
-            end
+            slot_d[s].count = counted(slot_d[s].count, k, word_i[k].layer);
           end
         end
       end else begin
@@ -529,12 +597,7 @@ module wac_ingest_framer
         end
         for (int k = 0; k < NumLinks; k++) begin
           if (keep_join[k][s]) begin
-            if (k < NumHome) begin
-              slot_d[s].home_count[k] = slot_q[s].home_count[k] + 1'b1;
-            end else begin
-              slot_d[s].nbr_count[k-NumHome][word_i[k].layer] =
-                  slot_q[s].nbr_count[k-NumHome][word_i[k].layer] + 1'b1;
-            end
+            slot_d[s].count = counted(slot_d[s].count, k, word_i[k].layer);
           end
         end
       end
@@ -563,10 +626,10 @@ module wac_ingest_framer
         members            = in_reopen;
         forced_here        = '0;
         slot_d[s].accepted = 1'b0;
-        slot_d[s].tag      = word_i[LastLink].tag;
+        slot_d[s].tag      = last_tag;
       end
       if (opened) begin
-        slot_d[s].ended = (members & last_i) | forced_here;
+        slot_d[s].ended = (members & last_i) | forced_here | ~enabled_i;
         slot_d[s].open  = !(first_closes && first_slot == 1'(s) && !reopen);
       end
     end
@@ -589,7 +652,7 @@ module wac_ingest_framer
       history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
     end
     if (reopen) begin
-      history_d       = {history_d[HistoryDepth-2:0], word_i[LastLink].tag};
+      history_d       = {history_d[HistoryDepth-2:0], last_tag};
       history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
     end
 
@@ -633,6 +696,11 @@ module wac_ingest_framer
   `WAC_ASSERT_NEVER(FirstClosesBehindOlder, first_closes && !idle)
   `WAC_COVER(ForcedInNewEvent, |forced_first)
   `WAC_COVER(UnarmedJoin, |(valid_i & ~pass_i & any_join) && enable_i)
+  `WAC_COVER(DiskReopen, reopen && !last_link[LinkRight])
+  `WAC_COVER(DiskTrunc, |home_trunc[NumLinks-1:NumBarrelLinks])
+  `WAC_COVER(DiskNbrTrunc, |nbr_trunc[NumLinks-1:NumBarrelLinks])
+  `WAC_ASSERT(NoTlastFits, $countones(tally_q.forced) + $countones(tally_q.forced_first)
+              + $countones(tally_q.forced_second) < (1 << CntIncW))
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_assert
     // an ended event stays open only behind an older one
@@ -640,6 +708,22 @@ module wac_ingest_framer
     `WAC_ASSERT_NEVER(WindowTooLong, slot_q[s].open && slot_q[s].left >= 7'(WinMax))
     `WAC_ASSERT_NEVER(CloseBeforeOlder, slot_wait[s] && (slot_expire[s] || free[LastLink][s]))
     `WAC_COVER(CloseHeld, slot_q[s].left == '0 && slot_wait[s])
+    // a masked link's share is ended from the open, which holds while LINK_EN is fixed
+    `WAC_ASSERT(MaskedShareEnded, slot_q[s].open |-> &(slot_q[s].ended | enabled_i))
+    for (genvar h = 0; h < NumHome; h++) begin : gen_home_cap
+      `WAC_ASSERT(HomeCap, slot_q[s].count.home[h] <= HomeCountW'(MaxHome))
+    end
+    for (genvar d = 0; d < NumDisks; d++) begin : gen_disk_cap
+      `WAC_ASSERT(DiskCap, slot_q[s].count.disk[d] <= HomeCountW'(MaxHome))
+    end
+    for (genvar side = 0; side < NumSides; side++) begin : gen_side_cap
+      for (genvar l = 0; l < NumLayers; l++) begin : gen_layer
+        `WAC_ASSERT(NbrCap, slot_q[s].count.nbr[side][l] <= NbrCountW'(MaxNbr))
+      end
+      for (genvar d = 0; d < NumDisks; d++) begin : gen_disk
+        `WAC_ASSERT(DiskNbrCap, slot_q[s].count.disk_nbr[side][d] <= NbrCountW'(MaxNbr))
+      end
+    end
   end
 
   for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert
@@ -649,6 +733,10 @@ module wac_ingest_framer
         OutcomeComplete,
         valid_i[k] |-> |{dropped[k], late[k], in_first[k], in_second[k], in_reopen[k], any_join[k]})
     `WAC_ASSERT(AtMostTwoEnds, $countones(end_valid_o[k]) <= 2)
+    `WAC_ASSERT(MaskedSilent,
+                !enabled_i[k] |-> !(|{valid_i[k], pass_i[k], in_first[k], in_second[k],
+                in_reopen[k], any_join[k], fwd_valid_o[k], end_valid_o[k], forced_first[k],
+                forced_second[k], forced[k]}))
     `WAC_ASSERT_NEVER(ForcedEndedShare,
                       (forced[k][0] && slot_q[0].ended[k]) || (forced[k][1] && slot_q[1].ended[k]))
     `WAC_ASSERT_NEVER(JoinAndForceOneSlot, |(slot_join[k] & forced[k]))

@@ -13,6 +13,8 @@ module wac_ingest_opener
 
     // per link, after the slots open at cycle start
     input logic [NumLinks-1:0]               pass_i,
+    input logic [NumLinks-1:0]               enabled_i,     // masked links take no part
+    input logic [NumLinks-1:0]               last_link_i,   // highest enabled link
     input tag_t [NumLinks-1:0]               tag_i,
     input logic [NumLinks-1:0]               last_i,
     input logic [NumLinks-1:0][NumLinks-1:0] same_tag_i,
@@ -35,8 +37,6 @@ module wac_ingest_opener
     output logic [NumLinks-1:0] forced_second_o,
     output logic                reopen_o
 );
-
-  localparam int unsigned LastLink = NumLinks - 1;
 
   function automatic logic [NumLinks-1:0] below(int unsigned link);
     return NumLinks'((1 << link) - 1);
@@ -135,16 +135,21 @@ module wac_ingest_opener
   // REOPENED SLOT
   // ==========================================================================
   // An event opened by link 0 can lose its last share to the forced end of
-  // link 7, which then opens a new event in the freed slot. Link 0 opens
-  // without the first search, so this is worked out from its branch. The
-  // event may close in its first cycle only when no older event is open.
+  // the highest enabled link, which then opens a new event in the freed slot.
+  // Link 0 opens without the first search, so this is worked out from its
+  // branch, for every link that can be the highest. The event may close in
+  // its first cycle only when no older event is open. A masked link's share
+  // counts as ended.
   logic [NumLinks-1:0] zero_end;  // ends of an event opened by link 0
   logic [NumLinks-1:0] zero_second;  // joins the second event after link 0 opened
+  logic [NumLinks-1:0] reopen_at;
+  logic [         1:0] opened_below;  // events opened below the highest link
 
   always_comb begin
     zero_end[0] = last_i[0];
     for (int k = 1; k < NumLinks; k++) begin
-      zero_end[k] = forced_br[0][k] || (pass_i[k] && same_tag_i[0][k] && last_i[k]);
+      zero_end[k] = forced_br[0][k] || (pass_i[k] && same_tag_i[0][k] && last_i[k])
+                  || !enabled_i[k];
     end
     first_closes_o = openable[0] && &zero_end && idle_i;
 
@@ -152,9 +157,15 @@ module wac_ingest_opener
     for (int j = 0; j < NumLinks; j++) begin
       zero_second |= {NumLinks{second_hot_br[0][j]}} & same_tag_i[j];
     end
-    reopen_o = openable[0] && idle_i && &zero_end[LastLink-1:0] && !same_tag_i[0][LastLink]
-             && !zero_second[LastLink] && cand_i[LastLink][(|second_hot_br[0]) ? 2 : 1]
-             && !second_hot_br[0][LastLink];
+
+    // barrel link 7 is never masked, so the highest link is 7 or above
+    opened_below = (|second_hot_br[0]) ? 2 : 1;
+    reopen_at    = '0;
+    for (int k = NumBarrelLinks - 1; k < NumLinks; k++) begin
+      reopen_at[k] = &(zero_end | ~below(k)) && !same_tag_i[0][k] && !zero_second[k] &&
+          cand_i[k][opened_below] && !second_hot_br[0][k];
+    end
+    reopen_o = openable[0] && idle_i && |(reopen_at & last_link_i);
   end
 
   // ==========================================================================
@@ -169,6 +180,9 @@ module wac_ingest_opener
   `WAC_ASSERT_NEVER(ReopenWithoutLinkZero, reopen_o && !first_hot[0])
   `WAC_ASSERT_NEVER(ReopenWithoutClose, reopen_o && !first_closes_o)
   `WAC_ASSERT_NEVER(ForcedAndJoined, |(forced_first_o & in_first_o))
+  `WAC_ASSERT(OneLastLink, $onehot(last_link_i))
+  `WAC_ASSERT_NEVER(LastLinkMasked, |(last_link_i & ~enabled_i))
+  `WAC_ASSERT_NEVER(MaskedOpens, |((first_hot | second_hot) & ~enabled_i))
   `WAC_COVER(SecondOpened, second_found_o)
   `WAC_COVER(Reopened, reopen_o)
 
