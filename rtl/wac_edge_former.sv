@@ -3,31 +3,36 @@ module wac_edge_former
   import wac_pkg::*;
 #(
     parameter src_e Source = SrcHome,
-    // A home link carries its own layer only. Each bank of params_i packs the phi
-    // and z tolerances from bit 0 up, then on a neighbor link the sector width.
-    localparam int unsigned GeomLayers = (Source == SrcHome) ? 1 : NumLayers,
-    localparam int unsigned ParamW = GeomLayers * (TolW + ZTolW) + ((Source == SrcHome) ? 0 : PhiW)
+    parameter bit Disk = 1'b0,  // disk link, rows are disks and z is a pair of boundaries
+    // A home link carries its own layer or disk only. Each bank of params_i
+    // packs the phi tolerances from bit 0 up, then on a barrel link the z
+    // tolerances, then on a neighbor link the sector width.
+    localparam int unsigned GeomRows = (Source == SrcHome) ? 1 : (Disk ? NumDisks : NumLayers),
+    localparam int unsigned EntryW = Disk ? $bits(disk_geom_t) : $bits(geom_t),
+    localparam int unsigned ParamW = GeomRows * (TolW + (Disk ? 0 : ZTolW))
+                                   + ((Source == SrcHome) ? 0 : PhiW)
 ) (
-    input  logic                                                         clk_i,
+    input  logic                                                                   clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                         rst_ni,
+    input  logic                                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                         word_valid_i,
+    input  logic                                                                   word_valid_i,
     // Tag and reserved bits are not needed once the ingest has framed the word.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_word_t                                                   word_i,
+    input  link_word_t                                                             word_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                         word_end_i,
-    input  seq_t                                                         word_end_seq_i,
-    input  buf_t                                                         word_end_buf_i,
-    input  seq_t                                                         word_seq_i,
-    input  buf_t                                                         word_buf_i,
-    input  logic                                                         word_bank_i,
-    input  geom_t      [NumBanksCfg-1:0][GeomLayers-1:0][NumModules-1:0] geom_i,
-    input  logic       [NumBanksCfg-1:0][    ParamW-1:0]                 params_i,
-    output ef_out_t                                                      hit_o
+    input  logic                                                                   word_end_i,
+    input  seq_t                                                                   word_end_seq_i,
+    input  buf_t                                                                   word_end_buf_i,
+    input  seq_t                                                                   word_seq_i,
+    input  buf_t                                                                   word_buf_i,
+    input  logic                                                                   word_bank_i,
+    // geom_t entries, or disk_geom_t on a disk link
+    input  logic       [NumBanksCfg-1:0][GeomRows-1:0][NumModules-1:0][EntryW-1:0] geom_i,
+    input  logic       [NumBanksCfg-1:0][  ParamW-1:0]                             params_i,
+    output ef_out_t                                                                hit_o
 );
 
   `include "wac_assert.svh"
@@ -37,20 +42,22 @@ module wac_edge_former
   localparam int unsigned StripSumW = 24;  // bits above 23 fall off modulo 2^16 after the shift
   localparam int unsigned WidthProdW = WidthW + 1 + 16;
   localparam int unsigned ZProdW = ZSegW + 8;
-  localparam int unsigned GeomIdxW = (GeomLayers > 1) ? $clog2(GeomLayers) : 1;
-  localparam int unsigned TolBits = GeomLayers * TolW;
+  localparam int unsigned GeomIdxW = (GeomRows > 1) ? $clog2(GeomRows) : 1;
+  localparam int unsigned TolBits = GeomRows * TolW;
+  localparam int unsigned NumRows = Disk ? NumDisks : NumLayers;
 
   typedef struct packed {
     seq_t              seq;
     buf_t              buffer;
     layer_t            layer;
+    logic              end_minus;
     logic [5:0]        module_id;
     logic              row;
     logic [StripW-1:0] strip;
     logic [WidthW-1:0] width;
     logic [ZSegW-1:0]  zseg;
     logic              cut;
-    geom_t             geom;
+    logic [EntryW-1:0] geom;
     phi_t              lead_shift;   // offset - tol
     phi_t              trail_shift;  // offset + tol
     logic [ZTolW-1:0]  ztol;
@@ -60,6 +67,7 @@ module wac_edge_former
     seq_t                  seq;
     buf_t                  buffer;
     layer_t                layer;
+    logic                  end_minus;
     logic [5:0]            module_id;
     logic                  row;
     logic [ZSegW-1:0]      zseg;
@@ -79,6 +87,7 @@ module wac_edge_former
     seq_t             seq;
     buf_t             buffer;
     layer_t           layer;
+    logic             end_minus;
     logic [5:0]       module_id;
     logic             row;
     logic [ZSegW-1:0] zseg;
@@ -115,24 +124,36 @@ module wac_edge_former
   lookup_t                   lookup_q;
   logic                      lookup_end_valid_q;
   share_end_t                lookup_end_q;
-  logic       [GeomIdxW-1:0] geom_layer;  // always 0 on a home link
+  logic       [GeomIdxW-1:0] geom_row;  // always 0 on a home link
   phi_t                      sector_width;
   phi_t                      offset;
   phi_t                      tol;
-  geom_t                     geom;
+  logic       [   ZTolW-1:0] ztol;
+  logic       [  EntryW-1:0] geom;
   logic                      end_after_word;
 
-  assign sector_width = (Source == SrcHome) ? '0 : params_i[word_bank_i][ParamW-1-:PhiW];
+  if (Source == SrcHome) begin : gen_home_sector
+    assign sector_width = '0;
+  end else begin : gen_side_sector
+    assign sector_width = params_i[word_bank_i][ParamW-1-:PhiW];
+  end
 
   always_comb begin
-    geom_layer = (Source == SrcHome) ? '0 : GeomIdxW'(word_i.layer);
-    tol = phi_t'(params_i[word_bank_i][TolW*geom_layer+:TolW]);
+    geom_row = (Source == SrcHome) ? '0 : GeomIdxW'(word_i.layer);
+    tol = phi_t'(params_i[word_bank_i][TolW*geom_row+:TolW]);
     unique case (Source)
       SrcLeft:  offset = phi_t'(-sector_width);
       SrcRight: offset = sector_width;
       default:  offset = '0;
     endcase
-    geom = geom_i[word_bank_i][geom_layer][word_i.module_id[2:0]];
+    geom = geom_i[word_bank_i][geom_row][word_i.module_id[2:0]];
+  end
+
+  // The boundary numbers of a disk hit are not widened.
+  if (Disk) begin : gen_disk_ztol
+    assign ztol = '0;
+  end else begin : gen_barrel_ztol
+    assign ztol = params_i[word_bank_i][TolBits+ZTolW*geom_row+:ZTolW];
   end
 
   // A TLAST word and its own share end can arrive together, and the word must
@@ -154,6 +175,7 @@ module wac_edge_former
     lookup_q.seq            <= word_seq_i;
     lookup_q.buffer         <= word_buf_i;
     lookup_q.layer          <= word_i.layer;
+    lookup_q.end_minus      <= Disk && word_i.end_minus;
     lookup_q.module_id      <= word_i.module_id;
     lookup_q.row            <= word_i.row;
     lookup_q.strip          <= word_i.strip;
@@ -163,7 +185,7 @@ module wac_edge_former
     lookup_q.geom           <= geom;
     lookup_q.lead_shift     <= offset - tol;
     lookup_q.trail_shift    <= offset + tol;
-    lookup_q.ztol           <= params_i[word_bank_i][TolBits+ZTolW*geom_layer+:ZTolW];
+    lookup_q.ztol           <= ztol;
     lookup_end_q.after_word <= end_after_word;
     lookup_end_q.seq        <= word_end_seq_i;
     lookup_end_q.buffer     <= word_end_buf_i;
@@ -172,11 +194,16 @@ module wac_edge_former
   // ==========================================================================
   // PRODUCTS
   // ==========================================================================
-  logic       [15:0] pitch;
-  logic              product_valid_q;
-  product_t          product_q;
-  logic              product_end_valid_q;
-  share_end_t        product_end_q;
+  logic       [      15:0] pitch;
+  phi_t                    phi_origin;
+  logic       [       7:0] row_offset;
+  z_t                      z_base;  // z origin of the module, or boundary rb
+  logic       [ZProdW-1:0] zseg_prod;
+  logic       [       7:0] z_length;
+  logic                    product_valid_q;
+  product_t                product_q;
+  logic                    product_end_valid_q;
+  share_end_t              product_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,13 +215,42 @@ module wac_edge_former
     end
   end
 
-  assign pitch = lookup_q.geom.pitch;
+  // A barrel hit spans z segment zseg of its module. A disk hit spans the
+  // boundaries rb and rb + 1, with rb the module's first boundary plus its r
+  // segment, held at the last segment of the grid.
+  if (Disk) begin : gen_disk_geom
+    localparam int unsigned BoundW = RSegW + 1;
+    localparam int unsigned LastRSeg = NumRSeg - 1;
+
+    disk_geom_t              entry;
+    logic       [BoundW-1:0] boundary;
+
+    assign entry      = lookup_q.geom;
+    assign boundary   = BoundW'(entry.b_origin) + BoundW'(lookup_q.zseg);
+    assign pitch      = entry.pitch;
+    assign phi_origin = entry.phi_origin;
+    assign row_offset = entry.row_offset;
+    assign z_base     = (boundary > BoundW'(LastRSeg)) ? z_t'(LastRSeg) : z_t'(boundary);
+    assign zseg_prod  = '0;
+    assign z_length   = 8'd1;
+  end else begin : gen_barrel_geom
+    geom_t entry;
+
+    assign entry      = lookup_q.geom;
+    assign pitch      = entry.pitch;
+    assign phi_origin = entry.phi_origin;
+    assign row_offset = entry.row_offset;
+    assign z_base     = entry.z_origin;
+    assign zseg_prod  = ZProdW'(lookup_q.zseg) * ZProdW'(entry.seg_len);
+    assign z_length   = entry.seg_len;
+  end
 
   // The strip product is split in two 6-bit halves to fit the cycle.
   always_ff @(posedge clk_i) begin
     product_q.seq <= lookup_q.seq;
     product_q.buffer <= lookup_q.buffer;
     product_q.layer <= lookup_q.layer;
+    product_q.end_minus <= lookup_q.end_minus;
     product_q.module_id <= lookup_q.module_id;
     product_q.row <= lookup_q.row;
     product_q.zseg <= lookup_q.zseg;
@@ -202,13 +258,12 @@ module wac_edge_former
     product_q.strip_low_prod <= PartProdW'(lookup_q.strip[SplitW-1:0]) * PartProdW'(pitch);
     product_q.strip_high_prod <= PartProdW'(lookup_q.strip[StripW-1:SplitW]) * PartProdW'(pitch);
     product_q.width_prod <= WidthProdW'({1'b0, lookup_q.width} + 1'b1) * WidthProdW'(pitch);
-    product_q.zseg_prod <= ZProdW'(lookup_q.zseg) * ZProdW'(lookup_q.geom.seg_len);
-    product_q.origin          <= lookup_q.geom.phi_origin
-                               + (lookup_q.row ? phi_t'(lookup_q.geom.row_offset) : '0);
+    product_q.zseg_prod <= zseg_prod;
+    product_q.origin <= phi_origin + (lookup_q.row ? phi_t'(row_offset) : '0);
     product_q.lead_shift <= lookup_q.lead_shift;
     product_q.trail_shift <= lookup_q.trail_shift;
-    product_q.z_origin <= lookup_q.geom.z_origin - z_t'(lookup_q.ztol);
-    product_q.z_span <= z_t'(lookup_q.geom.seg_len) + z_t'({lookup_q.ztol, 1'b0});
+    product_q.z_origin <= z_base - z_t'(lookup_q.ztol);
+    product_q.z_span <= z_t'(z_length) + z_t'({lookup_q.ztol, 1'b0});
     product_end_q <= lookup_end_q;
   end
 
@@ -240,6 +295,7 @@ module wac_edge_former
     sum_q.seq              <= product_q.seq;
     sum_q.buffer           <= product_q.buffer;
     sum_q.layer            <= product_q.layer;
+    sum_q.end_minus        <= product_q.end_minus;
     sum_q.module_id        <= product_q.module_id;
     sum_q.row              <= product_q.row;
     sum_q.zseg             <= product_q.zseg;
@@ -281,6 +337,8 @@ module wac_edge_former
     edge_q.trail          <= sum_q.origin_trail + sum_q.strip_phi;
     edge_q.data.seq       <= sum_q.seq;
     edge_q.data.buffer    <= sum_q.buffer;
+    edge_q.data.disk      <= Disk;
+    edge_q.data.end_minus <= sum_q.end_minus;
     edge_q.data.layer     <= sum_q.layer;
     edge_q.data.hit.lead  <= sum_q.origin_lead_out + sum_q.strip_phi;
     edge_q.data.hit.trail <= sum_q.origin_trail_out + sum_q.strip_phi;
@@ -319,10 +377,12 @@ module wac_edge_former
   assign end_first  = edge_end_valid_q && !edge_end_q.after_word;
   assign end_behind = edge_end_valid_q && edge_end_q.after_word;
 
-  // Pairing rule, with max(lead) < min(trail) split into four compares
+  // Pairing rule, with max(lead) < min(trail) split into four compares. A
+  // cluster of the other disk end never pairs, so an end change flushes.
   always_comb begin
     pairs = pend_valid_q
          && (pend_q.data.layer == edge_q.data.layer)
+         && (pend_q.data.end_minus == edge_q.data.end_minus)
          && (pend_q.module_id == edge_q.module_id)
          && (pend_q.zseg == edge_q.zseg)
          && (pend_q.row != edge_q.row)
@@ -433,7 +493,9 @@ module wac_edge_former
   // ==========================================================================
   `WAC_ASSERT_KNOWN(HitValidKnown, {hit_o.valid, hit_o.last})
   `WAC_ASSERT_NEVER(EmptyWordForwarded, word_valid_i && word_i.empty)
-  `WAC_ASSERT_NEVER(LayerOutOfRange, word_valid_i && (word_i.layer > layer_t'(NumLayers - 1)))
+  `WAC_ASSERT_NEVER(LayerOutOfRange, word_valid_i && (word_i.layer > layer_t'(NumRows - 1)))
+  `WAC_ASSERT_NEVER(DiskBitMissing, Disk && word_valid_i && !word_i.disk)
+  `WAC_ASSERT_NEVER(RSegOutOfRange, Disk && word_valid_i && (word_i.zseg >= ZSegW'(NumRSeg)))
   `WAC_ASSERT_NEVER(ModuleOutOfRange, word_valid_i && (word_i.module_id[5:3] != '0))
   `WAC_ASSERT_NEVER(SpillOverflow, spill_full && (beat_count == 2'd2))
   `WAC_ASSERT_NEVER(
@@ -444,5 +506,10 @@ module wac_edge_former
   `WAC_ASSERT_NEVER(HomeCut, (Source == SrcHome) && hit_o.cut)
   `WAC_COVER(MergeSeen, edge_valid_q && pairs)
   `WAC_COVER(SpillSeen, spill_full && (beat_count != 0))
+
+  if (Disk) begin : gen_disk_cover
+    `WAC_COVER(EndChangeFlush,
+               edge_valid_q && pend_valid_q && (pend_q.data.end_minus != edge_q.data.end_minus))
+  end
 
 endmodule
