@@ -1,24 +1,26 @@
-// Phi-bin counts of one layer, turned in place into the address index.
+// Phi-bin counts of one run, turned in place into the address index.
 module wac_bin_index
   import wac_pkg::*;
 #(
-    parameter int unsigned NumInc = 3
+    parameter int unsigned NumInc = 3,
+    // An entry holds a run address less the run's base, at most RunMax.
+    parameter int unsigned EntryW = $clog2(RunMax + 1)
 ) (
-    input  logic                                   clk_i,
+    input  logic                                               clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                   rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  buf_strobe_t                            open_i,
-    input  logic        [ NumInc-1:0]              inc_valid_i,
-    input  buf_t        [ NumInc-1:0]              inc_buf_i,
-    input  bin_t        [ NumInc-1:0]              inc_bin_i,
-    input  buf_strobe_t                            index_i,
-    input  hit_addr_t   [NumBufs-1:0]              start_i,
-    output hit_addr_t   [NumBufs-1:0][NumBins-1:0] idx_o,
-    output logic        [NumBufs-1:0]              sealed_o,
-    output logic        [NumBufs-1:0]              ready_o
+    input  buf_strobe_t                                        open_i,
+    input  logic        [ NumInc-1:0]                          inc_valid_i,
+    input  buf_t        [ NumInc-1:0]                          inc_buf_i,
+    input  bin_t        [ NumInc-1:0]                          inc_bin_i,
+    input  buf_strobe_t                                        index_i,
+    input  logic        [NumBufs-1:0][ EntryW-1:0]             start_i,
+    output logic        [NumBufs-1:0][NumBins-1:0][EntryW-1:0] idx_o,
+    output logic        [NumBufs-1:0]                          sealed_o,
+    output logic        [NumBufs-1:0]                          ready_o
 );
 
   `include "wac_assert.svh"
@@ -29,26 +31,28 @@ module wac_bin_index
   localparam int unsigned ScanLevels = $clog2(ChunkBins) + 1;
   localparam int unsigned IncW = $clog2(NumInc + 1);
 
+  typedef logic [EntryW-1:0] entry_t;
+
   // Each entry holds a bin count until the build passes its chunk, and
   // idx(bin) afterwards.
-  typedef hit_addr_t [ChunkBins-1:0] chunk_t;
+  typedef entry_t [ChunkBins-1:0] chunk_t;
 
-  chunk_t    [NumBufs-1:0][NumChunks-1:0] bins_q;
-  chunk_t    [NumBufs-1:0][NumChunks-1:0] bins_d;
+  chunk_t [NumBufs-1:0][NumChunks-1:0] bins_q;
+  chunk_t [NumBufs-1:0][NumChunks-1:0] bins_d;
 
-  logic                                   build_q;
-  logic      [ ChunkW-1:0]                chunk_q;
-  buf_t                                   build_buf_q;
-  hit_addr_t                              base_q;
-  logic      [NumBufs-1:0]                sealed_q;
-  logic      [NumBufs-1:0]                ready_q;
+  logic                                build_q;
+  logic   [ ChunkW-1:0]                chunk_q;
+  buf_t                                build_buf_q;
+  entry_t                              base_q;
+  logic   [NumBufs-1:0]                sealed_q;
+  logic   [NumBufs-1:0]                ready_q;
 
-  logic                                   scan_active;
-  logic      [ ChunkW-1:0]                scan_chunk;
-  buf_t                                   scan_buf;
-  hit_addr_t                              scan_base;
-  hit_addr_t [ChunkBins:0]                scan;
-  chunk_t                                 scan_counts;
+  logic                                scan_active;
+  logic   [ ChunkW-1:0]                scan_chunk;
+  buf_t                                scan_buf;
+  entry_t                              scan_base;
+  entry_t [ChunkBins:0]                scan;
+  chunk_t                              scan_counts;
 
   // ==========================================================================
   // PREFIX SCAN
@@ -63,13 +67,15 @@ module wac_bin_index
   end
 
   // The chunk is picked whole, because a read per bin at a computed index
-  // elaborates into one wide shifter for every bin.
-  assign scan_counts = bins_q[scan_buf][scan_chunk];
+  // elaborates into one wide shifter for every bin. The strobe selects only
+  // between chunk 0 of its buffer and the chunk of a running build, which
+  // keeps the strobe off the wide multiplexer.
+  assign scan_counts = index_i.valid ? bins_q[index_i.buffer][0] : bins_q[build_buf_q][chunk_q];
 
   // Inclusive scan of {base, count[0], ..., count[15]}: entry k is idx of the
   // chunk's bin k, and entry 16 is the base of the next chunk.
   always_comb begin
-    hit_addr_t [ScanLevels:0][ChunkBins:0] level;
+    entry_t [ScanLevels:0][ChunkBins:0] level;
 
     level       = '0;
     level[0][0] = scan_base;
@@ -124,7 +130,7 @@ module wac_bin_index
           end else if (scan_here) begin
             bins_d[buffer][chunk][k] = scan[k];
           end else begin
-            bins_d[buffer][chunk][k] = bins_q[buffer][chunk][k] + hit_addr_t'(inc);
+            bins_d[buffer][chunk][k] = bins_q[buffer][chunk][k] + entry_t'(inc);
           end
         end
       end
@@ -178,7 +184,7 @@ module wac_bin_index
   `WAC_ASSERT_NEVER(OpenBufferRange, open_i.valid && (open_i.buffer >= buf_t'(NumBufs)))
   `WAC_ASSERT_NEVER(OpenWhileBuilding, open_i.valid && scan_active && (open_i.buffer == scan_buf))
   `WAC_ASSERT_NEVER(IndexTwice, index_i.valid && sealed_q[index_i.buffer])
-  `WAC_ASSERT_NEVER(BaseOverRun, scan_active && (scan[ChunkBins] > hit_addr_t'(RunMax)))
+  `WAC_ASSERT_NEVER(BaseOverRun, scan_active && (scan[ChunkBins] > entry_t'(RunMax)))
 
   for (genvar source = 0; source < NumInc; source++) begin : gen_inc_check
     `WAC_ASSERT_NEVER(CountAfterSeal,

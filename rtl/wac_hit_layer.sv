@@ -1,46 +1,65 @@
-// Write side of one layer store: order check, run bounds, bank writes and index.
+// Write side of one store: order checks, run bounds, bank writes and bin indexes.
 module wac_hit_layer
   import wac_pkg::*;
 #(
-    parameter layer_t      Layer    = '0,
-    parameter int unsigned RamAddrW = $clog2(NumBufs * BankDepth)
+    parameter  layer_t      Layer      = '0,
+    parameter  int unsigned RamAddrW   = $clog2(NumBufs * BankDepthDisk),
+    localparam int unsigned EntryW     = $clog2(RunMax + 1),
+    localparam type         index_t    = logic                           [NumBins-1:0][EntryW-1:0],
+    localparam int unsigned NumRuns    = 3,
+    localparam int unsigned NumStreams = 6
 ) (
-    input  logic                                     clk_i,
+    input  logic                                       clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_ni,
+    input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  ef_out_t                                  home_i,
-    input  ef_out_t                                  left_i,
-    input  ef_out_t                                  right_i,
-    input  buf_strobe_t                              open_i,
-    input  buf_strobe_t                              index_i,
-    output logic        [NumBanks-1:0]               wr_en_o,
-    output logic        [NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
-    output hit_t        [NumBanks-1:0]               wr_data_o,
-    output run_t        [ NumBufs-1:0]               run_o,
-    output hit_addr_t   [ NumBufs-1:0][ NumBins-1:0] idx_o,
-    output logic        [ NumBufs-1:0]               ready_o,
-    output logic        [         2:0]               drop_o,      // home, left, right
-    output seq_t        [         2:0]               drop_seq_o,
-    output buf_t        [         2:0]               drop_buf_o
+    input  ef_out_t                                    home_i,
+    input  ef_out_t                                    left_i,
+    input  ef_out_t                                    right_i,
+    // Store 0 holds no disk, and its disk inputs are tied off.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ef_out_t                                    disk_home_i,
+    input  ef_out_t                                    disk_left_i,
+    input  ef_out_t                                    disk_right_i,
+    input  logic        [           2:0]               disk_en_i,     // home, left, right links
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  buf_strobe_t                                open_i,
+    input  buf_strobe_t                                index_i,
+    output logic        [  NumBanks-1:0]               wr_en_o,
+    output logic        [  NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
+    output hit_t        [  NumBanks-1:0]               wr_data_o,
+    output run_t        [   NumBufs-1:0]               run_o,
+    output run_t        [   NumBufs-1:0][ NumEnds-1:0] disk_run_o,
+    output index_t      [   NumRuns-1:0][ NumBufs-1:0] idx_o,
+    output logic        [   NumBufs-1:0]               ready_o,
+    output logic        [NumStreams-1:0]               drop_o,
+    output seq_t        [NumStreams-1:0]               drop_seq_o,
+    output buf_t        [NumStreams-1:0]               drop_buf_o
 );
 
   `include "wac_assert.svh"
 
+  localparam bit HasDisk = Layer != layer_t'(0);
+  localparam layer_t Disk = layer_t'(NumLayers - 1 - int'(Layer));
+  localparam int unsigned BufDepth = HasDisk ? BankDepthDisk : BankDepth;
+  localparam int unsigned AddrMax = HasDisk ? StoreMax : RunMax;
   localparam int unsigned StreamHome = 0;
   localparam int unsigned StreamLeft = 1;
   localparam int unsigned StreamRight = 2;
-  localparam int unsigned NumStreams = 3;
+  localparam int unsigned StreamDiskHome = 3;
+  localparam int unsigned NumBarrelStreams = 3;
   localparam int unsigned LeftDepth = 2;  // two events meet on a bank at a list boundary
   localparam int unsigned RightDepth = 2;  // two events, because right hits wait for the home share
   localparam int unsigned NbrIndexW = $clog2(MaxNbr);
   localparam int unsigned BankW = $clog2(NumBanks);
 
+  typedef logic [NbrIndexW:0] count_t;
+
   typedef struct packed {
     buf_t      buffer;
-    hit_addr_t addr;
+    hit_addr_t addr;    // store address
     hit_t      hit;
   } write_t;
 
@@ -50,36 +69,36 @@ module wac_hit_layer
   } queued_t;
 
   // ==========================================================================
-  // STREAMS
+  // BARREL STREAMS
   // ==========================================================================
-  buf_t                                   home_buf;
-  buf_t                                   left_buf;
-  buf_t                                   right_buf;
-  logic                                   left_valid;
-  logic                                   right_valid;
-  logic                                   home_keep;
-  logic                                   left_keep;
-  logic                                   right_keep;
-  hit_addr_t                              left_addr;
-  logic      [NbrIndexW-1:0]              right_index;
+  buf_t                      home_buf;
+  buf_t                      left_buf;
+  buf_t                      right_buf;
+  logic                      left_valid;
+  logic                      right_valid;
+  logic                      home_keep;
+  logic                      left_keep;
+  logic                      right_keep;
+  hit_addr_t                 left_addr;
+  logic      [NbrIndexW-1:0] right_index;
 
-  hit_addr_t [  NumBufs-1:0]              start_q;
-  hit_addr_t [  NumBufs-1:0]              start_d;
-  hit_addr_t [  NumBufs-1:0]              home_end_q;
-  hit_addr_t [  NumBufs-1:0]              home_end_d;
-  hit_addr_t [  NumBufs-1:0]              stop_q;
-  hit_addr_t [  NumBufs-1:0]              stop_d;
-  logic      [  NumBufs-1:0][NbrIndexW:0] right_count_q;
-  logic      [  NumBufs-1:0][NbrIndexW:0] right_count_d;
-  logic      [  NumBufs-1:0]              home_done_q;
-  logic      [  NumBufs-1:0]              home_done_d;
-  logic      [  NumBufs-1:0]              cut_left_q;
-  logic      [  NumBufs-1:0]              cut_left_d;
-  logic      [  NumBufs-1:0]              cut_right_q;
-  logic      [  NumBufs-1:0]              cut_right_d;
-  phi_t                                   home_lead_q;
-  phi_t                                   left_lead_q;
-  phi_t                                   right_lead_q;
+  hit_addr_t [  NumBufs-1:0] start_q;
+  hit_addr_t [  NumBufs-1:0] start_d;
+  hit_addr_t [  NumBufs-1:0] home_end_q;
+  hit_addr_t [  NumBufs-1:0] home_end_d;
+  hit_addr_t [  NumBufs-1:0] stop_q;
+  hit_addr_t [  NumBufs-1:0] stop_d;
+  count_t    [  NumBufs-1:0] right_count_q;
+  count_t    [  NumBufs-1:0] right_count_d;
+  logic      [  NumBufs-1:0] home_done_q;
+  logic      [  NumBufs-1:0] home_done_d;
+  logic      [  NumBufs-1:0] cut_left_q;
+  logic      [  NumBufs-1:0] cut_left_d;
+  logic      [  NumBufs-1:0] cut_right_q;
+  logic      [  NumBufs-1:0] cut_right_d;
+  phi_t                      home_lead_q;
+  phi_t                      left_lead_q;
+  phi_t                      right_lead_q;
 
   assign home_buf = home_i.data.buffer;
   assign left_buf = left_i.data.buffer;
@@ -113,7 +132,7 @@ module wac_hit_layer
   assign drop_buf_o[StreamRight] = right_buf;
 
   // ==========================================================================
-  // RUN BOUNDS
+  // BARREL RUN BOUNDS
   // ==========================================================================
   always_comb begin
     start_d       = start_q;
@@ -201,7 +220,7 @@ module wac_hit_layer
   end
 
   // ==========================================================================
-  // WRITE QUEUES
+  // BARREL WRITE QUEUES
   // ==========================================================================
   // Home hits are written the cycle after they arrive. Left hits queue by
   // bank and right hits by j. Left addresses all lie in row 0 and right hit j
@@ -270,57 +289,163 @@ module wac_hit_layer
   end
 
   // ==========================================================================
+  // DISK RUNS
+  // ==========================================================================
+  localparam int unsigned KindHome = 0;
+  localparam int unsigned KindLeft = 1;
+  localparam int unsigned NumKinds = 3;
+
+  logic      [NumKinds-1:0][NumBanks-1:0] disk_want;
+  buf_t      [NumKinds-1:0][NumBanks-1:0] disk_want_buf;
+  hit_addr_t [NumKinds-1:0][NumBanks-1:0] disk_want_addr;
+  hit_t      [NumKinds-1:0][NumBanks-1:0] disk_want_hit;
+  // Store 0 has no disk queue to pop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NumKinds-1:0][NumBanks-1:0] disk_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NumKinds-1:0]               disk_keep;
+  buf_t      [NumKinds-1:0]               disk_keep_buf;
+
+  if (HasDisk) begin : gen_disk
+    // The indexes of the ends take the strobes of the barrel index.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NumBufs-1:0] end_sealed;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NumBufs-1:0] end_ready;
+
+    wac_hit_ends #(
+        .Disk(Disk)
+    ) u_ends (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .home_i     (disk_home_i),
+        .left_i     (disk_left_i),
+        .right_i    (disk_right_i),
+        .open_i     (open_i),
+        .open_en_i  (disk_en_i),
+        .index_i    (index_i),
+        .want_o     (disk_want),
+        .want_buf_o (disk_want_buf),
+        .want_addr_o(disk_want_addr),
+        .want_hit_o (disk_want_hit),
+        .grant_i    (disk_grant),
+        .run_o      (disk_run_o),
+        .idx_o      (idx_o[NumRuns-1:1]),
+        .sealed_o   (end_sealed),
+        .ready_o    (end_ready),
+        .keep_o     (disk_keep),
+        .keep_buf_o (disk_keep_buf),
+        .drop_o     (drop_o[NumStreams-1:StreamDiskHome]),
+        .drop_seq_o (drop_seq_o[NumStreams-1:StreamDiskHome]),
+        .drop_buf_o (drop_buf_o[NumStreams-1:StreamDiskHome])
+    );
+
+    `WAC_ASSERT_NEVER(EndsOutOfStep, end_ready != ready_o)
+  end else begin : gen_no_disk
+    assign disk_want                               = '0;
+    assign disk_want_buf                           = '0;
+    assign disk_want_addr                          = '0;
+    assign disk_want_hit                           = '0;
+    assign disk_keep                               = '0;
+    assign disk_keep_buf                           = '0;
+    assign disk_run_o                              = '0;
+    assign idx_o[NumRuns-1:1]                      = '0;
+    assign drop_o[NumStreams-1:StreamDiskHome]     = '0;
+    assign drop_seq_o[NumStreams-1:StreamDiskHome] = '0;
+    assign drop_buf_o[NumStreams-1:StreamDiskHome] = '0;
+  end
+
+  // ==========================================================================
   // BANK WRITES
   // ==========================================================================
+  // One write per bank and cycle. The barrel home hit goes first, because it
+  // has no queue. From the cycle after its index strobe, the queued hits of a
+  // buffer go ahead of those of later events, so that a later event's hits
+  // cannot hold them past the build. The registered seal is used rather than
+  // the strobe, which arrives late from the event timer. Within each group
+  // the order is disk home, barrel left, barrel right, disk left, disk right.
   write_t [NumBanks-1:0] bank_write;
+  logic   [ NumBufs-1:0] sealed;  // barrel index strobe seen
+  logic   [ NumBufs-1:0] urgent;
+
+  assign urgent = sealed;
 
   always_comb begin
-    wr_en_o = '0;
+    wr_en_o    = '0;
     bank_write = '0;
-    left_pop = '0;
-    right_pop = '0;
+    left_pop   = '0;
+    right_pop  = '0;
+    disk_grant = '0;
 
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (home_wr_valid_q && (home_wr_q.addr[BankW-1:0] == BankW'(bank))) begin
-        wr_en_o[bank] = 1'b1;
+        wr_en_o[bank]    = 1'b1;
         bank_write[bank] = home_wr_q;
-      end else if (!left_empty[bank]) begin
-        wr_en_o[bank] = 1'b1;
-        bank_write[bank] = '{
-            buffer: left_head[bank].buffer,
-            addr: hit_addr_t'(bank),
-            hit: left_head[bank].hit
-        };
-        left_pop[bank] = 1'b1;
       end
-      for (int unsigned queue = 0; queue < NumBanks; queue++) begin
-        if (!wr_en_o[bank] && right_ready[queue]
-            && (right_addr[queue][BankW-1:0] == BankW'(bank))) begin
+
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        if (!wr_en_o[bank] && disk_want[KindHome][bank]
+            && ((pass == 1) || urgent[disk_want_buf[KindHome][bank]])) begin
           wr_en_o[bank] = 1'b1;
           bank_write[bank] = '{
-              buffer: right_head[queue].buffer,
-              addr: right_addr[queue],
-              hit: right_head[queue].hit
+              buffer: disk_want_buf[KindHome][bank],
+              addr: disk_want_addr[KindHome][bank],
+              hit: disk_want_hit[KindHome][bank]
           };
-          right_pop[queue] = 1'b1;
+          disk_grant[KindHome][bank] = 1'b1;
+        end
+        if (!wr_en_o[bank] && !left_empty[bank]
+            && ((pass == 1) || urgent[left_head[bank].buffer])) begin
+          wr_en_o[bank] = 1'b1;
+          bank_write[bank] = '{
+              buffer: left_head[bank].buffer,
+              addr: hit_addr_t'(bank),
+              hit: left_head[bank].hit
+          };
+          left_pop[bank] = 1'b1;
+        end
+        for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+          if (!wr_en_o[bank] && right_ready[queue]
+              && (right_addr[queue][BankW-1:0] == BankW'(bank))
+              && ((pass == 1) || urgent[right_head[queue].buffer])) begin
+            wr_en_o[bank] = 1'b1;
+            bank_write[bank] = '{
+                buffer: right_head[queue].buffer,
+                addr: right_addr[queue],
+                hit: right_head[queue].hit
+            };
+            right_pop[queue] = 1'b1;
+          end
+        end
+        for (int unsigned kind = KindLeft; kind < NumKinds; kind++) begin
+          if (!wr_en_o[bank] && disk_want[kind][bank]
+              && ((pass == 1) || urgent[disk_want_buf[kind][bank]])) begin
+            wr_en_o[bank] = 1'b1;
+            bank_write[bank] = '{
+                buffer: disk_want_buf[kind][bank],
+                addr: disk_want_addr[kind][bank],
+                hit: disk_want_hit[kind][bank]
+            };
+            disk_grant[kind][bank] = 1'b1;
+          end
         end
       end
     end
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
-    assign wr_addr_o[bank] = RamAddrW'(bank_write[bank].buffer) * RamAddrW'(BankDepth)
+    assign wr_addr_o[bank] = RamAddrW'(bank_write[bank].buffer) * RamAddrW'(BufDepth)
                            + RamAddrW'(bank_write[bank].addr[HitAddrW-1:BankW]);
     assign wr_data_o[bank] = bank_write[bank].hit;
   end
 
   // ==========================================================================
-  // BIN INDEX
+  // BARREL BIN INDEX
   // ==========================================================================
-  logic [NumStreams-1:0] inc_valid;
-  buf_t [NumStreams-1:0] inc_buf;
-  bin_t [NumStreams-1:0] inc_bin;
-  logic [   NumBufs-1:0] sealed;
+  logic [NumBarrelStreams-1:0]             inc_valid;
+  buf_t [NumBarrelStreams-1:0]             inc_buf;
+  bin_t [NumBarrelStreams-1:0]             inc_bin;
+  logic [         NumBufs-1:0][EntryW-1:0] start_entry;
 
   assign inc_valid = {right_keep, left_keep, home_keep};
   assign inc_buf = {right_buf, left_buf, home_buf};
@@ -330,8 +455,13 @@ module wac_hit_layer
     home_i.data.hit.lead[PhiW-1:BinShift]
   };
 
+  for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_start
+    assign start_entry[buffer] = EntryW'(start_q[buffer]);
+  end
+
   wac_bin_index #(
-      .NumInc(NumStreams)
+      .NumInc(NumBarrelStreams),
+      .EntryW(EntryW)
   ) u_bin_index (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -340,8 +470,8 @@ module wac_hit_layer
       .inc_buf_i  (inc_buf),
       .inc_bin_i  (inc_bin),
       .index_i    (index_i),
-      .start_i    (start_q),
-      .idx_o      (idx_o),
+      .start_i    (start_entry),
+      .idx_o      (idx_o[RunBarrel]),
       .sealed_o   (sealed),
       .ready_o    (ready_o)
   );
@@ -350,7 +480,7 @@ module wac_hit_layer
   // ASSERTIONS
   // ==========================================================================
   `WAC_ASSERT_NEVER(HomeWrongLayer, home_i.valid && (home_i.data.layer != Layer))
-  `WAC_ASSERT_NEVER(HomeCut, home_i.cut)
+  `WAC_ASSERT_NEVER(HomeCut, (home_i.valid || home_i.last) && home_i.cut)
   `WAC_ASSERT_NEVER(HomeOverCap,
                     home_keep && (home_end_q[home_buf] >= hit_addr_t'(HomeBase + MaxHome)))
   `WAC_ASSERT_NEVER(LeftOverCap, left_keep && (start_q[left_buf] <= hit_addr_t'(HomeBase - MaxNbr)))
@@ -360,14 +490,14 @@ module wac_hit_layer
   `WAC_COVER(RightQueueFull, |right_full)
   `WAC_COVER(RightWaitsForHome, |(~right_empty & ~right_ready))
 
-  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_stream_check
+  for (genvar stream = 0; stream < NumBarrelStreams; stream++) begin : gen_stream_check
     `WAC_ASSERT_NEVER(HitInOpenCycle,
                       open_i.valid && inc_valid[stream] && (inc_buf[stream] == open_i.buffer))
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write_check
     `WAC_ASSERT_NEVER(WriteAddrOverRun,
-                      wr_en_o[bank] && (bank_write[bank].addr >= hit_addr_t'(RunMax)))
+                      wr_en_o[bank] && (bank_write[bank].addr >= hit_addr_t'(AddrMax)))
     `WAC_ASSERT_NEVER(WriteBank,
                       wr_en_o[bank] && (bank_write[bank].addr[BankW-1:0] != BankW'(bank)))
     `WAC_ASSERT_NEVER(WriteAfterSeal, wr_en_o[bank] && ready_o[bank_write[bank].buffer])
@@ -382,9 +512,12 @@ module wac_hit_layer
 
   always_comb begin
     unwritten_d = unwritten_q;
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+    for (int unsigned stream = 0; stream < NumBarrelStreams; stream++) begin
       if (inc_valid[stream]) begin
         unwritten_d[inc_buf[stream]] = unwritten_d[inc_buf[stream]] + 1'b1;
+      end
+      if (disk_keep[stream]) begin
+        unwritten_d[disk_keep_buf[stream]] = unwritten_d[disk_keep_buf[stream]] + 1'b1;
       end
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -426,7 +559,8 @@ module wac_hit_layer
 
   // Left queues hold no address and right queues hold no j.
   initial begin
-    assert (HomeBase == NumBanks && MaxNbr == NumBanks)
+    assert (HomeBase == NumBanks && MaxNbr == NumBanks && DiskBase % NumBanks == 0
+            && MirrorSum % NumBanks == NumBanks - 1)
     else $fatal(1, "%m: neighbor slots do not match the banks");
   end
 `endif
