@@ -26,16 +26,22 @@ module wac_config
     input  logic [NumBanksCfg-1:0] bank_busy_i,
     input  logic [            3:0] in_flight_i,
 
+    // disk links
+    output logic    [NumDiskLinks-1:0] link_en_o,
+    output disk_z_t [    NumDisks-1:0] disk_z_o,
+
     // tables
-    output params_t   [NumBanksCfg-1:0]                                params_o,
-    output geom_t     [NumBanksCfg-1:0][NumLayers-1:0][NumModules-1:0] geom_o,
-    output const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rphi_o,
-    output const_t    [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_o,
-    output const_t    [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rz_o,
-    output fit_aux_t  [NumBanksCfg-1:0]                                aux_o,
-    output phi_t      [NumBanksCfg-1:0][ NbrWords-1:0]                 nbr_o,
-    input  fitc_req_t                                                  fitc_req_i,
-    output logic      [    FitRamW-1:0]                                fitc_data_o,
+    output params_t    [NumBanksCfg-1:0]                                   params_o,
+    output geom_t      [NumBanksCfg-1:0][   NumLayers-1:0][NumModules-1:0] geom_o,
+    output const_t     [NumBanksCfg-1:0][   NumLayers-1:0][   NumGrid-1:0] rphi_o,
+    output const_t     [NumBanksCfg-1:0][    NumPairs-1:0][   NumGrid-1:0] seedc_o,
+    output const_t     [NumBanksCfg-1:0][   NumLayers-1:0][   NumGrid-1:0] rz_o,
+    output fit_aux_t   [NumBanksCfg-1:0]                                   aux_o,
+    output phi_t       [NumBanksCfg-1:0][    NbrWords-1:0]                 nbr_o,
+    output disk_geom_t [NumBanksCfg-1:0][    NumDisks-1:0][NumModules-1:0] disk_geom_o,
+    output phi_t       [NumBanksCfg-1:0][DiskNbrWords-1:0]                 disk_nbr_o,
+    input  fitc_req_t                                                      fitc_req_i,
+    output logic       [    FitRamW-1:0]                                   fitc_data_o,
 
     // counters
     input cnt_inc_t cnt_inc_i
@@ -49,8 +55,12 @@ module wac_config
   localparam int unsigned FitSlotW = $clog2(FitSlots);
   localparam int unsigned FitRowW = TblAddrW - FitSlotW + 1;  // RAM word of any TBL_ADDR
   localparam int unsigned FitcAddrW = $bits(fitc_addr_t);
+  localparam int unsigned RecipW = 18;  // table 15 reciprocal seeds, bits 17:0
+  localparam int unsigned RecipAddrW = $clog2(NumRecip);
+  localparam int unsigned DiskIdxW = $clog2(NumDisks);
 
   localparam logic [WordAddrW-1:0] CountBase = RegCount0[ApbAddrW-1:2];
+  localparam logic [WordAddrW-1:0] DiskZBase = RegDiskZ0[ApbAddrW-1:2];
 
   typedef logic [TblAddrW-1:0] tbl_addr_t;
   typedef logic [FitSlotW-1:0] fit_slot_t;
@@ -66,12 +76,16 @@ module wac_config
   logic [WordAddrW-1:0] word_addr;
   logic [WordAddrW-1:0] count_offset;
   logic [CountIdxW-1:0] count_idx;
+  logic [WordAddrW-1:0] disk_z_offset;
+  logic [ DiskIdxW-1:0] disk_idx;
   logic                 sel_id;
   logic                 sel_ctrl;
   logic                 sel_status;
   logic                 sel_tbl_sel;
   logic                 sel_tbl_addr;
   logic                 sel_tbl_data;
+  logic                 sel_link_en;
+  logic                 sel_disk_z;
   logic                 sel_count;
   logic                 mapped;
   logic                 reg_write;  // write with every byte strobe set
@@ -88,6 +102,8 @@ module wac_config
   assign word_addr = paddr_i[ApbAddrW-1:2];
   assign count_offset = word_addr - CountBase;
   assign count_idx = count_offset[CountIdxW-1:0];
+  assign disk_z_offset = word_addr - DiskZBase;
+  assign disk_idx = disk_z_offset[DiskIdxW-1:0];
 
   assign sel_id = word_addr == RegId[ApbAddrW-1:2];
   assign sel_ctrl = word_addr == RegCtrl[ApbAddrW-1:2];
@@ -95,10 +111,12 @@ module wac_config
   assign sel_tbl_sel = word_addr == RegTblSel[ApbAddrW-1:2];
   assign sel_tbl_addr = word_addr == RegTblAddr[ApbAddrW-1:2];
   assign sel_tbl_data = word_addr == RegTblData[ApbAddrW-1:2];
+  assign sel_link_en = word_addr == RegLinkEn[ApbAddrW-1:2];
+  assign sel_disk_z = word_addr >= DiskZBase && disk_z_offset < WordAddrW'(NumDisks);
   assign sel_count = word_addr >= CountBase && count_offset < WordAddrW'(NumCounters);
 
   assign mapped = sel_id || sel_ctrl || sel_status || sel_tbl_sel || sel_tbl_addr
-               || sel_tbl_data || sel_count;
+               || sel_tbl_data || sel_link_en || sel_disk_z || sel_count;
 
   assign reg_write = write_access && strobe_ok;
   assign switch_write = reg_write && sel_ctrl && pwdata_i[1];
@@ -167,11 +185,40 @@ module wac_config
   assign active_bank_o = active_bank_q;
 
   // ==========================================================================
+  // DISK LINK REGISTERS
+  // ==========================================================================
+  // LINK_EN and DISK_Z must not change under a framed event, so writes are
+  // refused while the block is enabled or any event is in flight.
+  logic                       disk_regs_locked;
+  logic    [NumDiskLinks-1:0] link_en_q;
+  disk_z_t [    NumDisks-1:0] disk_z_q;
+
+  assign disk_regs_locked = enable_q || (in_flight_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_en_q <= '0;
+      disk_z_q  <= '0;
+    end else if (reg_write && !disk_regs_locked) begin
+      if (sel_link_en) begin
+        link_en_q <= pwdata_i[NumDiskLinks-1:0];
+      end
+      if (sel_disk_z) begin
+        disk_z_q[disk_idx] <= pwdata_i[DiskZW-1:0];
+      end
+    end
+  end
+
+  assign link_en_o = link_en_q;
+  assign disk_z_o  = disk_z_q;
+
+  // ==========================================================================
   // TABLE ACCESS CHECKS
   // ==========================================================================
   tbl_addr_t tbl_size;
   logic      tbl_in_range;
   logic      tbl_fit;
+  logic      tbl_recip;  // reciprocal seeds of table 15, in RAM
   logic      bank_locked;
   logic      tbl_write;
 
@@ -185,12 +232,20 @@ module wac_config
       TblFit:   tbl_size = tbl_addr_t'(FitWords);
       TblAux:   tbl_size = tbl_addr_t'(AuxWords);
       TblNbr:   tbl_size = tbl_addr_t'(NbrWords);
-      default:  tbl_size = '0;
+      TblDiskGeom: tbl_size = tbl_addr_t'(DiskGeomWords);
+      TblDiskNbr: tbl_size = tbl_addr_t'(DiskNbrWords);
+      TblDiskRphi: tbl_size = tbl_addr_t'(DiskRphiWords);
+      TblDiskRz: tbl_size = tbl_addr_t'(DiskRzWords);
+      TblDiskRange: tbl_size = tbl_addr_t'(DiskRangeWords);
+      TblFamily: tbl_size = tbl_addr_t'(FamilyWords);
+      TblEgrid: tbl_size = tbl_addr_t'(EgridWords);
+      TblDiskFit: tbl_size = tbl_addr_t'(DiskFitWords);
     endcase
   end
 
   assign tbl_in_range = tbl_addr_q < tbl_size;
   assign tbl_fit      = tbl_table_q == TblFit;
+  assign tbl_recip    = tbl_table_q == TblDiskFit && tbl_addr_q >= tbl_addr_t'(DiskFitRecip0);
   assign bank_locked  = (enable_q && tbl_bank_q == active_bank_q) || bank_busy_i[tbl_bank_q];
   assign tbl_write    = reg_write && sel_tbl_data && tbl_in_range && !bank_locked;
 
@@ -200,21 +255,23 @@ module wac_config
   logic [31:0] tbl_word;
 
   wac_config_tables u_tables (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (tbl_write && !tbl_fit),
-      .table_i (tbl_table_q),
-      .bank_i  (tbl_bank_q),
-      .addr_i  (tbl_addr_q),
-      .wdata_i (pwdata_i),
-      .rdata_o (tbl_word),
-      .params_o(params_o),
-      .geom_o  (geom_o),
-      .rphi_o  (rphi_o),
-      .seedc_o (seedc_o),
-      .rz_o    (rz_o),
-      .aux_o   (aux_o),
-      .nbr_o   (nbr_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (tbl_write && !tbl_fit && !tbl_recip),
+      .table_i    (tbl_table_q),
+      .bank_i     (tbl_bank_q),
+      .addr_i     (tbl_addr_q),
+      .wdata_i    (pwdata_i),
+      .rdata_o    (tbl_word),
+      .params_o   (params_o),
+      .geom_o     (geom_o),
+      .rphi_o     (rphi_o),
+      .seedc_o    (seedc_o),
+      .rz_o       (rz_o),
+      .aux_o      (aux_o),
+      .nbr_o      (nbr_o),
+      .disk_geom_o(disk_geom_o),
+      .disk_nbr_o (disk_nbr_o)
   );
 
   // ==========================================================================
@@ -285,6 +342,48 @@ module wac_config
   assign fitc_data_o = ram_rdata[fitc_bank_q];
 
   // ==========================================================================
+  // RECIPROCAL RAMS
+  // ==========================================================================
+  // Words 128 to 383 of table 15 take one RAM word each and follow the
+  // table 5 rules. The APB is the only user of the port until the disk fit
+  // reads them.
+  logic                               recip_read;
+  logic                               recip_read_q;
+  logic                               recip_store;
+  logic [ RecipAddrW-1:0]             recip_addr;
+  logic [NumBanksCfg-1:0][RecipW-1:0] recip_rdata;
+
+  assign recip_read  = setup && !pwrite_i && sel_tbl_data && tbl_recip && tbl_in_range;
+  assign recip_store = tbl_write && tbl_recip;
+  assign recip_addr  = RecipAddrW'(tbl_addr_q - tbl_addr_t'(DiskFitRecip0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_read_q <= 1'b0;
+    end else begin
+      recip_read_q <= recip_read;
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_recip_ram
+    logic apb_bank;
+
+    assign apb_bank = tbl_bank_q == 1'(bank);
+
+    wac_ram_1rw #(
+        .Depth(NumRecip),
+        .Width(RecipW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (apb_bank && (recip_read || recip_store)),
+        .we_i   (apb_bank && recip_store),
+        .addr_i (recip_addr),
+        .wdata_i(pwdata_i[RecipW-1:0]),
+        .rdata_o(recip_rdata[bank])
+    );
+  end
+
+  // ==========================================================================
   // COUNTERS
   // ==========================================================================
   logic [NumCounters-1:0][CountW-1:0] count_q;
@@ -316,6 +415,7 @@ module wac_config
   logic [InFlightW-1:0] in_flight;
   logic                 switch_pending;
   logic [         31:0] fit_word;
+  logic [         31:0] recip_word;
   logic [         31:0] rdata;
   logic                 error;
 
@@ -325,6 +425,7 @@ module wac_config
 
   // A bank that turned busy between the phases reads zero, like any refused read.
   assign fit_word = (fit_read_q && !bank_locked) ? ram_rdata[tbl_bank_q][32*fit_slot_q+:32] : '0;
+  assign recip_word = (recip_read_q && !bank_locked) ? 32'(recip_rdata[tbl_bank_q]) : '0;
 
   always_comb begin
     rdata = '0;
@@ -350,9 +451,17 @@ module wac_config
     if (sel_tbl_data) begin
       if (tbl_fit) begin
         rdata = fit_word;
+      end else if (tbl_recip) begin
+        rdata = recip_word;
       end else if (tbl_in_range) begin
         rdata = tbl_word;
       end
+    end
+    if (sel_link_en) begin
+      rdata[NumDiskLinks-1:0] = link_en_q;
+    end
+    if (sel_disk_z) begin
+      rdata[DiskZW-1:0] = disk_z_q[disk_idx];
     end
     if (sel_count) begin
       rdata = count_q[count_idx];
@@ -362,7 +471,8 @@ module wac_config
   assign error = !mapped
               || (pwrite_i && !strobe_ok)
               || (sel_tbl_data && !tbl_in_range)
-              || (sel_tbl_data && (pwrite_i || tbl_fit) && bank_locked);
+              || (sel_tbl_data && (pwrite_i || tbl_fit || tbl_recip) && bank_locked)
+              || ((sel_link_en || sel_disk_z) && pwrite_i && disk_regs_locked);
 
   assign prdata_o = rdata;
   assign pslverr_o = access && error;
@@ -398,9 +508,16 @@ module wac_config
   `WAC_ASSERT(FitcReadLocked, fit_read && fitc_read[tbl_bank_q] |=> bank_locked)
   `WAC_ASSERT(FitReadStarted, access && !pwrite_i && sel_tbl_data && tbl_fit && tbl_in_range
                               && !bank_locked |-> fit_read_q)
+  `WAC_ASSERT_NEVER(DiskRegsLockedWrite, reg_write && (sel_link_en || sel_disk_z)
+                                         && disk_regs_locked && !pslverr_o)
+  `WAC_ASSERT(RecipReadStarted, access && !pwrite_i && sel_tbl_data && tbl_recip && tbl_in_range
+                                && !bank_locked |-> recip_read_q)
+  `WAC_ASSERT_KNOWN(LinkEnKnown, link_en_o)
   `WAC_COVER(TableWrite, tbl_write)
   `WAC_COVER(FitStore, fit_store)
   `WAC_COVER(FitRead, access && fit_read_q && !pslverr_o)
+  `WAC_COVER(RecipRead, access && recip_read_q && !pslverr_o)
+  `WAC_COVER(RefusedDiskRegWrite, write_access && (sel_link_en || sel_disk_z) && disk_regs_locked)
   `WAC_COVER(RefusedBusyWrite, write_access && sel_tbl_data && bank_busy_i[tbl_bank_q])
   `WAC_COVER(CounterSaturates, count_q[CntLost] == '1)
   // verilog_format: on

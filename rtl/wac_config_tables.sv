@@ -22,10 +22,16 @@ module wac_config_tables
     output const_t   [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_o,
     output const_t   [NumBanksCfg-1:0][NumLayers-1:0][   NumGrid-1:0] rz_o,
     output fit_aux_t [NumBanksCfg-1:0]                                aux_o,
-    output phi_t     [NumBanksCfg-1:0][ NbrWords-1:0]                 nbr_o
+    output phi_t     [NumBanksCfg-1:0][ NbrWords-1:0]                 nbr_o,
+
+    // disk tables read outside
+    output disk_geom_t [NumBanksCfg-1:0][NumDisks-1:0][NumModules-1:0] disk_geom_o,
+    output phi_t [NumBanksCfg-1:0][DiskNbrWords-1:0] disk_nbr_o
 );
 
   localparam int unsigned GeomHalfW = $bits(geom_t) - 32;  // bits kept of the odd geometry word
+  localparam int unsigned DiskGeomHalfW = $bits(disk_geom_t) - 32;
+  localparam int unsigned NumEgridLayers = NumLayers - 1;
 
   // Field bits of each parameter word. Other bits are never stored, so they
   // read back as zero.
@@ -39,7 +45,9 @@ module wac_config_tables
     if (word >= ParSector && word <= ParHomeHi) return 32'h0000_ffff;
     if (word >= ParTol0 && word < ParMaxW0) return 32'h00ff_0fff;
     if (word >= ParMaxW0 && word < ParPtThresh0) return 32'h0000_0fff;
-    return 32'h0003_ffff;
+    if (word >= ParPtThresh0 && word < ParDiskTol0) return 32'h0003_ffff;
+    if (word >= ParDiskTol0 && word < ParDiskMaxW0 + NumDisks) return 32'h0000_0fff;
+    return '0;
   endfunction
 
   // ==========================================================================
@@ -169,6 +177,112 @@ module wac_config_tables
   end
 
   // ==========================================================================
+  // DISK TABLES
+  // ==========================================================================
+  // Table 15 keeps its weights here. Its reciprocal seeds are in RAM.
+  logic [DiskGeomWords-1:0] disk_geom_we;
+  logic [DiskNbrWords-1:0] disk_nbr_we;
+  logic [DiskRphiWords-1:0] disk_rphi_we;
+  logic [DiskRzWords-1:0] disk_rz_we;
+  logic [DiskRangeWords-1:0] range_we;
+  logic [FamilyWords-1:0] family_we;
+  logic [EgridWords-1:0] egrid_we;
+  logic [DiskFitWeightWords-1:0] weight_we;
+
+  assign disk_geom_we = (table_i == TblDiskGeom) ? DiskGeomWords'(1) << addr_i : '0;
+  assign disk_nbr_we  = (table_i == TblDiskNbr) ? DiskNbrWords'(1) << addr_i : '0;
+  assign disk_rphi_we = (table_i == TblDiskRphi) ? DiskRphiWords'(1) << addr_i : '0;
+  assign disk_rz_we   = (table_i == TblDiskRz) ? DiskRzWords'(1) << addr_i : '0;
+  assign range_we     = (table_i == TblDiskRange) ? DiskRangeWords'(1) << addr_i : '0;
+  assign family_we    = (table_i == TblFamily) ? FamilyWords'(1) << addr_i : '0;
+  assign egrid_we     = (table_i == TblEgrid) ? EgridWords'(1) << addr_i : '0;
+  assign weight_we    = (table_i == TblDiskFit) ? DiskFitWeightWords'(1) << addr_i : '0;
+
+  disk_geom_t [NumBanksCfg-1:0][NumDisks-1:0][NumModules-1:0] disk_geom_q;
+  phi_t [NumBanksCfg-1:0][DiskNbrWords-1:0] disk_nbr_q;
+  const_t [NumBanksCfg-1:0][NumBounds-1:0][NumGrid-1:0] disk_rphi_q;
+  const_t [NumBanksCfg-1:0][NumBounds-1:0][NumGrid-1:0] disk_rz_q;
+  logic [NumBanksCfg-1:0][NumDisks-1:0][NumGrid-1:0][RSegW-1:0] range_lo_q;
+  logic [NumBanksCfg-1:0][NumDisks-1:0][NumGrid-1:0][RSegW-1:0] range_hi_q;
+  z_t [NumBanksCfg-1:0][NumFamilySlots-1:0][NumGrid-1:0] family_q;
+  const_t [NumBanksCfg-1:0][NumEgridLayers-1:0][NumGrid-1:0] egrid_q;
+  logic [NumBanksCfg-1:0][DiskFitWeightWords-1:0][31:0] weight_q;  // r-z in 31:16, r-phi in 15:0
+
+  for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_disk_bank
+    for (genvar disk = 0; disk < NumDisks; disk++) begin : gen_disk
+      for (genvar module_id = 0; module_id < NumModules; module_id++) begin : gen_geom
+        localparam int unsigned Entry = disk * NumModules + module_id;
+
+        always_ff @(posedge clk_i) begin
+          if (bank_we[bank] && disk_geom_we[2*Entry]) begin
+            disk_geom_q[bank][disk][module_id][31:0] <= wdata_i;
+          end
+          if (bank_we[bank] && disk_geom_we[2*Entry+1]) begin
+            disk_geom_q[bank][disk][module_id][$bits(disk_geom_t)-1:32] <=
+                wdata_i[DiskGeomHalfW-1:0];
+          end
+        end
+      end
+
+      for (genvar grid = 0; grid < NumGrid; grid++) begin : gen_range
+        always_ff @(posedge clk_i) begin
+          if (bank_we[bank] && range_we[disk*NumGrid+grid]) begin
+            range_lo_q[bank][disk][grid] <= wdata_i[RSegW-1:0];
+            range_hi_q[bank][disk][grid] <= wdata_i[8+:RSegW];
+          end
+        end
+      end
+    end
+
+    for (genvar word = 0; word < DiskNbrWords; word++) begin : gen_nbr
+      always_ff @(posedge clk_i) begin
+        if (bank_we[bank] && disk_nbr_we[word]) begin
+          disk_nbr_q[bank][word] <= wdata_i[PhiW-1:0];
+        end
+      end
+    end
+
+    for (genvar bound = 0; bound < NumBounds; bound++) begin : gen_bound
+      for (genvar grid = 0; grid < NumGrid; grid++) begin : gen_grid
+        always_ff @(posedge clk_i) begin
+          if (bank_we[bank] && disk_rphi_we[bound*NumGrid+grid]) begin
+            disk_rphi_q[bank][bound][grid] <= wdata_i[ConstW-1:0];
+          end
+          if (bank_we[bank] && disk_rz_we[bound*NumGrid+grid]) begin
+            disk_rz_q[bank][bound][grid] <= wdata_i[ConstW-1:0];
+          end
+        end
+      end
+    end
+
+    for (genvar grid = 0; grid < NumGrid; grid++) begin : gen_grid
+      for (genvar slot = 0; slot < NumFamilySlots; slot++) begin : gen_family
+        always_ff @(posedge clk_i) begin
+          if (bank_we[bank] && family_we[slot*NumGrid+grid]) begin
+            family_q[bank][slot][grid] <= wdata_i[ZW-1:0];
+          end
+        end
+      end
+
+      for (genvar layer = 0; layer < NumEgridLayers; layer++) begin : gen_egrid
+        always_ff @(posedge clk_i) begin
+          if (bank_we[bank] && egrid_we[layer*NumGrid+grid]) begin
+            egrid_q[bank][layer][grid] <= wdata_i[ConstW-1:0];
+          end
+        end
+      end
+    end
+
+    for (genvar word = 0; word < DiskFitWeightWords; word++) begin : gen_weight
+      always_ff @(posedge clk_i) begin
+        if (bank_we[bank] && weight_we[word]) begin
+          weight_q[bank][word] <= wdata_i;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // READ PORT
   // ==========================================================================
   // The table word is read into a flop in every cycle. TBL_ADDR and TBL_SEL
@@ -188,6 +302,16 @@ module wac_config_tables
   assign layer_sel  = addr_i[7:5];
   assign pair_sel   = addr_i[6:5];
   assign grid_sel   = addr_i[GridW-1:0];
+
+  disk_geom_t             disk_geom_entry;
+  logic       [      1:0] slot_sel;
+  logic       [RSegW-1:0] bound_sel;
+  logic                   weight_kept;  // words 120 to 127 read zero
+
+  assign disk_geom_entry = disk_geom_q[bank_i][addr_i[6:4]][addr_i[3:1]];
+  assign slot_sel        = addr_i[6:5];
+  assign bound_sel       = addr_i[GridW+:RSegW];
+  assign weight_kept     = addr_i < TblAddrW'(DiskFitWeightWords);
 
   // auxiliary words as loaded, zero where no field is kept
   always_comb begin
@@ -213,7 +337,7 @@ module wac_config_tables
   always_comb begin
     word = '0;
     unique case (table_i)
-      TblParam: word = param_q[bank_i][addr_i[4:0]];
+      TblParam: word = param_q[bank_i][addr_i[5:0]];
       TblGeom: begin
         if (addr_i[0]) begin
           word = 32'(geom_entry[$bits(geom_t)-1:32]);
@@ -226,6 +350,23 @@ module wac_config_tables
       TblRz: word = 32'(unsigned'(rz_q[bank_i][layer_sel][grid_sel]));
       TblAux: word = aux_view[addr_i[6:0]];
       TblNbr: word = 32'(nbr_q[bank_i][addr_i[6:0]]);
+      TblDiskGeom: begin
+        if (addr_i[0]) begin
+          word = 32'(disk_geom_entry[$bits(disk_geom_t)-1:32]);
+        end else begin
+          word = disk_geom_entry[31:0];
+        end
+      end
+      TblDiskNbr: word = 32'(disk_nbr_q[bank_i][addr_i[6:0]]);
+      TblDiskRphi: word = 32'(unsigned'(disk_rphi_q[bank_i][bound_sel][grid_sel]));
+      TblDiskRz: word = 32'(unsigned'(disk_rz_q[bank_i][bound_sel][grid_sel]));
+      TblDiskRange: begin
+        word[RSegW-1:0] = range_lo_q[bank_i][layer_sel][grid_sel];
+        word[8+:RSegW]  = range_hi_q[bank_i][layer_sel][grid_sel];
+      end
+      TblFamily: word = 32'(unsigned'(family_q[bank_i][slot_sel][grid_sel]));
+      TblEgrid: word = 32'(unsigned'(egrid_q[bank_i][layer_sel][grid_sel]));
+      TblDiskFit: word = weight_kept ? weight_q[bank_i][addr_i[6:0]] : '0;
       default: word = '0;
     endcase
   end
@@ -269,6 +410,10 @@ module wac_config_tables
         params_o[bank].ztol[layer]      = param[ParTol0+layer][16+:ZTolW];
         params_o[bank].max_width[layer] = param[ParMaxW0+layer][TolW-1:0];
       end
+      for (int unsigned disk = 0; disk < NumDisks; disk++) begin
+        params_o[bank].disk_tol[disk]       = param[ParDiskTol0+disk][TolW-1:0];
+        params_o[bank].disk_max_width[disk] = param[ParDiskMaxW0+disk][TolW-1:0];
+      end
       for (int unsigned side = 0; side < 2; side++) begin
         for (int unsigned level = 0; level < 4; level++) begin
           params_o[bank].pt_limit[side][level] = param[ParPtThresh0+4*side+level][17:0];
@@ -283,6 +428,9 @@ module wac_config_tables
   assign rz_o    = rz_q;
   assign aux_o   = aux_q;
   assign nbr_o   = nbr_q;
+
+  assign disk_geom_o = disk_geom_q;
+  assign disk_nbr_o  = disk_nbr_q;
 
   // ==========================================================================
   // ASSERTIONS
