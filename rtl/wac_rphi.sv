@@ -50,6 +50,7 @@ module wac_rphi
     logic                                        entry_hyp_valid;
     hyp_t                                        entry_hyp;
     road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] entry_road;
+    own_fit_t                                    entry_own;
 
     wac_rphi_entry u_entry (
         .clk_i       (clk_i),
@@ -66,7 +67,8 @@ module wac_rphi
         .info_o      (entry_info),
         .hyp_valid_o (entry_hyp_valid),
         .hyp_o       (entry_hyp),
-        .road_o      (entry_road)
+        .road_o      (entry_road),
+        .own_o       (entry_own)
     );
 
     // INFO DELAY
@@ -74,11 +76,13 @@ module wac_rphi
     logic       [InfoDepth:1] valid_q;
     seed_info_t               info    [InfoDepth+1];  // info[d] belongs to cycle RoadReady + d
 
+    // The ownership fits join the info OwnLatency cycles after the entry.
     always_ff @(posedge clk_i) begin
       info_q[1] <= entry_info;
       for (int d = 2; d <= InfoDepth; d++) begin
         info_q[d] <= info_q[d-1];
       end
+      info_q[OwnLatency+1].own <= entry_own;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,6 +182,10 @@ module wac_rphi
         .cand_o      (cand[slot]),
         .xsec_drop_o (xsec_drop[slot])
     );
+
+    if ((OwnLatency + 1 > AcceptStart - RoadReady) || (OwnLatency + 1 > InfoDepth)) begin : gen_own_timing
+      $error("ownership fits arrive after the acceptance");
+    end
 
     drop_count_t [AcceptLatency-1:0] drops_q;
 

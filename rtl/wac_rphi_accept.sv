@@ -38,13 +38,27 @@ module wac_rphi_accept
   lanes_t [NumHyp-1:0]               width_d;
   logic   [NumHyp-1:0][NumLanes-1:0] live_d;
   logic   [NumHyp-1:0][NumLanes-1:0] qual_d;
-  logic   [NumHyp-1:0]               inner_left_d;
-  logic   [NumHyp-1:0]               inner_right_d;
+  logic   [NumHyp-1:0]               cut_left_d;  // the list was cut and an inner hit went there
+  logic   [NumHyp-1:0]               cut_right_d;
+  logic   [NumHyp-1:0]               fit_left_d;  // a read from there fits a received inner hit
+  logic   [NumHyp-1:0]               fit_right_d;
   logic   [NumHyp-1:0]               home5_d;
 
   always_comb begin
+    logic   inner_one;  // the seed's inner hit is in layer 1
+    layer_t other;
+
+    inner_one = (inner_layer(info_i.pair) == layer_t'(1));
+    other     = other_inner_layer(info_i.pair);
+
     for (int hyp = 0; hyp < NumHyp; hyp++) begin
-      hit_count_t hits;
+      hit_count_t                   hits;
+      logic       [            1:0] left_inner;  // by layer
+      logic       [            1:0] right_inner;
+      logic       [NumRoadHits-1:0] took;
+      logic                         left_fit;
+      logic                         right_fit;
+
       hits = count_hits(hyp_i[hyp].mask);
 
       for (int k = 0; k < NumLanes; k++) begin
@@ -55,12 +69,29 @@ module wac_rphi_accept
         qual_d[hyp][k]  = hyp_valid_i[hyp] && live_d[hyp][k] && (hits >= hit_count_t'(threshold));
       end
 
-      inner_left_d[hyp] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
-                                    info_i.home_end0, SrcLeft) || can_reach(
-          hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1], info_i.home_end1, SrcLeft);
-      inner_right_d[hyp] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
-                                     info_i.home_end0, SrcRight) || can_reach(
-          hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1], info_i.home_end1, SrcRight);
+      left_inner[0] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
+                                info_i.home_end0, SrcLeft);
+      left_inner[1] = can_reach(hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1],
+                                info_i.home_end1, SrcLeft);
+      right_inner[0] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
+                                 info_i.home_end0, SrcRight);
+      right_inner[1] = can_reach(hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1],
+                                 info_i.home_end1, SrcRight);
+
+      // The other inner layer's hit, if any, is hit A or B of its road.
+      for (int hit = 0; hit < NumRoadHits; hit++) begin
+        took[hit] = hyp_i[hyp].mask[other] && (hyp_i[hyp].addr[other] == info_i.own.road_addr[hit]);
+      end
+
+      left_fit = (left_inner[inner_one] && info_i.own.left.seed) ||
+          (left_inner[!inner_one] && |(took & info_i.own.left.road));
+      right_fit = (right_inner[inner_one] && info_i.own.right.seed) ||
+          (right_inner[!inner_one] && |(took & info_i.own.right.road));
+
+      cut_left_d[hyp] = info_i.cut_left && |left_inner;
+      cut_right_d[hyp] = info_i.cut_right && |right_inner;
+      fit_left_d[hyp] = left_fit;
+      fit_right_d[hyp] = right_fit && (info_i.pair == PairP2);
       home5_d[hyp]       = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= hit_addr_t'(HomeBase))
                          && (hyp_i[hyp].addr[5] < info_i.home_end5);
     end
@@ -71,18 +102,22 @@ module wac_rphi_accept
   lanes_t     [NumHyp-1:0]               width_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] live_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] qual_q1;
-  logic       [NumHyp-1:0]               inner_left_q1;
-  logic       [NumHyp-1:0]               inner_right_q1;
+  logic       [NumHyp-1:0]               cut_left_q1;
+  logic       [NumHyp-1:0]               cut_right_q1;
+  logic       [NumHyp-1:0]               fit_left_q1;
+  logic       [NumHyp-1:0]               fit_right_q1;
   logic       [NumHyp-1:0]               home5_q1;
 
   always_ff @(posedge clk_i) begin
-    info_q1        <= info_i;
-    hyp_q1         <= hyp_i;
-    width_q1       <= width_d;
-    live_q1        <= live_d;
-    inner_left_q1  <= inner_left_d;
-    inner_right_q1 <= inner_right_d;
-    home5_q1       <= home5_d;
+    info_q1      <= info_i;
+    hyp_q1       <= hyp_i;
+    width_q1     <= width_d;
+    live_q1      <= live_d;
+    cut_left_q1  <= cut_left_d;
+    cut_right_q1 <= cut_right_d;
+    fit_left_q1  <= fit_left_d;
+    fit_right_q1 <= fit_right_d;
+    home5_q1     <= home5_d;
   end
 
   // ==========================================================================
@@ -113,18 +148,22 @@ module wac_rphi_accept
   // verilator lint_on UNUSEDSIGNAL
   logic       [NumLanes-1:0] live_q2;
   pick_t      [         1:0] pick_q2;
-  logic                      inner_left_q2;
-  logic                      inner_right_q2;
+  logic                      cut_left_q2;
+  logic                      cut_right_q2;
+  logic                      fit_left_q2;
+  logic                      fit_right_q2;
   logic                      home5_q2;
 
   always_ff @(posedge clk_i) begin
-    info_q2        <= info_q1;
-    hyp_q2         <= hyp_q1[chosen];
-    live_q2        <= live_q1[chosen];
-    pick_q2        <= pick_d;
-    inner_left_q2  <= inner_left_q1[chosen];
-    inner_right_q2 <= inner_right_q1[chosen];
-    home5_q2       <= home5_q1[chosen];
+    info_q2      <= info_q1;
+    hyp_q2       <= hyp_q1[chosen];
+    live_q2      <= live_q1[chosen];
+    pick_q2      <= pick_d;
+    cut_left_q2  <= cut_left_q1[chosen];
+    cut_right_q2 <= cut_right_q1[chosen];
+    fit_left_q2  <= fit_left_q1[chosen];
+    fit_right_q2 <= fit_right_q1[chosen];
+    home5_q2     <= home5_q1[chosen];
   end
 
   // ==========================================================================
@@ -159,9 +198,9 @@ module wac_rphi_accept
               && (((info_q2.pair == PairP1) && hyp_q2.mask[0])
                   || ((info_q2.pair == PairP2) && home5_q2));
 
-    foreign = ((info_q2.reach_left && (info_q2.cut_left || info_q2.nbr_left) && inner_left_q2)
-                || (info_q2.reach_right && (info_q2.cut_right || info_q2.nbr_right)
-                    && inner_right_q2));
+    // A fitting read reaches its side by itself. Only P2 yields to the right.
+    foreign = (info_q2.reach_left && cut_left_q2) || (info_q2.reach_right && cut_right_q2) ||
+        fit_left_q2 || fit_right_q2;
   end
 
   always_ff @(posedge clk_i) begin

@@ -25,7 +25,8 @@ module wac_rphi_entry
     output seed_info_t                                  info_o,
     output logic                                        hyp_valid_o,  // the seed has a live lane
     output hyp_t                                        hyp_o,
-    output road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] road_o
+    output road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] road_o,
+    output own_fit_t                                    own_o         // OwnLatency after info_o
 );
 
   localparam int unsigned CtxDepth = EntryLatency + RoadLatency;
@@ -340,6 +341,7 @@ module wac_rphi_entry
       road_req_o[layer].valid = valid_q[5] && live_any_q[5] && cot_any &&
           is_read_layer(ctx5.pair, layer_t'(layer));
       road_req_o[layer].buffer = ctx5.buffer;
+      road_req_o[layer].run = RunBarrel;
       road_req_o[layer].phi = lookup_q[layer_unit(layer)];
     end
   end
@@ -368,11 +370,13 @@ module wac_rphi_entry
   // Neighbor sources are needed for layer 5 only, and the buffer is done
   // with once the lookups are issued.
   // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t                 ctx8;
-  logic      [NumLayers-1:0] from_left;
-  logic      [NumLayers-1:0] from_right;
+  seed_ctx_t                               ctx8;
+  logic      [NumLayers-1:0]               from_left;
+  logic      [NumLayers-1:0]               from_right;
+  logic      [NumLayers-1:0][NumReads-1:0] left_reads;
+  logic      [NumLayers-1:0][NumReads-1:0] right_reads;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NumLayers-1:0] third;
+  logic      [NumLayers-1:0]               third;
 
   assign ctx8 = ctx_q[CtxDepth];
 
@@ -385,17 +389,19 @@ module wac_rphi_entry
     );
 
     wac_rphi_select u_select (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .enable_i    (road_enable),
-        .window_i    (window_q[CtxDepth][layer_unit(layer)]),
-        .zwin_i      (zwin[layer_unit(layer)]),
-        .stop_i      (ctx8.stop[layer]),
-        .road_i      (road_rsp_i[layer]),
-        .hit_o       (road_o[layer]),
-        .third_o     (third[layer]),
-        .from_left_o (from_left[layer]),
-        .from_right_o(from_right[layer])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (road_enable),
+        .window_i     (window_q[CtxDepth][layer_unit(layer)]),
+        .zwin_i       (zwin[layer_unit(layer)]),
+        .stop_i       (ctx8.stop[layer]),
+        .road_i       (road_rsp_i[layer]),
+        .hit_o        (road_o[layer]),
+        .third_o      (third[layer]),
+        .from_left_o  (from_left[layer]),
+        .from_right_o (from_right[layer]),
+        .left_reads_o (left_reads[layer]),
+        .right_reads_o(right_reads[layer])
     );
   end
 
@@ -455,6 +461,34 @@ module wac_rphi_entry
     hyp_q  <= hyp_d;
   end
 
+  // ==========================================================================
+  // CYCLES 7 TO 12: OWNERSHIP Z TEST
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  seed_ctx_t ctx_own;
+  // verilator lint_on UNUSEDSIGNAL
+  assign ctx_own = ctx_q[OwnSeedStage];
+
+  wac_rphi_own u_own (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .z0_min_i     (cot_z0_min),
+      .z0_max_i     (cot_z0_max),
+      .seed_bank_i  (ctx_own.bank),
+      .seed_pair_i  (ctx_own.pair),
+      .seed_inner_i (ctx_own.inner),
+      .seed_window_i(window_q[OwnSeedStage][4]),
+      .read_bank_i  (ctx8.bank),
+      .reads_i      (road_rsp_i[5].hits),
+      .road_window_i(window_q[CtxDepth][4]),
+      .road_bank_i  (info_q.bank),
+      .road_pair_i  (info_q.pair),
+      .left_reads_i (left_reads[5]),
+      .right_reads_i(right_reads[5]),
+      .inner_road_i (road_o[1:0]),
+      .own_o        (own_o)
+  );
+
   // Neighbor sources and third hits come straight from the layer selects,
   // which register them in the same cycle. The modules of two sectors overlap
   // at the boundary, so an overlapping layer-5 read of a neighbor's hit
@@ -512,6 +546,10 @@ module wac_rphi_entry
   `WAC_ASSERT(EntryNoRoadWithoutSeed, road_any |-> valid_q[EntryLatency])
   `WAC_ASSERT(EntryNoRoadWithoutCot, road_any |-> cot_any)
   `WAC_ASSERT(EntryHypHasCot, hyp_valid_o |-> valid_o && !info_o.no_cot)
+
+  if ((OwnSeedStage + 1 != CtxDepth) || (OwnLatency != 3)) begin : gen_own_timing
+    $error("ownership z test out of step with the layer-5 reads");
+  end
 
   if ((CotLive != EntryLatency) || (CotWindow != CtxDepth)) begin : gen_cot_timing
     $error("cot(theta) pick out of step with the road lookups");

@@ -16,6 +16,8 @@ package wac_rphi_pkg;
   localparam int unsigned SelectLatency = 1;  // road response to hits A and B
   localparam int unsigned StageLatency = 3;  // hypotheses in to out, per layer
   localparam int unsigned AcceptLatency = 3;
+  localparam int unsigned OwnSeedStage = 7;  // entry cycle that hands the seed's inner z on
+  localparam int unsigned OwnLatency = 3;  // seed info to ownership fits
 
   localparam int unsigned RoadReady = EntryLatency + RoadLatency + SelectLatency;
   localparam int unsigned HypStart = RoadReady + 1;
@@ -77,6 +79,18 @@ package wac_rphi_pkg;
     src_e [NumLayers-1:0]        src;
   } hyp_t;
 
+  // layer-5 reads of one neighbor that fit in z with an inner hit
+  typedef struct packed {
+    logic                   seed;  // with the seed's inner hit
+    logic [NumRoadHits-1:0] road;  // with hit A or B of the other inner layer
+  } side_fit_t;
+
+  typedef struct packed {
+    side_fit_t                   left;
+    side_fit_t                   right;
+    hit_addr_t [NumRoadHits-1:0] road_addr;  // hits A and B of the other inner layer
+  } own_fit_t;
+
   // facts of one seed that travel beside its hypotheses
   typedef struct packed {
     seq_t                 seq;
@@ -97,6 +111,7 @@ package wac_rphi_pkg;
     logic                 reach_right;
     logic                 nbr_left;     // an overlapping layer-5 hit came from that side
     logic                 nbr_right;
+    own_fit_t             own;          // set OwnLatency + 1 cycles after entry
     logic [NumLayers-1:0] third_hit;
     logic                 no_cot;       // no live cot(theta) lane
   } seed_info_t;
@@ -121,6 +136,10 @@ package wac_rphi_pkg;
 
   function automatic layer_t inner_layer(pair_e pair);
     return (pair == PairP1) ? layer_t'(1) : layer_t'(0);
+  endfunction
+
+  function automatic layer_t other_inner_layer(pair_e pair);
+    return (pair == PairP1) ? layer_t'(0) : layer_t'(1);
   endfunction
 
   function automatic layer_t anchor_layer(pair_e pair);
