@@ -13,6 +13,7 @@ ${WAC_ROOT}/rtl/wac_ingest.sv
 ${WAC_ROOT}/rtl/wac_edge_former.sv
 ${WAC_ROOT}/rtl/wac_fifo.sv
 ${WAC_ROOT}/rtl/wac_bin_index.sv
+${WAC_ROOT}/rtl/wac_hit_ends.sv
 ${WAC_ROOT}/rtl/wac_hit_layer.sv
 ${WAC_ROOT}/rtl/wac_hit_copy.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
@@ -23,6 +24,7 @@ ${WAC_ROOT}/rtl/wac_seed_gen.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
 ${WAC_ROOT}/rtl/wac_minmax_lane.sv
 ${WAC_ROOT}/rtl/wac_rphi_select.sv
+${WAC_ROOT}/rtl/wac_rphi_own.sv
 ${WAC_ROOT}/rtl/wac_rphi_cot.sv
 ${WAC_ROOT}/rtl/wac_rphi_entry.sv
 ${WAC_ROOT}/rtl/wac_rphi_stage.sv

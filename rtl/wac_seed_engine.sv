@@ -238,6 +238,7 @@ module wac_seed_engine
 
   assign anchor_req_o.valid  = walk_issue;
   assign anchor_req_o.buffer = walk_buffer;
+  assign anchor_req_o.run    = RunBarrel;
   assign anchor_req_o.addr   = walk_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +332,7 @@ module wac_seed_engine
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
       range_req_o[pair].valid  = range_valid_q[pair];
       range_req_o[pair].buffer = range_buffer_q[pair];
+      range_req_o[pair].run    = RunBarrel;
       range_req_o[pair].lo     = range_lo_q[pair];
       range_req_o[pair].hi     = range_hi_q[pair];
     end
@@ -456,6 +458,7 @@ module wac_seed_engine
   for (genvar pair = 0; pair < Pairs; pair++) begin : gen_chunk_req
     assign chunk_req_o[pair].valid  = item_issue && chunk_valid[pair];
     assign chunk_req_o[pair].buffer = head.buffer;
+    assign chunk_req_o[pair].run    = RunBarrel;
     assign chunk_req_o[pair].addr   = head_addr[pair];
   end
 

@@ -1,11 +1,12 @@
-// Track finder and fitter for one phi sector of a six-layer barrel tracker.
+// Track finder and fitter for one phi sector of a six-layer barrel tracker with endcap disks.
 module wac_top
   import wac_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // cluster links, 0 to 5 home layers, 6 left and 7 right neighbor
+    // cluster links: 0 to 5 home layers, 6 and 7 left and right neighbor,
+    // 8 to 12 home disks, 13 and 14 left and right disk neighbor
     input  logic [NumLinks-1:0]            link_tvalid_i,
     output logic [NumLinks-1:0]            link_tready_o,
     input  logic [NumLinks-1:0][LinkW-1:0] link_tdata_i,
@@ -89,6 +90,14 @@ module wac_top
     end
   end
 
+  disk_geom_t [NumBanksCfg-1:0][NumDisks-1:0][NumModules-1:0] disk_geom;
+  phi_t [NumBanksCfg-1:0][DiskNbrWords-1:0] disk_nbr_origin;
+  logic [NumDiskLinks-1:0] link_en;
+  // No unit reads the disk positions yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  disk_z_t [NumDisks-1:0] disk_z;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wac_config u_config (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -107,6 +116,8 @@ module wac_top
       .armed_i      (armed),
       .bank_busy_i  (bank_busy),
       .in_flight_i  (in_flight),
+      .link_en_o    (link_en),
+      .disk_z_o     (disk_z),
       .params_o     (params),
       .geom_o       (geom),
       .rphi_o       (rphi_const),
@@ -114,6 +125,8 @@ module wac_top
       .rz_o         (rz_const),
       .aux_o        (fit_aux),
       .nbr_o        (nbr_origin),
+      .disk_geom_o  (disk_geom),
+      .disk_nbr_o   (disk_nbr_origin),
       .fitc_req_i   (fitc_req),
       .fitc_data_o  (fitc_data),
       .cnt_inc_i    (cnt_inc)
@@ -122,19 +135,20 @@ module wac_top
   // ==========================================================================
   // INGEST AND EVENT TIMER
   // ==========================================================================
-  logic        [NumLinks-1:0] word_valid;
-  link_word_t  [NumLinks-1:0] word;
-  logic        [NumLinks-1:0] word_end;
-  seq_t        [NumLinks-1:0] word_end_seq;
-  buf_t        [NumLinks-1:0] word_end_buf;
-  seq_t        [NumLinks-1:0] word_seq;
-  buf_t        [NumLinks-1:0] word_buf;
-  logic        [NumLinks-1:0] word_bank;
-  buf_strobe_t                evt_open;
-  buf_strobe_t                index_strobe;
-  evt_strobe_t                seed_start;
-  evt_strobe_t                fit_start;
-  evt_strobe_t                release_strobe;
+  logic        [    NumLinks-1:0] word_valid;
+  link_word_t  [    NumLinks-1:0] word;
+  logic        [    NumLinks-1:0] word_end;
+  seq_t        [    NumLinks-1:0] word_end_seq;
+  buf_t        [    NumLinks-1:0] word_end_buf;
+  seq_t        [    NumLinks-1:0] word_seq;
+  buf_t        [    NumLinks-1:0] word_buf;
+  logic        [    NumLinks-1:0] word_bank;
+  buf_strobe_t                    evt_open;
+  logic        [NumDiskLinks-1:0] open_link_en;
+  buf_strobe_t                    index_strobe;
+  evt_strobe_t                    seed_start;
+  evt_strobe_t                    fit_start;
+  evt_strobe_t                    release_strobe;
 
   wac_ingest u_ingest (
       .clk_i         (clk_i),
@@ -144,6 +158,7 @@ module wac_top
       .link_tdata_i  (link_tdata_i),
       .link_tlast_i  (link_tlast_i),
       .enable_i      (enable),
+      .link_en_i     (link_en),
       .active_bank_i (active_bank),
       .params_i      (params),
       .armed_o       (armed),
@@ -158,6 +173,7 @@ module wac_top
       .word_buf_o    (word_buf),
       .word_bank_o   (word_bank),
       .evt_open_o    (evt_open),
+      .open_link_en_o(open_link_en),
       .index_o       (index_strobe),
       .seed_start_o  (seed_start),
       .fit_start_o   (fit_start),
@@ -171,40 +187,60 @@ module wac_top
   ef_out_t [NumLinks-1:0] ef_out;
 
   for (genvar link = 0; link < NumLinks; link++) begin : gen_edge_former
-    localparam src_e Source = (link == LinkLeft)  ? SrcLeft :
-                              (link == LinkRight) ? SrcRight : SrcHome;
-    localparam int unsigned GeomLayers = (Source == SrcHome) ? 1 : NumLayers;
-    localparam int unsigned ParamW = GeomLayers * (TolW + ZTolW) + ((Source == SrcHome) ? 0 : PhiW);
+    localparam bit Disk = link >= LinkDisk0;
+    localparam src_e Source = (link == LinkLeft || link == LinkDiskLeft) ? SrcLeft :
+                              (link == LinkRight || link == LinkDiskRight) ? SrcRight : SrcHome;
+    localparam int unsigned NumRows = Disk ? NumDisks : NumLayers;
+    localparam int unsigned HomeRow = Disk ? link - LinkDisk0 : link;
+    localparam int unsigned GeomRows = (Source == SrcHome) ? 1 : NumRows;
+    localparam int unsigned EntryW = Disk ? $bits(disk_geom_t) : $bits(geom_t);
+    localparam int unsigned ParamW = GeomRows * (TolW + (Disk ? 0 : ZTolW))
+                                   + ((Source == SrcHome) ? 0 : PhiW);
+    localparam int unsigned SideBase = (Source == SrcRight) ? NumRows * NumModules : 0;
 
-    geom_t [NumBanksCfg-1:0][GeomLayers-1:0][NumModules-1:0] link_geom;
-    logic  [NumBanksCfg-1:0][    ParamW-1:0]                 link_params;
+    logic [NumBanksCfg-1:0][GeomRows-1:0][NumModules-1:0][EntryW-1:0] link_geom;
+    logic [NumBanksCfg-1:0][  ParamW-1:0]                             link_params;
 
-    // A home link takes the rows of its own layer. A neighbor link takes
-    // every layer, with the phi origins that its sending sector loads.
-    if (Source == SrcHome) begin : gen_home_rows
-      for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
-        assign link_geom[bank][0] = geom[bank][link];
-        assign link_params[bank]  = {params[bank].ztol[link], params[bank].tol[link]};
-      end
-    end else begin : gen_side_rows
-      localparam int unsigned SideBase = (Source == SrcRight) ? NbrWords / NumSides : 0;
+    // A home link takes the rows of its own layer or disk. A neighbor link
+    // takes every row, with the phi origins that its sending sector loads
+    // (table 7 or 9).
+    for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_bank
+      if (Source == SrcHome && Disk) begin : gen_disk_home
+        assign link_geom[bank][0] = disk_geom[bank][HomeRow];
+        assign link_params[bank]  = params[bank].disk_tol[HomeRow];
+      end else if (Source == SrcHome) begin : gen_barrel_home
+        assign link_geom[bank][0] = geom[bank][HomeRow];
+        assign link_params[bank]  = {params[bank].ztol[HomeRow], params[bank].tol[HomeRow]};
+      end else begin : gen_side
+        logic [NumRows-1:0][NumModules-1:0][EntryW-1:0] home_rows;
+        phi_t [NumRows-1:0][NumModules-1:0]             side_origin;
 
-      always_comb begin
-        link_geom = geom;
-        for (int unsigned bank = 0; bank < NumBanksCfg; bank++) begin
-          for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-            for (int unsigned module_id = 0; module_id < NumModules; module_id++) begin
-              link_geom[bank][layer][module_id].phi_origin =
-                  nbr_origin[bank][SideBase+layer*NumModules+module_id];
-            end
+        if (Disk) begin : gen_disk
+          assign home_rows         = disk_geom[bank];
+          assign side_origin       = disk_nbr_origin[bank][SideBase+:NumRows*NumModules];
+          assign link_params[bank] = {params[bank].sector_width, params[bank].disk_tol};
+        end else begin : gen_barrel
+          assign home_rows = geom[bank];
+          assign side_origin = nbr_origin[bank][SideBase+:NumRows*NumModules];
+          assign link_params[bank] = {
+            params[bank].sector_width, params[bank].ztol, params[bank].tol
+          };
+        end
+
+        // The phi origin is bits 15:0 of both kinds of entry.
+        for (genvar row = 0; row < NumRows; row++) begin : gen_row
+          for (genvar module_id = 0; module_id < NumModules; module_id++) begin : gen_module
+            assign link_geom[bank][row][module_id] = {
+              home_rows[row][module_id][EntryW-1:PhiW], side_origin[row][module_id]
+            };
           end
-          link_params[bank] = {params[bank].sector_width, params[bank].ztol, params[bank].tol};
         end
       end
     end
 
     wac_edge_former #(
-        .Source(Source)
+        .Source(Source),
+        .Disk  (Disk)
     ) u_edge_former (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
@@ -225,30 +261,44 @@ module wac_top
   // ==========================================================================
   // HIT STORE
   // ==========================================================================
-  run_t         [   NumBufs-1:0][NumLayers-1:0] run;
-  road_req_t    [           1:0][NumLayers-1:0] road_req;
-  road_rsp_t    [           1:0][NumLayers-1:0] road_rsp;
-  range_req_t   [ NumRanges-1:0]                range_req;
-  range_rsp_t   [ NumRanges-1:0]                range_rsp;
-  quad_req_t    [NumSgQuads-1:0]                quad_req;
-  quad_t        [NumSgQuads-1:0]                quad_rsp;
-  flag_report_t                                 store_flag;
+  run_t         [   NumBufs-1:0][NumLayers-1:0]              run;
+  road_req_t    [           1:0][NumLayers-1:0]              road_req;
+  road_rsp_t    [           1:0][NumLayers-1:0]              road_rsp;
+  range_req_t   [ NumRanges-1:0]                             range_req;
+  range_rsp_t   [ NumRanges-1:0]                             range_rsp;
+  quad_req_t    [NumSgQuads-1:0]                             quad_req;
+  quad_t        [NumSgQuads-1:0]                             quad_rsp;
+  flag_report_t                                              store_flag;
+
+  // The end runs are the testbench's view of the disk stores, and no unit
+  // makes the ownership read of store 5 yet.
+  road_req_t                                                 own_road_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  run_t         [   NumBufs-1:0][ NumDisks-1:0][NumEnds-1:0] disk_run;
+  road_rsp_t                                                 own_road_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign own_road_req = '0;
 
   wac_hit_store u_hit_store (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .hit_i      (ef_out),
-      .evt_open_i (evt_open),
-      .index_i    (index_strobe),
-      .run_o      (run),
-      .road_req_i (road_req),
-      .road_rsp_o (road_rsp),
-      .range_req_i(range_req),
-      .range_rsp_o(range_rsp),
-      .quad_req_i (quad_req),
-      .quad_rsp_o (quad_rsp),
-      .flag_o     (store_flag),
-      .cnt_inc_o  (store_cnt)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .hit_i         (ef_out),
+      .evt_open_i    (evt_open),
+      .open_link_en_i(open_link_en),
+      .index_i       (index_strobe),
+      .run_o         (run),
+      .disk_run_o    (disk_run),
+      .road_req_i    (road_req),
+      .road_rsp_o    (road_rsp),
+      .own_road_req_i(own_road_req),
+      .own_road_rsp_o(own_road_rsp),
+      .range_req_i   (range_req),
+      .range_rsp_o   (range_rsp),
+      .quad_req_i    (quad_req),
+      .quad_rsp_o    (quad_rsp),
+      .flag_o        (store_flag),
+      .cnt_inc_o     (store_cnt)
   );
 
   // ==========================================================================
