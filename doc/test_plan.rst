@@ -46,9 +46,13 @@ Top-level tests
      - the lost-event rules at the output
    * - ``lowest_pt_crosses_neighbor``, ``no_track_in_two_sectors``
      - ownership across sectors. A track reported by more than one sector
-       fails. This sector's reports are taken from the output and matched to
-       the truth by phi0, charge, cot(theta) and z0, and the neighbor sectors
-       run through the reference model
+       fails, and so does a crossing track of ``lowest_pt_crosses_neighbor``
+       that no sector reports. This sector's reports are taken from the
+       output and matched to the truth by phi0, charge, cot(theta) and z0,
+       and the neighbor sectors run through the reference model. Each test
+       sends 16 events at the noise its seed was chosen at (none for the
+       crossing tracks, a mean of six clusters per layer otherwise), then 16
+       at three and 16 at eight, and prints its double reports per level
    * - ``efficiency_smoke``
      - efficiency for a few hundred single tracks above 3 GeV
    * - ``efficiency_all_layers``, ``efficiency_one_missing``
@@ -117,24 +121,32 @@ Top-level tests
        found above the split and not below it
    * - ``boundary_layer5_both_sides``
      - a track with a fitting layer-5 hit on each side of the left boundary
-       is reported once, by the left sector
+       is reported once, by the left sector. Eight more tracks are placed
+       the same way at a mean of three and eight noise clusters per layer in
+       all three sectors, added once the track is placed. There the model
+       decides the owner, and the test checks that exactly one sector
+       reports the track
    * - ``no_track_in_two_sectors_overlap``
      - the randomized run of ``no_track_in_two_sectors`` on the seed on which
        a P2 candidate takes a right-neighbor layer-5 hit below home_hi while
        its window ends below home_hi. Like ``no_track_in_two_sectors``, it
-       counts this sector's reports from the output
+       counts this sector's reports from the output and goes on at three and
+       eight noise clusters per layer
    * - ``no_track_in_two_sectors_overlap_left``
      - a track whose layer-5 windows start at or above home_lo and still
        overlap the left neighbor's last layer-5 strip is reported once, by
-       the left sector, and by this sector when that strip is absent
+       the left sector, and by this sector when that strip is absent. The
+       noisy events follow as in ``boundary_layer5_both_sides``
    * - ``ownership_z_incompatible_left``
      - a track whose hits lie in the sector right of an edge, and a cluster
        on the left sector's last layer-5 strip that overlaps every layer-5
-       window of the right sector in phi and misses it in z. The cluster
-       counts for neither ownership condition, so the right sector reports
-       the track and the left one does not. The events put this sector on
-       either side of the edge in turn, with layer-5 windows across the edge
-       and inside the right sector
+       window of the right sector in phi and lies outside the layer-5 z
+       reach of the track's inner hits. The right sector reaches the left
+       one through the cluster, but the left one cannot report the track, so
+       the right sector reports it with ``xsec_drop`` clear and the left one
+       does not. The events put this sector on either side of the edge in
+       turn, with layer-5 windows across the edge and inside the right
+       sector
    * - ``ownership_z_compatible_left``
      - the same with the cluster on the track's z segment, where the left
        sector makes the track with it. The right sector's P0 drops the track
@@ -183,6 +195,9 @@ Top-level tests
      - three events opened in one cycle: one ended at once by the forced ends
        of links 6 and 7, one in the other slot, and one in the slot that the
        first freed
+   * - ``cover_disk_reopen``
+     - the same with every disk link enabled, so that link 14 ends the last
+       share of the first event and opens the third (``DiskReopen``)
    * - ``cover_spill``
      - a W_IN of 8 in the second bank closes a newer event in the cycle after
        a TLAST word of an older event that did not merge
@@ -194,6 +209,14 @@ Top-level tests
    * - ``cover_left_queue``
      - two left-neighbor hits of consecutive events for one bank, with a home
        write to that bank between them
+   * - ``cover_disk_home_queue_full``
+     - three disk 4 home hits in a row for bank 0 of store 1 (the last
+       positive and only negative hit of one event and the first negative
+       hit of the next) while the barrel home write takes that bank for
+       layer 1 at the change of event (``HomeQueueFull``). The barrel pair
+       moves against the disk hits by -6 to +6 cycles over 13 rounds. The
+       queue has no probe in the testbench, so only the coverage file shows
+       the hit
    * - ``cover_three_new_seqs``
      - class counts, a seed_cut report and an order error of three events
        reach the output scheduler in one cycle
@@ -258,6 +281,82 @@ when the condition was never met. Nothing expected is taken from the RTL.
 No input can leave an event without a result buffer (see the interface
 note, "Output"), so ``result_buffers_full`` fills all eight buffers and
 checks that nothing is refused. The model's refusal rule is not exercised.
+
+Disk front end
+--------------
+
+No disk hit reaches a track yet, so the disk tests compare the store view
+with the model as well as the output. The testbench reads ``ef_out`` and
+``disk_run`` of ``wac_top`` in every cycle, and the scoreboard checks every
+hit that the edge formers hand to the store and the bounds of both end runs
+of every disk. Every disk test loads all sixteen tables in both banks,
+writes ``DISK_Z`` and ``LINK_EN`` before the enable, and ends with the
+counter comparison, counters 24 to 26 included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``disk_links_at_caps``
+     - every home link, barrel and disk, at 61 to 64 words and every
+       neighbor link at a full list, with random stalls, one event per 64
+       cycles, each released at t0 + 384 without a flag
+   * - ``disk_over_cap_then_clean``
+     - a disk home share 8 words over its cap and a right neighbor that
+       lists up to 12 clusters per disk, with ``disk_trunc`` of that disk,
+       ``disk_nbr_trunc`` and counters 24 and 25, then clean events
+   * - ``disk_full_overlap_lists``
+     - eight overlap clusters per disk from both neighbors, both ends in
+       each list, with and without the cut mark
+   * - ``disk_link_masked``
+     - one masked disk link sends words while disabled, while arming and in
+       every event, never with TLAST. Every word counts in counter 26 alone,
+       the links arm without it, and no event waits for it (an early event
+       between two short ones would otherwise fill both framing slots)
+   * - ``disk_home_link_masked``
+     - as ``disk_link_masked`` with a disk home link masked, while the right
+       disk neighbor lists hits of that disk, which the store places from
+       run address 88
+   * - ``disk_table_switch_mid_event``
+     - a bank switch in mid-event with the disk origins (tables 8 and 9)
+       and the disk tolerances changed, writes to the busy bank refused,
+       and a switch in the t0 cycle of an event
+   * - ``disk_every_module``
+     - disk home shares at the cap over all eight modules of both ends and
+       full disk neighbor lists, with merging row pairs and equal leading
+       edges, and no order error
+   * - ``disk_order_errors``
+     - a positive-end word after a negative-end one (home and neighbor), a
+       reserved r segment, a clear disk bit and a wrong disk number, each
+       one dropped word, and empty words that would fail these checks
+   * - ``link_en_write_rule``
+     - reset values of ``LINK_EN`` and ``DISK_Z``, writes taken while
+       disabled with nothing in flight, refused while enabled, with an event
+       in flight after a disable and with a partial strobe, then traffic with
+       the new mask and the reset values again after a second reset
+
+The detector model places five disks at each end at \|z\| = 1100, 1340,
+1650, 2100 and 2700 mm. A helix crosses a disk where it meets the plane of
+that disk with r from 224 to 1120 mm, and fires both rows of the radial
+strips by the barrel rule with the pitch of layer 5, in the r segment
+floor((r - 224) / 32). Each disk has its own inefficiency, and noise is
+Poisson per disk, end and sector like the barrel noise. The tracks of the
+disk tests add steep ones with \|cot(theta)\| from 1.0 to 3.4 to the
+barrel tracks. The disk origins of the detector are checked against
+table 8 of sectors -1, 0 and +1 and table 9. The overlap margins of the
+disks are those of the geometry note.
+
+With every disk link masked, which is the default, the barrel tests drive
+nothing on the disk links.
+
+The hit-store testbench in ``dv/unit/hit_store`` drives ``wac_hit_store``
+alone with edge former beats and compares its road, quad and range reads
+and its run bounds with the model. Its ``disks_masked`` tests send no disk
+beat at all, with every disk link masked in ``open_link_en_i``. Its
+``disk_home_masked`` tests mask one disk home link, and half the time a
+second home link or the left disk neighbor, while the right disk neighbor
+still lists hits of every disk.
 
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate

@@ -17,6 +17,19 @@ class wac_event_proc;
   bit cut[NumLayers][3];  // neighbor list cut, by layer and source
   int index[NumLayers][NumBins+1];
 
+  // edge former output of every link, in emission order, ahead of the order check
+  wac_hit emitted[NumLinks][$];
+
+  // disk end runs, by disk, end_minus and source, in run addresses
+  wac_hit disk_stream[NumDisks][NumEnds][3][$];
+  wac_hit disk_store[NumDisks][NumEnds][StoreMax];
+  int disk_start[NumDisks][NumEnds];
+  int disk_stop[NumDisks][NumEnds];
+  int disk_home_end[NumDisks][NumEnds];
+  bit disk_cut[NumDisks][3];  // neighbor list of the disk cut, by source
+  int disk_index[NumDisks][NumEnds][NumBins+1];
+  bit minus_seen[NumDisks][3];  // a negative-end hit of the disk came in this share
+
   // seeding and r-phi
   wac_seed_item items[2][$];  // engine A, engine B
   wac_seed seeds[$];
@@ -38,6 +51,7 @@ class wac_event_proc;
     ingest(event_words);
     build_store();
     build_index();
+    build_disk_runs();
     find_seeds();
     foreach (seeds[i]) begin
       wac_cand cand = run_rphi(seeds[i]);
@@ -64,28 +78,36 @@ class wac_event_proc;
         int layer = int'(word.layer);
 
         if (word.empty) continue;
+        if (!well_formed(link, word)) begin
+          order_error();
+          continue;
+        end
 
-        if (link < NumHome) begin
-          if (layer != link || int'(word.module_id) >= int'(NumModules)) begin
-            order_error();
-            continue;
-          end
+        if (is_home_link(link)) begin
           home_words++;
           if (home_words > MaxHome) begin
-            flags[FlagTrunc0+link] = 1'b1;
-            count(CntClusterTrunc);
+            if (is_disk_link(link)) begin
+              flags[FlagDiskTrunc0+layer] = 1'b1;
+              count(CntDiskTrunc);
+            end else begin
+              flags[FlagTrunc0+layer] = 1'b1;
+              count(CntClusterTrunc);
+            end
             continue;
           end
         end else begin
-          if (layer >= NumLayers || int'(word.module_id) >= int'(NumModules)) begin
-            order_error();
-            continue;
-          end
-          if (word.cut) cut[layer][source_of(link)] = 1'b1;  // cap not applied
+          // the cut bit is taken from every well-formed word, over the cap too
+          if (word.cut && is_disk_link(link)) disk_cut[layer][source_of(link)] = 1'b1;
+          else if (word.cut) cut[layer][source_of(link)] = 1'b1;
           nbr_words[layer]++;
           if (nbr_words[layer] > MaxNbr) begin
-            flags[FlagNbrTrunc] = 1'b1;
-            count(CntNbrTrunc);
+            if (is_disk_link(link)) begin
+              flags[FlagDiskNbrTrunc] = 1'b1;
+              count(CntDiskNbrTrunc);
+            end else begin
+              flags[FlagNbrTrunc] = 1'b1;
+              count(CntNbrTrunc);
+            end
             continue;
           end
         end
@@ -97,9 +119,27 @@ class wac_event_proc;
     end
   endfunction
 
+  function bit is_disk_link(int link);
+    return link >= int'(LinkDisk0);
+  endfunction
+
+  function bit is_home_link(int link);
+    return link < int'(NumHome) || (link >= int'(LinkDisk0) && link < int'(LinkDiskLeft));
+  endfunction
+
+  function bit well_formed(int link, link_word_t word);
+    int layer = int'(word.layer);
+    if (int'(word.module_id) >= int'(NumModules)) return 1'b0;
+    if (link < int'(NumHome)) return layer == link;
+    if (!is_disk_link(link)) return layer < int'(NumLayers);
+    if (!word.disk || int'(word.zseg) >= int'(NumRSeg)) return 1'b0;
+    if (is_home_link(link)) return layer == link - int'(LinkDisk0);
+    return layer < int'(NumDisks);
+  endfunction
+
   function src_e source_of(int link);
-    if (link == LinkLeft) return SrcLeft;
-    if (link == LinkRight) return SrcRight;
+    if (link == LinkLeft || link == LinkDiskLeft) return SrcLeft;
+    if (link == LinkRight || link == LinkDiskRight) return SrcRight;
     return SrcHome;
   endfunction
 
@@ -112,22 +152,38 @@ class wac_event_proc;
     wac_hit hit = new();
     int layer = int'(word.layer);
     int module_id = int'(word.module_id);
-    int pitch = tables.pitch(layer, module_id);
-    int seg_len = tables.seg_len(layer, module_id);
-    int origin = tables.phi_origin(layer, module_id);
+    int pitch;
+    int origin;
+    int row_offset;
     int z_lo;
 
-    if (link == LinkLeft) origin = tables.neighbor_origin(0, layer, module_id);
-    if (link == LinkRight) origin = tables.neighbor_origin(1, layer, module_id);
-    hit.lead = wrap16(origin +
-                      (word.row ? tables.row_offset(layer, module_id) : 0) +
-                      ((int'(word.strip) * pitch) >> 8));
+    if (is_disk_link(link)) begin
+      pitch = tables.disk_pitch(layer, module_id);
+      origin = tables.disk_phi_origin(layer, module_id);
+      row_offset = tables.disk_row_offset(layer, module_id);
+      if (link == LinkDiskLeft) origin = tables.disk_neighbor_origin(0, layer, module_id);
+      if (link == LinkDiskRight) origin = tables.disk_neighbor_origin(1, layer, module_id);
+    end else begin
+      pitch = tables.pitch(layer, module_id);
+      origin = tables.phi_origin(layer, module_id);
+      row_offset = tables.row_offset(layer, module_id);
+      if (link == LinkLeft) origin = tables.neighbor_origin(0, layer, module_id);
+      if (link == LinkRight) origin = tables.neighbor_origin(1, layer, module_id);
+    end
+    hit.lead = wrap16(origin + (word.row ? row_offset : 0) + ((int'(word.strip) * pitch) >> 8));
     hit.trail = wrap16(hit.lead + (((int'(word.width) + 1) * pitch) >> 8));
 
-    z_lo = tables.z_origin(layer, module_id) + int'(word.zseg) * seg_len;
-    hit.z_lo = int'(signed'(z_lo[ZW-1:0]));
-    z_lo = hit.z_lo + seg_len;
-    hit.z_hi = int'(signed'(z_lo[ZW-1:0]));
+    // A disk hit carries the boundary numbers b and b + 1 as its z extent.
+    if (is_disk_link(link)) begin
+      hit.z_lo = min_int(tables.disk_b_origin(layer, module_id) + int'(word.zseg), NumRSeg - 1);
+      hit.z_hi = hit.z_lo + 1;
+    end else begin
+      int seg_len = tables.seg_len(layer, module_id);
+      z_lo = tables.z_origin(layer, module_id) + int'(word.zseg) * seg_len;
+      hit.z_lo = int'(signed'(z_lo[ZW-1:0]));
+      z_lo = hit.z_lo + seg_len;
+      hit.z_hi = int'(signed'(z_lo[ZW-1:0]));
+    end
 
     hit.src = source_of(link);
     hit.link = link;
@@ -136,12 +192,14 @@ class wac_event_proc;
     hit.module_id = module_id;
     hit.zseg = int'(word.zseg);
     hit.row = word.row;
+    hit.disk = is_disk_link(link);
+    hit.end_minus = is_disk_link(link) && word.end_minus;
     return hit;
   endfunction
 
   // returns the new pending cluster
   function wac_hit merge_rows(wac_hit pending, wac_hit cluster);
-    if (pending != null && pending.layer == cluster.layer &&
+    if (pending != null && pending.layer == cluster.layer && pending.end_minus == cluster.end_minus &&
         pending.module_id == cluster.module_id && pending.zseg == cluster.zseg &&
         pending.row != cluster.row &&
         max_int(pending.lead, cluster.lead) < min_int(pending.trail, cluster.trail)) begin
@@ -155,23 +213,41 @@ class wac_event_proc;
   endfunction
 
   // ==========================================================================
-  // TOLERANCE, NEIGHBOR OFFSET AND STREAM ORDER
+  // TOLERANCE AND NEIGHBOR OFFSET
   // ==========================================================================
   function void emit(wac_hit hit);
-    int tol = tables.tolerance(hit.layer);
-    int z_tol = tables.z_tolerance(hit.layer);
     int offset = 0;
-    int source = int'(hit.src);
-    int z_value;
 
     if (hit.src == SrcLeft) offset = -tables.sector_width();
     if (hit.src == SrcRight) offset = tables.sector_width();
-    hit.lead = wrap16(hit.lead - tol + offset);
-    hit.trail = wrap16(hit.trail + tol + offset);
-    z_value = hit.z_lo - z_tol;
-    hit.z_lo = int'(signed'(z_value[ZW-1:0]));
-    z_value = hit.z_hi + z_tol;
-    hit.z_hi = int'(signed'(z_value[ZW-1:0]));
+    if (hit.disk) begin
+      // the boundary numbers are not widened
+      hit.lead = wrap16(hit.lead - tables.disk_tolerance(hit.layer) + offset);
+      hit.trail = wrap16(hit.trail + tables.disk_tolerance(hit.layer) + offset);
+    end else begin
+      int z_value;
+      hit.lead = wrap16(hit.lead - tables.tolerance(hit.layer) + offset);
+      hit.trail = wrap16(hit.trail + tables.tolerance(hit.layer) + offset);
+      z_value = hit.z_lo - tables.z_tolerance(hit.layer);
+      hit.z_lo = int'(signed'(z_value[ZW-1:0]));
+      z_value = hit.z_hi + tables.z_tolerance(hit.layer);
+      hit.z_hi = int'(signed'(z_value[ZW-1:0]));
+    end
+    take(hit);
+  endfunction
+
+  // ==========================================================================
+  // STREAM ORDER
+  // ==========================================================================
+  // What the hit store does with one edge former hit, in the order of its link.
+  function void take(wac_hit hit);
+    int source = int'(hit.src);
+
+    emitted[hit.link].push_back(hit.copy());
+    if (hit.disk) begin
+      take_disk(hit);
+      return;
+    end
 
     if (stream[hit.layer][source].size() > 0) begin
       int previous = stream[hit.layer][source][$].lead;
@@ -181,6 +257,27 @@ class wac_event_proc;
       end
     end
     stream[hit.layer][source].push_back(hit);
+  endfunction
+
+  // Within a share, a disk's positive end must come before its negative end.
+  function void take_disk(wac_hit hit);
+    int source = int'(hit.src);
+    int side = int'(hit.end_minus);
+
+    if (hit.end_minus) begin
+      minus_seen[hit.layer][source] = 1'b1;
+    end else if (minus_seen[hit.layer][source]) begin
+      order_error();
+      return;
+    end
+    if (disk_stream[hit.layer][side][source].size() > 0) begin
+      int previous = disk_stream[hit.layer][side][source][$].lead;
+      if ((hit.src == SrcLeft) ? (hit.lead > previous) : (hit.lead < previous)) begin
+        order_error();
+        return;
+      end
+    end
+    disk_stream[hit.layer][side][source].push_back(hit);
   endfunction
 
   // ==========================================================================
@@ -209,6 +306,40 @@ class wac_event_proc;
         per_bin[bin_of(store[layer][addr].lead)]++;
       index[layer][0] = run_start[layer];
       for (int b = 1; b <= NumBins; b++) index[layer][b] = index[layer][b-1] + per_bin[b-1];
+    end
+  endfunction
+
+  function int disk_store_addr(int side, int run_addr);
+    return (side == 1) ? run_addr : int'(MirrorSum) - run_addr;
+  endfunction
+
+  // Each end run is laid out like a barrel run, 80 higher in run addresses.
+  // The store address of the positive end is mirrored.
+  function void build_disk_runs();
+    for (int disk = 0; disk < NumDisks; disk++) begin
+      for (int side = 0; side < NumEnds; side++) begin
+        int num_left = disk_stream[disk][side][SrcLeft].size();
+        int num_home = disk_stream[disk][side][SrcHome].size();
+        int num_right = disk_stream[disk][side][SrcRight].size();
+        int per_bin[NumBins] = '{default: 0};
+
+        disk_start[disk][side] = DiskHomeBase - num_left;
+        disk_home_end[disk][side] = DiskHomeBase + num_home;
+        disk_stop[disk][side] = disk_home_end[disk][side] + num_right;
+        for (int addr = 0; addr < StoreMax; addr++) disk_store[disk][side][addr] = null;
+        for (int i = 0; i < num_home; i++)
+          disk_store[disk][side][DiskHomeBase+i] = disk_stream[disk][side][SrcHome][i];
+        for (int j = 0; j < num_left; j++)
+          disk_store[disk][side][DiskHomeBase-1-j] = disk_stream[disk][side][SrcLeft][j];
+        for (int j = 0; j < num_right; j++)
+          disk_store[disk][side][disk_home_end[disk][side]+j] = disk_stream[disk][side][SrcRight][j];
+
+        for (int addr = disk_start[disk][side]; addr < disk_stop[disk][side]; addr++)
+          per_bin[bin_of(disk_store[disk][side][addr].lead)]++;
+        disk_index[disk][side][0] = disk_start[disk][side];
+        for (int b = 1; b <= NumBins; b++)
+          disk_index[disk][side][b] = disk_index[disk][side][b-1] + per_bin[b-1];
+      end
     end
   endfunction
 
@@ -685,10 +816,8 @@ class wac_event_proc;
   // P2 yields to any neighbor that can report the track, P0 and P1 only to
   // the left one.
   function bit owned(wac_cand cand);
-    bit keep = 1'b1;
-    if (reaches(cand, SrcLeft)) keep &= owned_against(cand, SrcLeft);
-    if (reaches(cand, SrcRight) && cand.pair == int'(PairP2))
-      keep &= owned_against(cand, SrcRight);
+    bit keep = !can_report(cand, SrcLeft);
+    if (cand.pair == int'(PairP2)) keep &= !can_report(cand, SrcRight);
     return keep;
   endfunction
 
@@ -708,11 +837,42 @@ class wac_event_proc;
     return 1'b0;
   endfunction
 
-  function bit owned_against(wac_cand cand, src_e side);
-    bit list_clear = !cut[5][side] && !read_from(cand, side);
-    bit inner_clear = !(cand.mask[0] && reached(cand, 0, side))
-                   && !(cand.mask[1] && reached(cand, 1, side));
-    return list_clear || inner_clear;
+  // A read that fits an inner hit counts without the reach and whether or not
+  // it overlaps the window, because a window made from a noise anchor can miss
+  // the hit that the neighbor seeds from.
+  function bit can_report(wac_cand cand, src_e side);
+    int first = cand.road.first_addr[5];
+    bit [1:0] received;
+
+    for (int layer = 0; layer < 2; layer++)
+      received[layer] = cand.mask[layer] && reached(cand, layer, side);
+    if (received == '0) return 1'b0;
+    if (cut[5][side] && reaches(cand, side)) return 1'b1;
+
+    for (int addr = first; addr < first + RoadReads && addr < run_stop[5]; addr++) begin
+      wac_hit hit = store[5][addr];
+      if (hit.src != side) continue;
+      for (int layer = 0; layer < 2; layer++)
+        if (received[layer] && fits(cand, store[layer][cand.addr[layer]], layer, hit)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // In phi the layer-5 window, widened on both sides by the inner hit's width
+  function bit fits(wac_cand cand, wac_hit inner, int layer, wac_hit hit);
+    int width = inner.trail - inner.lead;
+    if (hit.lead > cand.road.win_hi[5] + width || hit.trail < cand.road.win_lo[5] - width)
+      return 1'b0;
+    return z_reachable(inner, layer, hit);
+  endfunction
+
+  // Layer-5 z range of every straight line through the inner hit and the
+  // luminous window, widened by 4 mm. Scale is r5 / r in units of 2^-12.
+  function bit z_reachable(wac_hit inner, int layer, wac_hit hit);
+    int scale = (layer == 0) ? 16384 : 11070;
+    int low = tables.z0_max() + ((scale * (inner.z_lo - tables.z0_max())) >>> 12) - 4;
+    int high = tables.z0_min() + ((scale * (inner.z_hi - tables.z0_min())) >>> 12) + 4;
+    return hit.z_hi >= low && hit.z_lo <= high;
   endfunction
 
   function bit reached(wac_cand cand, int layer, src_e side);

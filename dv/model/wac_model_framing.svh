@@ -10,10 +10,12 @@ class wac_frame;
   int window;
   bit accepted;
   bit [7:0] seq;
+  int buffer;  // hit-store buffer of an accepted event
   bit closed;
   bit due;  // its own close came while an older event was open
   wac_event_words words;
   bit [NumLinks-1:0] ended;  // by TLAST, a new tag or the close
+  bit [NumLinks-1:0] links;  // links enabled when it opened
   model_flags_t flags;
   wac_expected expected;
   wac_event_proc proc;
@@ -45,8 +47,10 @@ class wac_model;
   // control
   longint ctrl_cycle[$];
   bit [31:0] ctrl_value[$];
+  bit ctrl_link_en[$];  // the write went to LINK_EN, not to CTRL
   bit enabled;
   bit active_bank;
+  bit [NumDiskLinks-1:0] link_en;
 
   // arming
   bit armed;
@@ -72,6 +76,10 @@ class wac_model;
   wac_expected expected_queue[$];
   wac_expected accepted_queue[$];  // accepted events from their t0, for the result buffers
 
+  // accepted events from their t0, for the store view check, when watch_store is set
+  bit watch_store;
+  wac_frame store_frames[$];
+
   // processed events handed to a test that measures them, when keep_closed is set
   bit keep_closed;
   wac_frame closed_frames[$];
@@ -88,8 +96,10 @@ class wac_model;
     foreach (counts[i]) counts[i] = 0;
     ctrl_cycle.delete();
     ctrl_value.delete();
+    ctrl_link_en.delete();
     enabled = 1'b0;
     active_bank = 1'b0;
+    link_en = '0;
     armed = 1'b0;
     tlast_seen = '0;
     record_active = 1'b0;
@@ -110,6 +120,7 @@ class wac_model;
     overrun_pending = 1'b0;
     expected_queue.delete();
     accepted_queue.delete();
+    store_frames.delete();
   endfunction
 
   function void count(counter_e counter, longint unsigned amount = 1);
@@ -126,6 +137,22 @@ class wac_model;
   function void ctrl_write(longint cycle, bit [31:0] value);
     ctrl_cycle.push_back(cycle);
     ctrl_value.push_back(value);
+    ctrl_link_en.push_back(1'b0);
+  endfunction
+
+  // A LINK_EN write that the block took, one without PSLVERR.
+  function void link_en_write(longint cycle, bit [31:0] value);
+    ctrl_cycle.push_back(cycle);
+    ctrl_value.push_back(value);
+    ctrl_link_en.push_back(1'b1);
+  endfunction
+
+  function bit [NumLinks-1:0] enabled_links();
+    return {link_en, {NumBarrelLinks{1'b1}}};
+  endfunction
+
+  function bit link_enabled(int link);
+    return enabled_links()[link];
   endfunction
 
   // A CTRL write takes effect at the end of its access, so it is applied to
@@ -136,6 +163,10 @@ class wac_model;
     while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
       bit [31:0] value = ctrl_value.pop_front();
       void'(ctrl_cycle.pop_front());
+      if (ctrl_link_en.pop_front()) begin
+        link_en = value[NumDiskLinks-1:0];
+        continue;
+      end
       if (value[0] && !enabled) begin
         armed = 1'b0;
         tlast_seen = '0;
@@ -155,6 +186,12 @@ class wac_model;
     wac_frame share;
 
     apply_ctrl(cycle - 1);
+
+    // A masked link takes no part in framing, in any state of the block.
+    if (!link_enabled(link)) begin
+      count(CntMaskedDrop);
+      return;
+    end
     share = open_share(tag, link);
 
     // While disabled a word either joins its open share or is a disabled drop,
@@ -170,7 +207,7 @@ class wac_model;
     if (!armed) begin
       remember_tag(tag);
       if (last) tlast_seen[link] = 1'b1;
-      if (tlast_seen == '1) begin
+      if ((tlast_seen | ~enabled_links()) == '1) begin
         armed = 1'b1;
         record_active = 1'b1;
       end
@@ -302,6 +339,8 @@ class wac_model;
     frame.number = frames_opened++;
     frame.t0 = cycle;
     frame.bank = active_bank;
+    frame.links = enabled_links();
+    frame.ended = ~frame.links;  // a masked link's share counts as ended
     frame.window = tables[frame.bank].window_cycles();
     framed_tags.push_back(tag);
     if (framed_tags.size() > 4) void'(framed_tags.pop_front());
@@ -325,6 +364,7 @@ class wac_model;
 
     frame.accepted = 1'b1;
     frame.seq = next_seq;
+    frame.buffer = buffer;
     next_seq++;
     next_buffer = (next_buffer + 1) % NumBufs;
     s_prev = frame.s;
@@ -344,6 +384,7 @@ class wac_model;
     in_flight.push_back(frame);
     in_order.push_back(frame);
     accepted_queue.push_back(frame.expected);
+    if (watch_store) store_frames.push_back(frame);
     return frame;
   endfunction
 

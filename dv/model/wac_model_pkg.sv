@@ -14,6 +14,7 @@ package wac_model_pkg;
   `include "wac_model_back.svh"
   `include "wac_model_event.svh"
   `include "wac_model_framing.svh"
+  `include "wac_store_check.svh"
   `include "wac_scoreboard.svh"
 
   /* verilator lint_on DECLFILENAME */

@@ -10,6 +10,8 @@ class wac_tables;
   bit [31:0] fit[FitWords];
   bit [31:0] aux[AuxWords];
   bit [31:0] nbr[NbrWords];
+  bit [31:0] disk_geom[DiskGeomWords];
+  bit [31:0] disk_nbr[DiskNbrWords];
 
   // Words past a table's size are refused by the block, so they are ignored
   // here as well. The words are those written from address 0 on. A half
@@ -25,6 +27,8 @@ class wac_tables;
         int'(TblFit):   if (i < FitWords && (i / 6 + 1) * 6 <= words.size()) fit[i] = words[i];
         int'(TblAux):  if (i < AuxWords) aux[i] = words[i];
         int'(TblNbr):   if (i < NbrWords) nbr[i] = words[i];
+        int'(TblDiskGeom): if (i < DiskGeomWords) disk_geom[i] = words[i];
+        int'(TblDiskNbr):  if (i < DiskNbrWords) disk_nbr[i] = words[i];
         default:  ;
       endcase
     end
@@ -125,6 +129,36 @@ class wac_tables;
   // side 0 is the left neighbor
   function int neighbor_origin(int side, int layer, int module_id);
     return int'(nbr[NumLayers*NumModules*side+NumModules*layer+module_id][15:0]);
+  endfunction
+
+  // DISK GEOMETRY
+  // One entry serves both ends of a disk.
+  function int disk_phi_origin(int disk, int module_id);
+    return int'(disk_geom[2*(NumModules*disk+module_id)][15:0]);
+  endfunction
+
+  function int disk_pitch(int disk, int module_id);
+    return int'(disk_geom[2*(NumModules*disk+module_id)][31:16]);
+  endfunction
+
+  function int disk_row_offset(int disk, int module_id);
+    return int'(disk_geom[2*(NumModules*disk+module_id)+1][7:0]);
+  endfunction
+
+  function int disk_b_origin(int disk, int module_id);
+    return int'(disk_geom[2*(NumModules*disk+module_id)+1][13:8]);
+  endfunction
+
+  function int disk_neighbor_origin(int side, int disk, int module_id);
+    return int'(disk_nbr[NumDisks*NumModules*side+NumModules*disk+module_id][15:0]);
+  endfunction
+
+  function int disk_tolerance(int disk);
+    return int'(param[int'(ParDiskTol0)+disk][TolW-1:0]);
+  endfunction
+
+  function int disk_max_width(int disk);
+    return int'(param[int'(ParDiskMaxW0)+disk][TolW-1:0]);
   endfunction
 
   // LANE AND SEED CONSTANTS

@@ -1,27 +1,29 @@
 // ============================================================================
 // HEADER FIELDS
 // ============================================================================
-localparam int HeaderFlagsLsb = 24;  // flags occupy header bits 45:24
-localparam int NumFlags = 22;
+localparam int HeaderFlagsLsb = 18;  // flags occupy header bits 45:18
+localparam int NumFlags = 28;
 
-// flag bits, counted from header bit 24
-localparam int FlagTrunc0 = 16;  // trunc[5:0] in 21:16
-localparam int FlagNbrTrunc = 15;
-localparam int FlagLateWord = 14;
-localparam int FlagOrderErr = 13;
-localparam int FlagEarlyPrev = 12;
-localparam int FlagOverrunPrev = 11;
-localparam int FlagNoTlast = 10;
-localparam int FlagSeedCut = 9;
-localparam int FlagSeedWide = 8;
-localparam int FlagThirdHit = 7;
-localparam int FlagCandCut = 6;
-localparam int FlagHypDrop = 5;
-localparam int FlagXsecDrop = 4;
-localparam int FlagRzDrop = 3;
-localparam int FlagKeptCut = 2;
-localparam int FlagSelCut = 1;
-localparam int FlagLateCand = 0;
+// flag bits, counted from header bit 18, as in evt_flags_t
+localparam int FlagTrunc0 = 22;  // trunc[5:0] in 27:22
+localparam int FlagNbrTrunc = 21;
+localparam int FlagLateWord = 20;
+localparam int FlagOrderErr = 19;
+localparam int FlagEarlyPrev = 18;
+localparam int FlagOverrunPrev = 17;
+localparam int FlagNoTlast = 16;
+localparam int FlagSeedCut = 15;
+localparam int FlagSeedWide = 14;
+localparam int FlagThirdHit = 13;
+localparam int FlagCandCut = 12;
+localparam int FlagHypDrop = 11;
+localparam int FlagXsecDrop = 10;
+localparam int FlagRzDrop = 9;
+localparam int FlagKeptCut = 8;
+localparam int FlagSelCut = 7;
+localparam int FlagLateCand = 6;
+localparam int FlagDiskTrunc0 = 1;  // disk_trunc[4:0] in 5:1
+localparam int FlagDiskNbrTrunc = 0;
 
 localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
 
@@ -119,7 +121,7 @@ class wac_result;
   wac_track_info tracks[$];
   int num_seeds;
   int num_cands;  // candidates past redundancy, ownership and the cap
-  model_flags_t flags;  // header flags, bit 0 is header bit 24
+  model_flags_t flags;  // header flags, bit 0 is header bit 18
   int class_count[NumClasses];
 endclass
 
@@ -134,10 +136,30 @@ class wac_hit;
   src_e src;
   int link;
   bit [63:0] word;
-  int layer;
+  int layer;  // disk number on a disk link
   int module_id;
-  int zseg;
+  int zseg;  // r segment on a disk link
   bit row;
+  bit disk;
+  bit end_minus;
+
+  function wac_hit copy();
+    wac_hit twin = new();
+    twin.lead = lead;
+    twin.trail = trail;
+    twin.z_lo = z_lo;
+    twin.z_hi = z_hi;
+    twin.src = src;
+    twin.link = link;
+    twin.word = word;
+    twin.layer = layer;
+    twin.module_id = module_id;
+    twin.zseg = zseg;
+    twin.row = row;
+    twin.disk = disk;
+    twin.end_minus = end_minus;
+    return twin;
+  endfunction
 endclass
 
 typedef class wac_road;

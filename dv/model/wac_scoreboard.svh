@@ -20,6 +20,7 @@ class wac_scoreboard;
   int peak_buffers;  // most result buffers in use at once
   int events_refused;
   longint unsigned counter_offset[NumCounters];
+  wac_store_check store_check;  // null until a test switches it on
 
   // A reset builds a new scoreboard, so the dump file is shared by all of them.
   static int fit_dump;
@@ -40,6 +41,21 @@ class wac_scoreboard;
     errors++;
     if (errors <= max_printed) $display("ERROR wac_scoreboard cycle %0d: %s", cycle, text);
     if (errors == max_printed) $display("ERROR wac_scoreboard: further errors are counted only");
+  endfunction
+
+  // ==========================================================================
+  // STORE VIEW
+  // ==========================================================================
+  // A test with disk links switches the store view check on before its
+  // first event and calls store_cycle in every cycle after the link words.
+  function void check_store(bit barrel_links = 1'b1);
+    if (store_check == null) store_check = new(ref_model, this);
+    store_check.barrel_links = barrel_links;
+  endfunction
+
+  function void store_cycle(longint cycle, ef_out_t ef_out[NumLinks],
+                            run_t disk_run[NumBufs][NumDisks][NumEnds]);
+    if (store_check != null) store_check.store_cycle(cycle, ef_out, disk_run);
   endfunction
 
   function void out_cycle(longint cycle, bit tvalid, bit tready, bit [127:0] data, bit tlast);
@@ -295,6 +311,7 @@ class wac_scoreboard;
     end
     if (ref_model.num_unfinished() > 0)
       error(-1, $sformatf("%0d accepted events still being framed", ref_model.num_unfinished()));
+    if (store_check != null) store_check.final_check();
     if (fit_dump != 0) $fflush(fit_dump);
     $display("wac_scoreboard: %0d events checked, %0d lost, %0d refused a result buffer, %0d errors",
              events_checked, events_lost, events_refused, errors);

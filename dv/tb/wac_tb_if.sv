@@ -34,6 +34,10 @@ interface wac_tb_if (
   int                             rz_fit_margin;  // smallest over the events seen
   int                             rz_fit_events;  // events with an r-z output
 
+  // hit store inputs and disk run bounds, the view of the stores
+  ef_out_t [NumLinks-1:0]         ef_out;
+  run_t [NumBufs-1:0][NumDisks-1:0][NumEnds-1:0] disk_run;  // end index is end_minus, 0 the positive end
+
   // internal conditions that the cover tests watch, and the counter preload
   logic [15:0]                    cover_probe;
   logic                           lost_preload = 1'b0;

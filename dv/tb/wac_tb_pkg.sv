@@ -8,7 +8,7 @@ package wac_tb_pkg;
 
   localparam realtime SettleTime = 0.1ns;  // after the falling edge, before sampling
 
-  localparam int NumTables = 8;  // tables 0 to 7, file names below
+  localparam int NumTables = 16;  // tables 0 to 15, file names below
   localparam int ArmCycles = 4;  // longest wait for TREADY and PREADY after release
   localparam int ModelHyps = 2;  // hypotheses kept per r-phi stage
 
@@ -19,7 +19,9 @@ package wac_tb_pkg;
     bit [31:0] words[NumTables][$];
 
     static string file_name[NumTables] = '{
-        "param.hex", "geom.hex", "rphi.hex", "seed.hex", "rz.hex", "fit.hex", "aux.hex", "nbr.hex"
+        "param.hex", "geom.hex", "rphi.hex", "seed.hex", "rz.hex", "fit.hex", "aux.hex", "nbr.hex",
+        "disk_geom.hex", "disk_nbr.hex", "disk_rphi.hex", "disk_rz.hex", "disk_range.hex",
+        "family.hex", "egrid.hex", "disk_fit.hex"
     };
 
     function bit load(string dir, output string reason);
@@ -131,6 +133,24 @@ package wac_tb_pkg;
     // side 0 is the left neighbor
     function int neighbor_origin(int side, int layer, int module_id);
       return int'(words[TblNbr][48*side+8*layer+module_id][15:0]);
+    endfunction
+
+    // DISKS
+    function int disk_tol(int disk);
+      return param_field(ParDiskTol0 + disk, 11, 0);
+    endfunction
+
+    function int disk_phi_origin(int disk, int module_id);
+      return int'(words[TblDiskGeom][2*(8*disk+module_id)][15:0]);
+    endfunction
+
+    function void set_disk_phi_origin(int disk, int module_id, int value);
+      words[TblDiskGeom][2*(8*disk+module_id)][15:0] = 16'(value);
+    endfunction
+
+    // side 0 is the left neighbor
+    function int disk_neighbor_origin(int side, int disk, int module_id);
+      return int'(words[TblDiskNbr][40*side+8*disk+module_id][15:0]);
     endfunction
 
     // Leading and trailing edge of one cluster word, before tolerance. A word
@@ -380,6 +400,7 @@ package wac_tb_pkg;
     longint    earliest;        // first cycle the first word may be presented
     int        stall_pct;       // chance of TVALID low in a cycle
     int        stall_budget;    // stalls left in this share, negative for no limit
+    bit        hold_tlast;      // the last word goes without TLAST
     longint    first_cycle = -1;
     longint    last_cycle = -1;
   endclass
@@ -390,6 +411,7 @@ package wac_tb_pkg;
     wac_link_share    queue[$];
     wac_link_share    current;
     int               index;
+    int               taken;  // words taken on this link since the start
 
     function new(int link, virtual wac_tb_if vif);
       this.link = link;
@@ -407,9 +429,12 @@ package wac_tb_pkg;
 
     function void drive(longint cycle);
       bit valid = 0;
-      if (current == null && queue.size() > 0 && cycle >= queue[0].earliest) begin
+      // A share without words leaves the link idle, as on a link that a
+      // barrel-only test does not use.
+      while (current == null && queue.size() > 0 && cycle >= queue[0].earliest) begin
         current = queue.pop_front();
         index = 0;
+        if (current.words.size() == 0) current = null;
       end
       if (current != null) begin
         valid = 1;
@@ -422,7 +447,7 @@ package wac_tb_pkg;
       vif.link_tvalid[link] = valid;
       if (valid) begin
         vif.link_tdata[link] = current.words[index];
-        vif.link_tlast[link] = (index == current.words.size() - 1);
+        vif.link_tlast[link] = (index == current.words.size() - 1) && !current.hold_tlast;
       end else begin
         vif.link_tdata[link] = {$urandom, $urandom};
         vif.link_tlast[link] = 1'($urandom);
@@ -431,6 +456,7 @@ package wac_tb_pkg;
 
     function bit sample(longint cycle);
       if (!(vif.link_tvalid[link] && vif.link_tready[link])) return 0;
+      taken++;
       if (index == 0) current.first_cycle = cycle;
       index++;
       if (index == current.words.size()) begin
@@ -539,6 +565,11 @@ package wac_tb_pkg;
 
     function bit [21:0] flags();
       return header[45:24];
+    endfunction
+
+    // disk_trunc[4:0] in bits 5:1, disk_nbr_trunc in bit 0
+    function bit [5:0] disk_flags();
+      return header[23:18];
     endfunction
 
     function int class_count(int cls);
@@ -669,9 +700,11 @@ package wac_tb_pkg;
       return first;
     endfunction
 
-    // every share of the event started after the given cycle
+    // every share of the event started after the given cycle, links left
+    // idle aside
     function bit taken_after(longint cycle);
-      foreach (shares[link]) if (shares[link].first_cycle <= cycle) return 0;
+      foreach (shares[link])
+        if (shares[link].words.size() > 0 && shares[link].first_cycle <= cycle) return 0;
       return 1;
     endfunction
   endclass
@@ -702,6 +735,9 @@ package wac_tb_pkg;
     longint           pready_up = -1;
     int               reset_link_offers;   // link words presented to the logic in reset
     int               reset_apb_offers;    // APB access cycles presented to the logic in reset
+    bit [NumDiskLinks-1:0] link_en;        // LINK_EN as last written without PSLVERR
+    bit               store_view;          // the store view is handed to the scoreboard
+    bit               store_barrel;        // with the barrel links' hits
 
     wac_sent_event    sent[$];
     longint           last_word_of_tag[int];
@@ -809,11 +845,33 @@ package wac_tb_pkg;
       op = apb.sample(cycle);
       if (op != null && op.write && op.addr[11:2] == RegCtrl[11:2] && op.strb == 4'hf)
         model.ctrl_write(cycle, op.data);
+      if (op != null && op.write && op.addr[11:2] == RegLinkEn[11:2] && !op.slverr) begin
+        model.link_en_write(cycle, op.data);
+        link_en = op.data[NumDiskLinks-1:0];
+      end
 
       model.end_cycle(cycle);
+      if (store_view && !held) store_sample();
 
       rx.sample(cycle);
       scoreboard.out_cycle(cycle, vif.out_tvalid, vif.out_tready, vif.out_tdata, vif.out_tlast);
+    endfunction
+
+    // The store view goes to the scoreboard after the cycle's link words.
+    function void store_sample();
+      ef_out_t ef_out[NumLinks];
+      run_t    disk_run[NumBufs][NumDisks][NumEnds];
+      foreach (ef_out[link]) ef_out[link] = vif.ef_out[link];
+      foreach (disk_run[buffer, disk, side])
+        disk_run[buffer][disk][side] = vif.disk_run[buffer][disk][side];
+      scoreboard.store_cycle(cycle, ef_out, disk_run);
+    endfunction
+
+    // store view check from now on, also for the model after a reset
+    function void watch_store(bit barrel_links = 1);
+      store_view = 1;
+      store_barrel = barrel_links;
+      scoreboard.check_store(barrel_links);
     endfunction
 
     function void note_word(int link, bit [63:0] word);
@@ -844,6 +902,7 @@ package wac_tb_pkg;
       pready_up = -1;
       reset_link_offers = 0;
       reset_apb_offers = 0;
+      link_en = '0;
       foreach (links[link]) links[link].flush();
       apb.flush();
       rx.reset();
@@ -868,6 +927,7 @@ package wac_tb_pkg;
       retired_checked += scoreboard.events_checked;
       model = new(ModelHyps);
       scoreboard = new(model);
+      if (store_view) scoreboard.check_store(store_barrel);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1021,13 +1081,16 @@ package wac_tb_pkg;
       return record;
     endfunction
 
-    // empty shares on every link, so that every link arms after enable
+    // empty shares on every enabled link, so that every link arms after enable
     function wac_sent_event send_empty(bit [7:0] tag, longint start);
       wac_gen_event ev = new();
       wac_traffic   plain = new();
       ev.tag = tag;
       for (int link = 0; link < NumLinks; link++) begin
-        ev.words[link].push_back(empty_word(tag, (link < NumHome) ? link : 0));
+        if (link >= NumBarrelLinks && !link_en[link-NumBarrelLinks]) continue;
+        ev.words[link].push_back(empty_word(tag, (link < NumHome) ? link :
+                                                 (link >= LinkDisk0 && link < LinkDiskLeft) ?
+                                                 link - LinkDisk0 : 0));
       end
       return send(ev, start, plain);
     endfunction

@@ -83,7 +83,7 @@
     // every link one empty word
     function wac_gen_event empty_event(bit [7:0] tag);
       wac_gen_event ev = blank_event(tag);
-      for (int link = 0; link < NumLinks; link++) ev.words[link].push_back(stray_word(tag, link));
+      for (int link = 0; link < NumBarrelLinks; link++) ev.words[link].push_back(stray_word(tag, link));
       return ev;
     endfunction
 
@@ -630,7 +630,7 @@
             env.detector.add_cluster(ev, 0, 0, module_id, 0, first + 4 * i, 0, 32);
           env.detector.finish_event(ev);
           result = env.probe(env.tables[active_bank], ev.words);
-          if (result.flags == (1 << FlagBitSeedCut)) return ev;
+          if (result.flags == model_flags_t'(1 << FlagSeedCut)) return ev;
         end
       end
       return null;

@@ -383,7 +383,7 @@
         offsets = {offsets, $sformatf(" %0d", int'(track.truth.phi_units[layer] - boundary))};
       show_miss(track);
       $display("INFO %s: %s edge, crossings at%s from it, sector %0d has %0d tracks, flags 0x%06h",
-               name, where, offsets, track.side, result.tracks.size(), 22'(result.flags));
+               name, where, offsets, track.side, result.tracks.size(), header_flags(result.flags));
     endfunction
 
     function real percent(int found_tracks, int all_tracks);
@@ -437,7 +437,7 @@
         else result = env.probe(right_tables, ev.right_words);
         by_home = found(track);
         by_neighbor = found_by(result, track, track.side);
-        neighbor_cuts += int'((22'(result.flags) & CutFlags) != 0);
+        neighbor_cuts += int'((header_flags(result.flags) & CutFlags) != 0);
         total[right_side][across]++;
         hits[right_side][across] += int'(by_home || by_neighbor);
         here[right_side] += int'(by_home);

@@ -338,6 +338,13 @@
       end
     endfunction
 
+    function bit margins_full(wac_gen_event ev);
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (overlap_count(ev, -1, layer) < MaxNbr || overlap_count(ev, 1, layer) < MaxNbr)
+          return 0;
+      return 1;
+    endfunction
+
     // The detector's event steps, with the margins filled between the noise
     // and the link shares. Noise is drawn at the cap density in all three
     // sectors, so only the narrow margins of the outer layers need filling.
@@ -354,6 +361,12 @@
         env.detector.form_clusters(ev);
         fill_margins(ev);
         env.detector.form_clusters(ev);
+        // An added cluster can join a neighbor cluster, so the fill is
+        // repeated until every margin holds a full list.
+        for (int tries = 0; tries < 4 && !margins_full(ev); tries++) begin
+          fill_margins(ev);
+          env.detector.form_clusters(ev);
+        end
         for (int sector = -1; sector <= 1; sector++) begin
           env.detector.sector_links(ev, sector, links);
           for (int link = 0; link < NumLinks; link++) begin

@@ -36,7 +36,7 @@
       setup();
       for (int i = 0; i < num_events; i++) begin
         wac_sent_event record = send_next(env.cycle + 8);
-        int            link = (3 * i) % NumLinks;
+        int            link = (3 * i) % NumBarrelLinks;
         longint        late;
         env.wait_t0(record);
         late = record.t0 + env.tables[active_bank].win_in() + 8;
@@ -79,7 +79,7 @@
       setup();
       for (int i = 0; i < num_events; i++) begin
         wac_sent_event record = send_next(env.cycle + 8);
-        int            link = (5 * i + 2) % NumLinks;
+        int            link = (5 * i + 2) % NumBarrelLinks;
         longint        stray;
         env.wait_t0(record);
         stray = record.t0 + Latency + 24;

@@ -18,7 +18,12 @@ package wac_tb_tests_pkg;
   localparam int  FlagBitLateWord = 14;
   localparam int  FlagBitTrunc0   = 16;
 
-  localparam bit [31:0] IdValue = 32'h5741_0101;  // block 0x5741, version 1.0.1
+  // The model's flags start at header bit 18, below the disk flags.
+  function automatic bit [21:0] header_flags(model_flags_t flags);
+    return 22'(flags >> (24 - HeaderFlagsLsb));
+  endfunction
+
+  localparam bit [31:0] IdValue = 32'h5741_0102;  // block 0x5741, version 1.0.2
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
 
@@ -1249,7 +1254,7 @@ package wac_tb_tests_pkg;
       env.read(RegStatus, value);
       check(value[1] == 0, "active bank not bank 0 after reset");
       check_counter(CntEvents, 0, "accepted events after reset");
-      check_counter(CntDisabledDrop, NumLinks, "disabled drops after reset");
+      check_counter(CntDisabledDrop, NumBarrelLinks, "disabled drops after reset");
 
       // tables are unknown after reset, so load them again
       setup();
@@ -1344,6 +1349,7 @@ package wac_tb_tests_pkg;
     localparam real Z0WindowMm = 48.0;
 
     bit           crossing;       // one lowest-pT track per event crossing a boundary
+    real          noise_levels[$];  // num_events events at each mean, in turn
     int           reported_twice;
     int           reported_never;
     int           crossing_tracks;
@@ -1355,13 +1361,20 @@ package wac_tb_tests_pkg;
       num_events = 16;
     endfunction
 
+    // The first block keeps the noise its seeds were chosen at, and the noise
+    // points of the efficiency tests follow.
+    function void default_levels();
+      if (noise_levels.size() == 0) noise_levels = '{crossing ? 0.0 : 6.0, 3.0, 8.0};
+    endfunction
+
     // The crossing tracks sit at the lowest selector threshold, so the lowest
     // limits are opened and ownership alone decides which sector reports them.
     virtual function void configure();
-      env.detector.noise_per_layer = crossing ? 0 : 6;
+      default_levels();
+      env.detector.noise_per_layer = noise_levels[0];
       env.detector.both_charges = 1;
       traffic.stall_pct = 5;
-      min_events = num_events;
+      min_events = num_events * noise_levels.size();
       load_neighbors();
       foreach (env.tables[bank])
         for (int side = 0; side < 2; side++) env.tables[bank].set_pt_limit(side, 0, 32'h3ffff);
@@ -1416,7 +1429,34 @@ package wac_tb_tests_pkg;
       return count;
     endfunction
 
-    function wac_event_words words_of(bit [63:0] words[8][$]);
+    // pair and hit sectors of every model track that holds the truth track,
+    // and the sector of each truth hit
+    function void show_reports(wac_gen_event ev, wac_result result[3], int t);
+      string hits = "";
+      foreach (ev.truth[t].sector_of_hit[layer])
+        hits = {hits, ev.truth[t].has_hit[layer] ?
+                      $sformatf(" %0d", ev.truth[t].sector_of_hit[layer]) : " -"};
+      $display("INFO %s: tag 0x%02h truth track %0d, pT %0.2f q %0d z0 %0.1f cot %0.3f, hit sectors%s",
+               name, ev.tag, t, ev.truth[t].pt_gev, ev.truth[t].charge, ev.truth[t].z0_mm,
+               ev.truth[t].cot_theta, hits);
+      for (int side = 0; side < 3; side++) begin
+        foreach (result[side].tracks[k]) begin
+          wac_track_info track = result[side].tracks[k];
+          string         text = "";
+          if (!is_truth(track, side - 1, ev.truth[t])) continue;
+          foreach (track.has_hit[layer]) begin
+            int  sector = hit_sector(side - 1, track.link[layer]);
+            bit  own = ev.truth[t].has_hit[layer] && sector == ev.truth[t].sector_of_hit[layer] &&
+                       same_cluster(track.hit_word[layer], ev.truth[t].word_of_hit[layer]);
+            text = {text, !track.has_hit[layer] ? " -" : $sformatf(own ? " %0d" : " %0dn", sector)};
+          end
+          $display("INFO %s: tag 0x%02h sector %0d reports it with P%0d, hit sectors%s (n for a hit not the track's)",
+                   name, ev.tag, side - 1, track.pair, text);
+        end
+      end
+    endfunction
+
+    function wac_event_words words_of(bit [63:0] words[NumLinks][$]);
       wac_event_words ev_words = new();
       foreach (words[link]) ev_words.words[link] = words[link];
       return ev_words;
@@ -1458,15 +1498,27 @@ package wac_tb_tests_pkg;
     endfunction
 
     virtual task body();
+      int block_of[int];  // by tag
+      int block_twice[$];
+      int block_lost[$];
+      int block_tracks[$];
       if (failure != "") return;
       setup();
-      for (int i = 0; i < num_events; i++) begin
-        wac_gen_event ev = crossing ? crossing_event(next_tag) : boundary_event(next_tag);
-        if (ev == null) begin
-          fail("no crossing track found by the placement search");
-          return;
+      foreach (noise_levels[block]) begin
+        env.detector.noise_per_layer = noise_levels[block];
+        for (int i = 0; i < num_events; i++) begin
+          int           position = block * num_events + i;
+          wac_gen_event ev = crossing ? crossing_event(next_tag) : boundary_event(next_tag);
+          if (ev == null) begin
+            fail("no crossing track found by the placement search");
+            return;
+          end
+          block_of[ev.tag] = block;
+          void'(send_next(env.cycle + 8 + position * period, ev));
         end
-        void'(send_next(env.cycle + 8 + i * period, ev));
+        block_twice.push_back(0);
+        block_lost.push_back(0);
+        block_tracks.push_back(0);
       end
       env.drain();
       check_all_released(1);
@@ -1475,6 +1527,7 @@ package wac_tb_tests_pkg;
         wac_gen_event ev = env.sent[i].ev;
         wac_result    result[3];
         wac_rx_event  rx_event = header_of(env.sent[i]);
+        int           block = block_of[ev.tag];
         result[0] = env.probe(left_tables, ev.left_words);
         result[1] = new();
         env.model.run_event(active_bank, words_of(ev.words), result[1]);
@@ -1495,6 +1548,7 @@ package wac_tb_tests_pkg;
           bit here = output_reports(rx_event, ev.truth[t]) > 0;
           int sectors = int'(here);
           reported_here += int'(here);
+          block_tracks[block]++;
           for (int side = 0; side < 3; side++) begin
             bit seen = 0;
             foreach (result[side].tracks[k])
@@ -1508,6 +1562,8 @@ package wac_tb_tests_pkg;
           end
           if (sectors > 1) begin
             reported_twice++;
+            block_twice[block]++;
+            show_reports(ev, result, t);
             fail($sformatf("tag 0x%02h: truth track %0d (pT %0.2f) reported by %0d sectors", ev.tag,
                            t, ev.truth[t].pt_gev, sectors));
           end
@@ -1515,12 +1571,17 @@ package wac_tb_tests_pkg;
             crossing_tracks++;
             if (sectors == 0) begin
               reported_never++;
+              block_lost[block]++;
               fail($sformatf("tag 0x%02h: crossing track (pT %0.2f) reported by no sector", ev.tag,
                              ev.truth[t].pt_gev));
             end
           end
         end
       end
+      foreach (noise_levels[block])
+        $display("INFO %s: noise %0.1f per layer, %0d truth tracks, %0d reported by two sectors, %0d crossing tracks lost",
+                 name, noise_levels[block], block_tracks[block], block_twice[block],
+                 block_lost[block]);
       $display("INFO %s: %0d tracks reported by two sectors, %0d crossing tracks lost of %0d", name,
                reported_twice, reported_never, crossing_tracks);
       $display("INFO %s: %0d truth tracks matched by an output beat, %0d in the model run of this sector and in no output beat",
@@ -2866,7 +2927,7 @@ package wac_tb_tests_pkg;
       env.read(RegStatus, value);
       check(value[1] == 0, "active bank not bank 0 after reset");
       check_counter(CntEvents, 0, "accepted events after reset");
-      check_counter(CntDisabledDrop, NumLinks, "disabled drops after reset");
+      check_counter(CntDisabledDrop, NumBarrelLinks, "disabled drops after reset");
 
       // tables are unknown after reset, so load them again
       setup();
@@ -3208,12 +3269,15 @@ package wac_tb_tests_pkg;
       return win_lo < home_lo;
     endfunction
 
+    int block_of[int];  // noise level of each event, by tag
+
     virtual function void configure();
+      if (noise_levels.size() == 0) noise_levels = '{0.0};
       env.detector.noise_per_layer = 0;
       env.detector.neighbor_noise = 0;
       foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
       traffic.stall_pct = 5;
-      min_events = 2 * num_events;
+      min_events = 2 * num_events * noise_levels.size();
       load_neighbors();
     endfunction
 
@@ -3317,29 +3381,98 @@ package wac_tb_tests_pkg;
       return alone;
     endfunction
 
+    // NOISE
+    // Noise goes in once the track and the cluster are placed, in all three
+    // sectors, so that the placement rules above still see one hit per layer.
+    function void add_noise_after(wac_gen_event ev, real level);
+      if (level == 0.0) return;
+      env.detector.noise_per_layer = level;
+      env.detector.neighbor_noise = 1;
+      env.detector.finish_event(ev);
+      env.detector.noise_per_layer = 0;
+      env.detector.neighbor_noise = 0;
+    endfunction
+
+    virtual function string placed_text(real pt, int edge_offset, int window_start,
+                                        int cluster_end);
+      return $sformatf("pT %0.2f, home layer-5 cluster %0d units inside home_lo", pt, edge_offset);
+    endfunction
+
+    // num_events tracks per noise level, each sent with and without the cluster
+    function bit make_pairs(string missing, ref wac_gen_event pairs[$], ref bit alone_of[int]);
+      foreach (noise_levels[block]) begin
+        for (int i = 0; i < num_events; i++) begin
+          bit [7:0]     tag = next_tag + 8'(pairs.size());
+          real          pt;
+          int           edge_offset;
+          int           window_start;
+          int           cluster_end;
+          wac_gen_event ev = edge_event(tag, pt, edge_offset, window_start, cluster_end);
+          if (ev == null) begin
+            fail(missing);
+            return 0;
+          end
+          add_noise_after(ev, noise_levels[block]);
+          $display("INFO %s: tag 0x%02h noise %0.1f, %s", name, ev.tag, noise_levels[block],
+                   placed_text(pt, edge_offset, window_start, cluster_end));
+          pairs.push_back(ev);
+          pairs.push_back(without_cluster(ev, tag + 8'd1));
+          alone_of[tag] = 0;
+          alone_of[tag+8'd1] = 1;
+          block_of[tag] = block;
+          block_of[tag+8'd1] = block;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Under noise the model decides which sector owns the track, so only the
+    // number of reports over the three sectors is checked. This sector's
+    // reports are matched by their fitted values, because noise can make
+    // tracks of its own.
+    function void check_noisy(wac_gen_event ev, wac_rx_event rx_event, bit alone, ref int twice,
+                              ref int reports[3]);
+      wac_result left = env.probe(left_tables, ev.left_words);
+      wac_result right = env.probe(right_tables, ev.right_words);
+      int        home = output_reports(rx_event, ev.truth[0]);
+      int        from_left = 0;
+      int        from_right = 0;
+      int        sectors;
+      string     what = alone ? "alone" : "with the cluster";
+      foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
+      foreach (right.tracks[k]) if (is_truth(right.tracks[k], 1, ev.truth[0])) from_right++;
+      reports[0] += from_left;
+      reports[1] += home;
+      reports[2] += from_right;
+      sectors = int'(home > 0) + int'(from_left > 0) + int'(from_right > 0);
+      $display("INFO %s: tag 0x%02h (%s, noise %0.1f) reported %0d times here, %0d on the left, %0d on the right",
+               name, ev.tag, what, noise_levels[block_of[ev.tag]], home, from_left, from_right);
+      if (sectors > 1) begin
+        twice++;
+        fail($sformatf("tag 0x%02h: track reported by %0d sectors", ev.tag, sectors));
+      end
+      check(home + from_left + from_right == 1,
+            $sformatf("tag 0x%02h: track reported %0d times over three sectors", ev.tag,
+                      home + from_left + from_right));
+    endfunction
+
+    function void show_noisy(int twice, int reports[3]);
+      $display("INFO %s: %0d noisy events, %0d reports on the left, %0d here, %0d on the right, %0d tracks reported by two sectors",
+               name, 2 * num_events * (noise_levels.size() - 1), reports[0], reports[1], reports[2],
+               twice);
+    endfunction
+
     virtual task body();
       wac_gen_event pairs[$];
       bit           alone_of[int];  // by tag
       int           reported[2][2] = '{default: 0};  // [alone][left]
+      int           noisy_reports[3] = '{default: 0};
+      int           noisy_twice = 0;
       if (failure != "") return;
       setup();
-      for (int i = 0; i < num_events; i++) begin
-        real          pt;
-        int           edge_offset;
-        int           window_start;
-        int           cluster_end;
-        wac_gen_event ev = edge_event(next_tag + 8'(2 * i), pt, edge_offset, window_start, cluster_end);
-        if (ev == null) begin
-          fail("stimulus: no track with a fitting layer-5 hit on both sides of the edge");
-          return;
-        end
-        $display("INFO %s: tag 0x%02h pT %0.2f, home layer-5 cluster %0d units inside home_lo", name,
-                 ev.tag, pt, edge_offset);
-        pairs.push_back(ev);
-        pairs.push_back(without_cluster(ev, next_tag + 8'(2 * i + 1)));
-        alone_of[ev.tag] = 0;
-        alone_of[ev.tag+1] = 1;
-      end
+      if (!make_pairs("stimulus: no track with a fitting layer-5 hit on both sides of the edge", pairs,
+                      alone_of))
+        return;
       foreach (pairs[i]) void'(send_next(env.cycle + 8 + i * period, pairs[i]));
       env.drain();
       check_all_released(1);
@@ -3347,12 +3480,17 @@ package wac_tb_tests_pkg;
       for (int i = 1; i < env.sent.size(); i++) begin
         wac_gen_event ev = env.sent[i].ev;
         wac_rx_event  rx_event = header_of(env.sent[i]);
-        wac_result    left = env.probe(left_tables, ev.left_words);
+        wac_result    left;
         bit           alone = alone_of[ev.tag];
         int           home = track_count(rx_event);
         int           from_left = 0;
         string        who;
         string        what = alone ? "alone" : "with both";
+        if (noise_levels[block_of[ev.tag]] != 0.0) begin
+          check_noisy(ev, rx_event, alone, noisy_twice, noisy_reports);
+          continue;
+        end
+        left = env.probe(left_tables, ev.left_words);
         foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
         reported[alone][0] += home;
         reported[alone][1] += from_left;
@@ -3378,6 +3516,7 @@ package wac_tb_tests_pkg;
                name, num_events, reported[0][0], reported[0][1]);
       $display("INFO %s: %0d tracks without the neighbor cluster, %0d reports here, %0d on the left",
                name, num_events, reported[1][0], reported[1][1]);
+      if (noise_levels.size() > 1) show_noisy(noisy_twice, noisy_reports);
     endtask
   endclass
 
@@ -3400,30 +3539,24 @@ package wac_tb_tests_pkg;
       return win_lo >= home_lo;
     endfunction
 
+    virtual function string placed_text(real pt, int edge_offset, int window_start,
+                                        int cluster_end);
+      return $sformatf("pT %0.2f, windows start %0d units above home_lo, left cluster ends %0d above",
+                       pt, window_start, cluster_end);
+    endfunction
+
     // Sectors -1 and +1 run through the model, this sector is the output.
     virtual task body();
       wac_gen_event pairs[$];
       bit           alone_of[int];  // by tag
       int           twice = 0;
+      int           noisy_reports[3] = '{default: 0};
+      int           noisy_twice = 0;
       if (failure != "") return;
       setup();
-      for (int i = 0; i < num_events; i++) begin
-        real          pt;
-        int           edge_offset;
-        int           window_start;
-        int           cluster_end;
-        wac_gen_event ev = edge_event(next_tag + 8'(2 * i), pt, edge_offset, window_start, cluster_end);
-        if (ev == null) begin
-          fail("stimulus: no track whose layer-5 windows start inside home_lo and reach the left cluster");
-          return;
-        end
-        $display("INFO %s: tag 0x%02h pT %0.2f, windows start %0d units above home_lo, left cluster ends %0d above",
-                 name, ev.tag, pt, window_start, cluster_end);
-        pairs.push_back(ev);
-        pairs.push_back(without_cluster(ev, next_tag + 8'(2 * i + 1)));
-        alone_of[ev.tag] = 0;
-        alone_of[ev.tag+1] = 1;
-      end
+      if (!make_pairs("stimulus: no track whose layer-5 windows start inside home_lo and reach the left cluster",
+                      pairs, alone_of))
+        return;
       foreach (pairs[i]) void'(send_next(env.cycle + 8 + i * period, pairs[i]));
       env.drain();
       check_all_released(1);
@@ -3431,14 +3564,20 @@ package wac_tb_tests_pkg;
       for (int i = 1; i < env.sent.size(); i++) begin
         wac_gen_event ev = env.sent[i].ev;
         wac_rx_event  rx_event = header_of(env.sent[i]);
-        wac_result    left = env.probe(left_tables, ev.left_words);
-        wac_result    right = env.probe(right_tables, ev.right_words);
+        wac_result    left;
+        wac_result    right;
         bit           alone = alone_of[ev.tag];
         int           home = track_count(rx_event);
         int           from_left = 0;
         int           from_right = 0;
         int           sectors;
         string        what = alone ? "alone" : "with the left cluster";
+        if (noise_levels[block_of[ev.tag]] != 0.0) begin
+          check_noisy(ev, rx_event, alone, noisy_twice, noisy_reports);
+          continue;
+        end
+        left = env.probe(left_tables, ev.left_words);
+        right = env.probe(right_tables, ev.right_words);
         foreach (left.tracks[k]) if (is_truth(left.tracks[k], -1, ev.truth[0])) from_left++;
         foreach (right.tracks[k]) if (is_truth(right.tracks[k], 1, ev.truth[0])) from_right++;
         sectors = int'(home > 0) + int'(from_left > 0) + int'(from_right > 0);
@@ -3461,6 +3600,7 @@ package wac_tb_tests_pkg;
         end
       end
       $display("INFO %s: %0d events, %0d tracks reported by two sectors", name, 2 * num_events, twice);
+      if (noise_levels.size() > 1) show_noisy(noisy_twice, noisy_reports);
     endtask
   endclass
 
@@ -3473,12 +3613,13 @@ package wac_tb_tests_pkg;
   // edge at home_hi, where it is the left one. The other sector of the edge
   // runs through the model.
   //
-  // With z_fits clear the cluster lies in the opposite z segment, misses
-  // every z window and gives the left sector no seed. So the right sector
-  // neither reaches the left one through it nor sees a fitting hit there,
-  // and must keep the track. With z_fits set the cluster is on the track's
-  // z segment and the left sector makes the track with it, so the right
-  // sector's P0 yields and the left sector reports the track.
+  // With z_fits clear the cluster lies in the opposite z segment, out of
+  // the layer-5 z reach of the track's inner hits, and gives the left sector
+  // no seed. The right sector reaches the left one through it but sees no
+  // hit there that fits, so it must keep the track. With z_fits set the
+  // cluster is on the track's z segment and the left sector makes the track
+  // with it, so the right sector's P0 yields and the left sector reports the
+  // track.
   class wac_test_ownership_z extends wac_test_boundary_layer5;
     bit z_fits;
 
@@ -3491,6 +3632,21 @@ package wac_tb_tests_pkg;
     virtual function void configure();
       super.configure();
       min_events = num_events;
+    endfunction
+
+    // The ownership fit of a neighbor's layer-5 hit to an inner hit: in phi
+    // the layer-5 window widened by the inner hit's width, and in z the
+    // layer-5 range of every straight line through the inner hit and the
+    // luminous window, with a 4 mm margin.
+    function bit inner_fit(wac_table_set set, int layer, int lead[6], int trail[6], int z_lo[6],
+                           int z_hi[6], int win_lo, int win_hi, int hit_lead, int hit_trail,
+                           int hit_lo, int hit_hi);
+      int width = trail[layer] - lead[layer];
+      int scale = (layer == 0) ? 16384 : 11070;
+      int low = set.z0_max() + ((scale * (z_lo[layer] - set.z0_max())) >>> 12) - 4;
+      int high = set.z0_min() + ((scale * (z_hi[layer] - set.z0_min())) >>> 12) + 4;
+      if (hit_lead > win_hi + width || hit_trail < win_lo - width) return 0;
+      return hit_hi >= low && hit_lo <= high;
     endfunction
 
     // The spec's rules on the stimulus, in each sector's own frame.
@@ -3507,6 +3663,7 @@ package wac_tb_tests_pkg;
       bit [5:0]     kept;
       bit [7:0]     live;
       bit           seeded = 0;
+      int           p0_lo, p0_hi;  // layer-5 window of the P0 seed
       if (home_right) begin
         right_words = ev.words;
         left_words  = ev.left_words;
@@ -3535,6 +3692,10 @@ package wac_tb_tests_pkg;
         if (!z_window(right_set, inner, anchor, z_lo, z_hi, 5, zwin_lo, zwin_hi)) continue;
         seeded |= (pair == 0);
         road_window(right_set, base, mx, mn, live, 5, win_lo, win_hi);
+        if (pair == 0) begin
+          p0_lo = win_lo;
+          p0_hi = win_hi;
+        end
         if ((win_lo >= home_lo) != window_inside) return 0;
         if (x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
         if ((x_hi[5] >= zwin_lo && x_lo[5] <= zwin_hi) != z_fits) return 0;
@@ -3546,6 +3707,11 @@ package wac_tb_tests_pkg;
         return 0;
       placement = $sformatf("%s cluster %0d to %0d z %0d to %0d (phi from home_lo)", placement,
                             x_lead[5] - home_lo, x_trail[5] - home_lo, x_lo[5], x_hi[5]);
+      if ((inner_fit(right_set, 0, lead, trail, z_lo, z_hi, p0_lo, p0_hi, x_lead[5], x_trail[5],
+                     x_lo[5], x_hi[5]) ||
+           inner_fit(right_set, 1, lead, trail, z_lo, z_hi, p0_lo, p0_hi, x_lead[5], x_trail[5],
+                     x_lo[5], x_hi[5])) != z_fits)
+        return 0;
 
       // left sector: the cluster and the track's hits 0 to 4 make the track
       // with z_fits, and no seed of P0 or P1 without it
@@ -3675,6 +3841,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_stress.svh"
   `include "wac_tb_tests_efficiency.svh"
   `include "wac_tb_tests_cover.svh"
+  `include "wac_tb_tests_disk.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -3834,10 +4001,12 @@ package wac_tb_tests_pkg;
       end
       "boundary_layer5_both_sides": begin
         wac_test_boundary_layer5 test = new(name, vif, seed);
+        test.noise_levels = '{0.0, 3.0, 8.0};
         return test;
       end
       "no_track_in_two_sectors_overlap_left": begin
         wac_test_overlap_left test = new(name, vif, seed);
+        test.noise_levels = '{0.0, 3.0, 8.0};
         return test;
       end
       "ownership_z_incompatible_left", "ownership_z_compatible_left": begin
@@ -3851,6 +4020,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_stress_test(name, vif, seed);
         if (test == null) test = wac_make_efficiency_test(name, vif, seed);
         if (test == null) test = wac_make_cover_test(name, vif, seed);
+        if (test == null) test = wac_make_disk_test(name, vif, seed);
         return test;
       end
     endcase

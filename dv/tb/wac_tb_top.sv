@@ -125,6 +125,12 @@ module wac_tb_top;
 
   assign tb_if.cover_probe = cover_probe;
 
+  // ==========================================================================
+  // STORE VIEW
+  // ==========================================================================
+  assign tb_if.ef_out   = u_dut.ef_out;
+  assign tb_if.disk_run = u_dut.disk_run;
+
   // The lost-event counter is preloaded near saturation, so that a test
   // reaches it in a few events.
   always @(posedge clk) begin
@@ -134,6 +140,8 @@ module wac_tb_top;
 
 `else
   assign tb_if.cover_probe = '0;
+  assign tb_if.ef_out      = '0;
+  assign tb_if.disk_run    = '0;
 `endif
 
   // ==========================================================================
