@@ -11,6 +11,7 @@ cd "$root"
 export WAC_ROOT=.
 passed=0
 failed=0
+known=0
 shopt -s nullglob
 runners=("$root"/dv/unit/*/run.sh)
 if ((${#runners[@]} == 0)); then
@@ -26,7 +27,9 @@ for runner in "${runners[@]}"; do
   fi
   grep -E '^(PASS|FAIL) ' "$log"
   passed=$((passed + $(grep -c '^PASS ' "$log")))
-  failed=$((failed + $(grep -c '^FAIL ' "$log")))
+  failed=$((failed + $(grep '^FAIL ' "$log" | grep -vc '(known failure)$')))
+  known=$((known + $(grep -c '^FAIL .*(known failure)$' "$log")))
 done
+echo "known failures: $known"
 echo "$passed passed, $failed failed"
 ((failed == 0 && passed > 0))

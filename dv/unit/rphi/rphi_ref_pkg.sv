@@ -278,6 +278,25 @@ package rphi_ref_pkg;
     return a.parent < b.parent;
   endfunction
 
+  // layer-5 window widened on both sides by the inner hit's width
+  function automatic bit phi_fit(int win_lo, int win_hi, hit_t inner, hit_t hit);
+    int width;
+    width = int'(inner.trail) - int'(inner.lead);
+    return int'(hit.lead) <= win_hi + width && int'(hit.trail) >= win_lo - width;
+  endfunction
+
+  // layer-5 z reach of every line through an inner hit and the luminous
+  // window, 4 mm wider, with r5 / r in units of 2^-12
+  function automatic bit z_reach(params_t p, int layer, hit_t inner, hit_t hit);
+    int scale;
+    int low;
+    int high;
+    scale = (layer == 0) ? 16384 : 11070;
+    low   = z_of(p.z0_max) + ((scale * (z_of(inner.z_lo) - z_of(p.z0_max))) >>> 12) - 4;
+    high  = z_of(p.z0_min) + ((scale * (z_of(inner.z_hi) - z_of(p.z0_min))) >>> 12) + 4;
+    return z_of(hit.z_hi) >= low && z_of(hit.z_lo) <= high;
+  endfunction
+
   function automatic bit hit_reaches(int addr, src_e src, int home_end, src_e side);
     if (src == side) return 1;
     if (src != SrcHome) return 0;
@@ -441,6 +460,7 @@ package rphi_ref_pkg;
       int         cot_hi     [NumLanes];
       bit         from_left;
       bit         from_right;
+      hit_t       nbr5       [$];  // neighbor layer-5 reads, overlapping or not
       bit         any_live;
 
       out        = '{default: 0};
@@ -522,6 +542,7 @@ package rphi_ref_pkg;
           bit   in_z;
           if (addr >= int'(run[buffer][layer].stop)) continue;
           hit = store[buffer][layer][addr];
+          if (layer == 5 && hit.src != SrcHome) nbr5.push_back(hit);
           if (int'(hit.lead) > win_hi[layer] || int'(hit.trail) < win_lo[layer]) continue;
           out.overlap[layer]++;
           if (layer == 5 && hit.src == SrcLeft) from_left = 1;
@@ -670,29 +691,35 @@ package rphi_ref_pkg;
       begin
         bit   reach[2];
         bit   cut  [2];
-        bit   seen [2];
         src_e side [2];
         side[0]  = SrcLeft;
         side[1]  = SrcRight;
         reach[0] = win_lo[5] < int'(p.home_lo) || from_left;
-        reach[1] = (seed.pair == PairP2) && (win_hi[5] >= int'(p.home_hi) || from_right);
+        reach[1] = win_hi[5] >= int'(p.home_hi) || from_right;
         cut[0]   = run[buffer][5].cut_left;
         cut[1]   = run[buffer][5].cut_right;
-        seen[0]  = from_left;
-        seen[1]  = from_right;
         for (int s = 0; s < 2; s++) begin
-          bit inner_reach;
-          if (!reach[s]) continue;
-          inner_reach = 0;
+          bit   received[2];
+          bit   can_report;
+          hit_t inner_hit[2];
+          if (s == 1 && seed.pair != PairP2) continue;
           for (int layer = 0; layer < 2; layer++) begin
-            hit_t hit;
+            received[layer] = 0;
             if (!hyp.mask[layer]) continue;
-            hit = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
-            inner_reach |= hit_reaches(
-                hyp.addr[layer], hit.src, int'(run[buffer][layer].home_end), side[s]
+            inner_hit[layer] = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
+            received[layer] = hit_reaches(
+                hyp.addr[layer], inner_hit[layer].src, int'(run[buffer][layer].home_end), side[s]
             );
           end
-          if (!((!cut[s] && !seen[s]) || !inner_reach)) begin
+          can_report = reach[s] && cut[s] && (received[0] || received[1]);
+          foreach (nbr5[i]) begin
+            if (nbr5[i].src != side[s]) continue;
+            for (int layer = 0; layer < 2; layer++)
+              if (received[layer] && phi_fit(win_lo[5], win_hi[5], inner_hit[layer], nbr5[i]) &&
+                  z_reach(p, layer, inner_hit[layer], nbr5[i]))
+                can_report = 1;
+          end
+          if (can_report) begin
             out.xsec_drop = 1;
             return out;
           end

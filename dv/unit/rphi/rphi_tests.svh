@@ -19,7 +19,7 @@ typedef struct {
   bit    cut;
   bit    fillers;
   bit    neighbor_hit;
-  bit    far_z;         // the neighbor hit lies outside the z window
+  int    far_z;         // z_lo of a neighbor hit outside the z window, 0 for none
   bit    kept;
   string what;
 } owner_case_t;
@@ -657,28 +657,32 @@ endtask
 // P0 is disabled in bank 0, so that only the ownership rule applies to the P2
 // seeds there, and P0 seeds run in bank 1.
 task automatic test_ownership();
-  owner_case_t cases [21] = '{
+  owner_case_t cases [25] = '{
     '{PairP2, 0, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
     '{PairP2, 0, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
     '{PairP2, 0, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
     '{PairP2, 0, 0, 0, 0, 1, 0, 0, "left layer-5 hit read, inner hits near the bound"},
-    '{PairP2, 0, 0, 0, 0, 1, 1, 0, "left layer-5 hit read outside the z window"},
+    '{PairP2, 0, 0, 0, 0, 1, 600, 0, "left layer-5 hit read outside the z window"},
     '{PairP2, 1, 0, 1, 0, 0, 0, 0, "right list cut, inner hits near the bound"},
     '{PairP2, 1, 0, 1, 1, 0, 0, 1, "right list cut, inner hits beyond the eight nearest"},
     '{PairP0, 0, 0, 0, 0, 0, 0, 1, "P0, left list complete, no left hit"},
     '{PairP0, 0, 0, 0, 0, 1, 0, 0, "P0, left layer-5 hit read"},
-    '{PairP0, 0, 0, 0, 0, 1, 1, 0, "P0, left layer-5 hit read outside the z window"},
+    '{PairP0, 0, 0, 0, 0, 1, 600, 0, "P0, left layer-5 hit read outside the z window"},
     '{PairP2, 1, 1, 0, 0, 1, 0, 0, "window inside, right hit taken, inner hits near the bound"},
     '{PairP2, 1, 1, 0, 1, 1, 0, 1, "window inside, right hit taken, inner hits beyond the eight nearest"},
     '{PairP2, 0, 1, 0, 0, 1, 0, 0, "window inside, left hit taken, inner hits near the bound"},
     '{PairP2, 0, 1, 0, 1, 1, 0, 1, "window inside, left hit taken, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 1, 0, 0, 1, 1, 0, "window inside, left hit read outside the z window"},
+    '{PairP2, 0, 1, 0, 0, 1, 600, 0, "window inside, left hit read outside the z window"},
     '{PairP0, 0, 1, 0, 0, 1, 0, 0, "P0, window inside, left hit read, inner hits near the bound"},
     '{PairP0, 0, 1, 0, 1, 1, 0, 1, "P0, window inside, left hit read, inner hits beyond the eight nearest"},
     '{PairP1, 0, 1, 0, 0, 1, 0, 0, "P1, window inside, left hit read, inner hits near the bound"},
     '{PairP0, 1, 1, 0, 0, 1, 0, 1, "P0, window inside, right hit read, inner hits near the bound"},
     '{PairP1, 1, 1, 0, 0, 1, 0, 1, "P1, window inside, right hit read, inner hits near the bound"},
-    '{PairP0, 1, 1, 0, 1, 1, 0, 1, "P0, window inside, right hit read, inner hits beyond the eight nearest"}
+    '{PairP0, 1, 1, 0, 1, 1, 0, 1, "P0, window inside, right hit read, inner hits beyond the eight nearest"},
+    '{PairP2, 0, 0, 0, 0, 1, 650, 0, "left layer-5 hit read on the upper end of the z reach"},
+    '{PairP2, 0, 0, 0, 0, 1, 651, 1, "left layer-5 hit read above the z reach"},
+    '{PairP2, 0, 1, 0, 0, 1, 651, 1, "window inside, left hit read above the z reach"},
+    '{PairP0, 0, 0, 0, 0, 1, 651, 1, "P0, left layer-5 hit read above the z reach"}
   };
 
   begin_test("ownership");
@@ -715,7 +719,7 @@ task automatic test_ownership();
     // A P2 track inside the range takes the neighbor's layer-5 hit, so only
     // that read can make it reach the neighbor. Every other track keeps its
     // home hit and reads the neighbor's copy beside it.
-    own_hit = !(cases[i].road_inside && cases[i].pair == PairP2 && !cases[i].far_z);
+    own_hit = !(cases[i].road_inside && cases[i].pair == PairP2 && cases[i].far_z == 0);
 
     // event
     flush_steps();
@@ -731,12 +735,14 @@ task automatic test_ownership();
       end
     end
     if (cases[i].neighbor_hit && !cases[i].road_inside) begin
-      if (cases[i].far_z) add_hit_z(5, HomeLo - 20, HomeLo - 5, 600, 666, SrcLeft);
+      if (cases[i].far_z != 0)
+        add_hit_z(5, HomeLo - 20, HomeLo - 5, cases[i].far_z, cases[i].far_z + 66, SrcLeft);
       else add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
     end
     if (cases[i].neighbor_hit && cases[i].road_inside) begin
       if (!own_hit) add_hit(5, centre - 60, centre + 60, side);
-      else if (cases[i].far_z) add_hit_z(5, centre - 40, centre + 40, 600, 666, side);
+      else if (cases[i].far_z != 0)
+        add_hit_z(5, centre - 40, centre + 40, cases[i].far_z, cases[i].far_z + 66, side);
       else add_hit(5, centre - 40, centre + 40, side);
     end
     if (cases[i].right) pending_cut_right[5] = cases[i].cut;
@@ -747,7 +753,7 @@ task automatic test_ownership();
     s   = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].right ? 24 : 0);
     out = add_one(s);
     check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
-    if (cases[i].far_z) begin
+    if (cases[i].far_z != 0) begin
       check(out.overlap[5] > out.usable[5], "neighbor hit read but not usable");
     end
     if (cases[i].road_inside) begin
