@@ -9,7 +9,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top row27_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv gold/wac_rphi_pkg.sv gold/wac_rphi_select.sv gold/wac_rphi_cot.sv row27_miter.sv
+read_slang -DSYNTHESIS --top row27_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv gold/wac_rphi_pkg.sv gold/wac_rphi_select.sv gold/wac_rphi_cot.sv gold/wac_rphi_own.sv row27_miter.sv
 prep -flatten -top row27_miter
 techmap t:$*ff*
 opt -full
@@ -44,6 +44,7 @@ module row27_miter
   logic       [1:0]                                 hyp_valid;
   hyp_t       [1:0]                                 hyp;
   road_hit_t  [1:0][NumLayers-1:0][NumRoadHits-1:0] road;
+  own_fit_t   [1:0]                                 own;
 
   wac_rphi_entry u_gold (
       .clk_i       (clk_i),
@@ -60,7 +61,8 @@ module row27_miter
       .info_o      (info[0]),
       .hyp_valid_o (hyp_valid[0]),
       .hyp_o       (hyp[0]),
-      .road_o      (road[0])
+      .road_o      (road[0]),
+      .own_o       (own[0])
   );
 
   wac_rphi_entry u_gate (
@@ -78,7 +80,8 @@ module row27_miter
       .info_o      (info[1]),
       .hyp_valid_o (hyp_valid[1]),
       .hyp_o       (hyp[1]),
-      .road_o      (road[1])
+      .road_o      (road[1]),
+      .own_o       (own[1])
   );
 
   // The two lookup_q registers start apart, so outputs are compared from the
@@ -96,6 +99,7 @@ module row27_miter
       assert (hyp_valid[0] == hyp_valid[1]);
       assert (hyp[0] == hyp[1]);
       assert (road[0] == road[1]);
+      assert (own[0] == own[1]);
     end
   end
 
