@@ -118,20 +118,19 @@ property is checked only in simulation.
 Area and timing
 ---------------
 
-The full design was synthesized with the committed configuration and
-constraints (``make synth``, about 3.5 h here with other jobs running, at most
-8.3 GB, nearly three quarters of it in ABC) on the RTL before three later
-changes, and ``make synth`` has not been run since. One adds two OR terms to
-the ownership reach of ``wac_rphi_entry``. Another moves the cot(theta) lane
-pick of ``wac_rphi_cot`` and ``wac_rz`` into one package function, which a miter
-proof found equivalent for both modules. The third cuts the table ports of
-five sub-modules to the rows they read (see Place and route), which a flat
-netlist should not notice, because it already dropped the unread bits. Timing
-is OpenSTA on the synthesized netlist at the slow corner, data pins only,
-before placement (``syn/sta_synth.tcl``), and a path is listed under the unit
-of its end point. Area is the synthesis cell area, macros included. Cells
-count the standard cells and macros of the unit. Every unit meets 1,875 ps,
-and the worst negative slack and total negative slack are both 0.
+The full design of version 1.0.1, the tree before the endcap disk front
+end and the ownership fit, was synthesized with the committed configuration
+and constraints (``make synth``, 1 h 31 min here with other jobs running, at
+most 8.2 GB). Neither change has been synthesized as part of the whole
+design. Their new and changed parts were synthesized alone with
+``make synth-unit``: the disk front end as the design note gives it
+("Disk front end"), and ``wac_rphi_own``, the ownership fit of one seed slot,
+at 1,751 um2 in 12,709 cells with 222.1 ps of slack. Timing is OpenSTA
+on the synthesized netlist at the slow corner, data pins only, before
+placement (``syn/sta_synth.tcl``), and a path is listed under the unit of its
+end point. Area is the synthesis cell area, macros included. Cells count the
+standard cells and macros of the unit. Every unit meets 1,875 ps, and the
+worst negative slack and total negative slack are both 0.
 
 .. list-table::
    :header-rows: 1
@@ -143,53 +142,53 @@ and the worst negative slack and total negative slack are both 0.
      - Worst slack (ps)
      - Worst path
    * - ``wac_rphi``
-     - 132,978
-     - 931,400
+     - 132,189
+     - 922,217
      - 12 fakeregfile_64x64
-     - 408.2
+     - 430.2
      - cot(theta) pick at entry
    * - ``wac_hit_store``
-     - 84,108
-     - 436,051
+     - 84,213
+     - 437,496
      - 136 fakeregfile_64x64
-     - 283.0
+     - 248.1
      - event timer index to the bin index
    * - ``wac_config``
-     - 27,432
-     - 173,169
+     - 27,430
+     - 173,175
      - 12 fakeram7_256x32
-     - 547.1
-     - APB write data to the fit slot
+     - 512.3
+     - APB write data to the fit row
    * - ``wac_seed_gen``
-     - 24,140
-     - 197,837
+     - 24,208
+     - 198,503
      -
-     - 469.2
-     - engine B item read to the left-drop flags
+     - 459.7
+     - engine A item read to the left-drop flags
    * - ``wac_fit``
-     - 11,770
-     - 105,320
+     - 11,817
+     - 105,785
      -
      - 122.9
      - ``token_q`` to the parameter stage
    * - ``wac_rz``
-     - 8,623
-     - 61,852
+     - 8,560
+     - 61,510
      -
      - 766.1
      -
    * - ``wac_dedupe``
-     - 3,537
-     - 16,391
+     - 3,526
+     - 16,268
      - 4 fakeregfile_128x64
-     - 755.5
+     - 730.7
      -
    * - ``wac_ingest``
-     - 2,672
-     - 18,328
+     - 2,664
+     - 18,231
      -
-     - 148.7
-     - input word to the framer's history
+     - 133.8
+     - input word to the framer's slots
    * - ``wac_out_sched``
      - 2,261
      - 8,584
@@ -197,41 +196,40 @@ and the worst negative slack and total negative slack are both 0.
      - 608.6
      -
    * - 8 x ``wac_edge_former``
-     - 14,509
-     - 142,407
+     - 8,898
+     - 74,457
      -
-     - 876.7
+     - 919.2
      -
    * - ``wac_select``
-     - 1,636
-     - 8,572
+     - 1,661
+     - 8,816
      - 2 fakeregfile_64x64
-     - 667.7
+     - 697.6
      -
    * - ``wac_top`` (counter increments)
-     - 403
-     - 2,657
+     - 404
+     - 2,654
      -
-     - 709.0
+     - 745.7
      -
    * - ports
      -
      -
      -
-     - 262.7
+     - 299.5
      - APB address to read data
    * - total
-     - 314,069
-     - 2,102,568
+     - 307,831
+     - 2,027,696
      - 170
      - 122.9 (no negative slack)
      -
 
 Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
-(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the synthesis run
-before the seed generator's cot(theta) test, the seed generator
-grew from 10,754 to 24,140 um2 (its 2,688 flops of spread constants and
-their compares), and the total from 300,639 to 314,069 um2.
+(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the run before the
+table-port cut (314,069 um2), the eight edge formers fell from 14,509 to
+8,898 um2, because each former now holds only the geometry rows it reads.
 
 Place and route
 ---------------
@@ -726,10 +724,11 @@ which took about 3.5 h to write it with other jobs running.
 Mutants
 -------
 
-The mutant table ``dv/mutants.tsv`` holds 71 deliberate test bugs, each
+The mutant table ``dv/mutants.tsv`` holds 83 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
-Rows 18, 24, 26 and 32 left the table because their lines are gone. Rows
+Rows 18, 24, 26 and 32 left the table because their lines are gone, and
+row 87 because it does not build. Rows
 72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
 files added after the earlier draws (``wac_seed_cot.sv``,
 ``wac_minmax_lane.sv``). Rows 74 and 75 change the two terms that a
@@ -753,9 +752,10 @@ unit testbench, and each group is built once:
 
 A row whose expression cannot carry a run-time choice runs alone, in a copy
 of its group's copy with the line changed, so that ccache rebuilds only its
-own module. The tool prints these rows and the reason. Rows 8, 21, 45 and 56
-are of this kind, because their lines are in concurrent assertions outside
-any procedural block, and so is row 36, whose function sets a parameter.
+own module. The tool prints these rows and the reason. Rows 8, 21, 45, 56
+and 80 are of this kind, because their lines are in concurrent assertions
+outside any procedural block, and so is row 36, whose function sets a
+parameter.
 The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
@@ -785,3 +785,114 @@ both arms give zero. Its miter holds the whole entry stage with the flops
 split into single bits, so that the two copies merge everywhere but in the
 lookup point. Row 72 changes a clamp at the clamp limit, where both arms
 give the limit.
+
+Disk front end
+~~~~~~~~~~~~~~
+
+Rows 76 to 86 and 88 were drawn for the disk front end with
+``tools/mutants.py draw --files`` and the seed ``disk_front_end``, one draw
+per unit: four rows from ``wac_hit_ends.sv``, two from ``wac_hit_layer.sv``
+and ``wac_hit_store.sv``, and two each from the edge former, the ingest files
+and the configuration files. Seven of the twelve are in control logic. Row 87
+changed the first line of a nonblocking assignment that spans two lines into
+a comparison, which does not build, so it left the table and row 88 was
+drawn from the configuration files in its place.
+
+We ran every row of the units whose files the disk front end changed
+(``edge_former``, ``ingest``, ``hit``, ``bin_index`` and ``config``, 35 rows
+with row 87) with ``tools/mutants.py run --jobs 2``, while the full test
+suite ran beside it. The run took 1,776 s. The rows that it did not kill were
+then run alone against other tests or proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Kind
+     - Verdict
+   * - 76
+     - ``wac_hit_ends.sv``
+     - data
+     - killed by ``disk_full_overlap_lists``
+   * - 77
+     - ``wac_hit_ends.sv``
+     - data
+     - killed by ``disk_full_overlap_lists``
+   * - 78
+     - ``wac_hit_ends.sv``
+     - control
+     - killed by the hit-store testbench
+   * - 79
+     - ``wac_hit_ends.sv``
+     - control
+     - killed by the hit-store testbench
+   * - 80
+     - ``wac_hit_store.sv``
+     - control
+     - killed by ``lagging_links_two_open``
+   * - 81
+     - ``wac_hit_store.sv``
+     - data
+     - killed by the hit-store testbench
+   * - 82
+     - ``wac_edge_former.sv``
+     - control
+     - killed by ``disk_links_at_caps`` and ``disk_full_overlap_lists``
+   * - 83
+     - ``wac_edge_former.sv``
+     - data
+     - killed by ``disk_links_at_caps`` and ``disk_full_overlap_lists``
+   * - 84
+     - ``wac_ingest_framer.sv``
+     - data
+     - proved equivalent (eqy)
+   * - 85
+     - ``wac_ingest_framer.sv``
+     - control
+     - killed by ``lagging_links_two_open``
+   * - 86
+     - ``wac_config_tables.sv``
+     - control
+     - killed by ``disk_table_switch_mid_event``
+   * - 88
+     - ``wac_config_tables.sv``
+     - control
+     - killed by ``disk_table_switch_mid_event``
+
+Rows 76 and 77 put a hit into every write queue but its own. In the
+hit-store testbench the queues overflow and the FIFO assertion stops the
+tests, but the runner of that testbench then reported a stopped test as
+``no result, %Error ...``, which ``tools/mutants.py`` did not count as a
+kill. The runner now reports it as the other unit runners do. Both rows
+name ``disk_full_overlap_lists``, which kills them
+(as do ``disk_links_at_caps`` and ``disk_every_module``). Row 80 turns the
+check on the run of a range read in a barrel layer's store into one that
+fires on every barrel read. It stops the hit-store tests in the same way and
+names ``lagging_links_two_open``, which fails on the assertion.
+
+Row 84 runs the loop over the links of the open-tag check once past the last
+link, and the extra pass writes only out of range. Row 10 is the same fault in
+the loop above it. With the disk framer, eqy no longer proved row 10 with one
+partition per output. A few partitions of the share-end outputs
+(``end_seq_o``, ``end_buf_o``, ``end_valid_o``) failed, and row 84 failed on
+the same partitions, while the unchanged framer against itself passed. Both
+proofs now collect the ``end_*`` outputs into one partition, and both pass. Every other row of the
+five units was killed again at its new line.
+
+
+After a full ``make test`` of the disk branch (80 unit tests and 83 top-level
+tests passed, with ``ownership_z_incompatible_left`` as the one known failure
+that ran), ``make coverage`` gives 3,809 of 3,838 lines (99.2 %) and 982 of
+1,002 branches (98.0 %) of ``rtl/``. Every unit stays at 90 % or more, the
+lowest being the ingest branches at 94.9 %. Three cover points of the disk
+front end are not hit, and ``make coverage`` fails on them:
+
+- ``RefusedDiskRegWrite`` (``wac_config.sv``). The test that refuses such
+  writes, ``link_en_write_rule``, is a known failure, so its coverage is not
+  counted.
+- ``HomeQueueFull`` (``wac_hit_ends.sv``), a full home write queue of a disk.
+- ``DiskReopen`` (``wac_ingest_framer.sv``), an event closed and a new one
+  opened in one cycle while the last enabled link is a disk link.
+
+None of them is known to be unreachable, so none is excluded.

@@ -10,9 +10,18 @@ Detector in a Solenoidal Magnetic Field", evaluated serially, one layer per
 step, at eight curvature points per seed in r-phi and eight cot(theta)
 points in r-z, with loaded r-times-curvature and r-times-cot(theta) tables.
 
+Endcap disks are being built. Seven more links carry the clusters of five
+disks per end and the disk overlap lists of both neighbors, and their front
+end is in the RTL: framing, edge formers, disk runs in the hit stores and
+the disk tables. The disk links are masked after reset (`LINK_EN` 0), and
+the block then behaves as the barrel-only block. No seed or track uses a
+disk hit yet, so this README claims no endcap figure.
+
 ```
  6 home links ──┐                                        ┌── APB4 registers and tables
- 2 neighbor  ───┴── ingest ── edge formers ── hit store ──┤
+ 2 neighbor  ───┤                                        │
+ 5 disk      ───┤   (disk links masked after reset)      │
+ 2 disk nbr  ───┴── ingest ── edge formers ── hit store ──┤
                     (event timer)             (3 buffers) ├── seed generator ── r-phi minmax
                                                           │   (3 pairs)         (2 seeds/cycle,
                                                           │                      2 hypotheses)
@@ -51,6 +60,12 @@ points in r-z, with loaded r-times-curvature and r-times-cot(theta) tables.
 - Output at a fixed latency with lost-event handling.
 - APB4 registers, eight tables in two banks, saturating counters, and a C
   header in `sw/wac_regs.h`.
+- Endcap disk front end, being built: fifteen links with a link-enable
+  register, caps of 64 clusters per disk and 8 per disk and side on the disk
+  neighbor links, seven disk edge formers with per-module disk geometry, the
+  two end runs of each disk in one region of hit stores 1 to 5 with their
+  own bin indexes, an extra road-read copy of store 5, and the disk tables
+  in two banks (design note, "Disk front end").
 
 ## Layout
 
@@ -113,8 +128,8 @@ says so. The results note holds the longer measurements behind the rows.
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.60 LSB in rho and 0.60 LSB in z0 over 1,197 tracks | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.314 mm2 with macros, on the RTL before the ownership reach of neighbor reads, the shared cot(theta) lane pick and the table-port cut (see the results note, Area and timing) | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit, no negative slack, on the same RTL | `make synth` |
+| area | below 0.5 mm2 | 0.308 mm2 with macros on version 1.0.1, the tree before the ownership fit and the disk front end (see the results note, Area and timing). The disk front end adds about 0.134 mm2 in runs of its units alone (design note, "Disk front end"), so the block with it comes to about 0.44 mm2 before the disk track path | `make synth`, `make synth-unit` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, the write port of a hit store with disks misses by 426.4 ps (see Known issues); the others meet, the ingest with 6.3 ps | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store`, `wac_rphi` (one stage at one hypothesis) and `wac_config`. `wac_seed_cot`, the sub-module of `wac_seed_gen`, misses after two attempts with 12,986 and 10,685 router violations left by the first pass (see Known issues and the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, and with that of `wac_config` only on a model compiled by hand. `wac_rphi` fails (out of memory), and `wac_hit_store` has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
@@ -137,35 +152,60 @@ says so. The results note holds the longer measurements behind the rows.
 
 ## Known issues
 
-This is release 1.0, and the `ID` register reads 0x5741_0100. Every feature
-is built and passes its tests, and no data corruption or hang is known. The
-release misses these targets, each after at least two attempts, as listed
-below: the layout of `wac_seed_cot`, the gate-level top-level test and reset
-check on the whole design, and CI within half an hour. `make synth` has not
-run on the released RTL, and `bank_tables` has no verdict.
+This is version 1.0.2 of the barrel block, and the `ID` register reads
+0x5741_0102. It differs from release 1.0 in the ownership rule across
+sectors and in the endcap disk front end, which is masked after reset. Every
+barrel feature is built and passes its tests, and no data corruption or hang
+is known. The misses of release 1.0 stand, each after at least two attempts:
+the layout of `wac_seed_cot`, the gate-level top-level test and reset check
+on the whole design, and CI within half an hour. `bank_tables` has no
+verdict.
 
-- Across the sector edges, 10 of the 10,000 tracks of the two boundary
-  tests are reported by neither sector. Seven are lost to the ownership
-  rule. In each the true layer-5 hit lies in the sector on the right of the
-  edge, and a noise cluster in layer 5 of the sector on the left overlaps
-  the right sector's P0 road in phi but not in z. The rule counts such a
-  cluster whether it fits in z or not, so the right sector drops its P0
-  candidate, and the left sector's P2 candidate reads the true hit and is
-  dropped as well. Both set `xsec_drop`. `ownership_z_incompatible_left`
-  builds this case at both edges and fails for it (a known failure).
-  Counting the neighbor's layer-5 hit only when it fits in z was built and
-  kept these tracks, but in `efficiency_boundary_busy` it let two tracks of
-  4,000 be reported by both sectors. In each, a P2 candidate's layer-4
-  anchor was a noise hit two z segments from the true one, so its layer-5 z
-  window missed the true hit across the edge. The rule was therefore left
-  as it was. A test of the neighbor's hit against the candidate's inner hit
-  and the luminous window, which is what the neighbor's own P0 seed must
-  pass, might keep the tracks without the double reports, and it has not
-  been built. Two more are tracks at 3.00 GeV whose
-  fit falls below the lowest selector limit, as in `efficiency_all_layers`,
-  and the last took a noise hit in layer 1 in r-phi, after which r-z dropped
-  the candidate. A longer run of 10,000 and 6,000 tracks lost 16, of which 13
-  to the ownership rule, with 99.94 % and 99.83 %.
+- The endcap disks are not finished. The front end frames, converts, stores
+  and indexes disk clusters as the model does, but no seed engine reads the
+  disk runs, the ownership rule does not read the D0 runs of store 5, and no
+  disk table reaches the track path. Enabling a disk link therefore fills
+  the disk runs and changes nothing at the output. The efficiency, accuracy
+  and turn-on of disk-family tracks, and every endcap target, are not
+  measured.
+- Area with the disks is at risk. `make synth-unit` gives the disk front end
+  about 130,000 um2 on top of the 0.308 mm2 of version 1.0.1 (design note,
+  "Disk front end"), which leaves about 0.06 mm2 of the 0.5 mm2 target for
+  the disk track path. Most of it is the disk tables of `wac_config` in
+  flops (65,000 um2 more than before) and the ten disk bin indexes
+  (about 37,500 um2).
+- `make synth` ran on version 1.0.1, the tree before the ownership fit and
+  the disk front end, so the area and clock rows are of that tree. Both
+  changes were synthesized only unit by unit with `make synth-unit`.
+- The write port of a hit store with disks misses the clock:
+  `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives -426.4 ps at
+  `wr_addr_o`, from the read pointer of a disk right queue through the
+  right-queue choice and the bank choice. The paths inside the store meet.
+  The write must be pipelined in the RTL, and the drain budget of the
+  design note taken again (design note, "Disk front end").
+- Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
+  are reported by neither sector, against 10 before the ownership fit. 18
+  are lost to the ownership rule, all of negative charge: the inner hits lie
+  in the sector on the left of an edge and the layer-5 hit in the sector on
+  the right, and a noise cluster of the left sector among the eight
+  layer-5 reads fits the inner hit in phi (the window widened by the inner
+  hit's width) and in z (the reach of all straight lines through the inner
+  hit and the luminous window). The right sector's P0 yields, and the left
+  sector has no layer-5 hit of the track. The z reach from a layer-0 hit
+  spans over 1,000 mm of layer 5. Two more are tracks at 3.00 GeV whose fit
+  falls below the lowest selector limit, and one took a noise hit in layer 1
+  in r-phi, after which r-z dropped the candidate. No test reports a track
+  in two sectors. Before the fit, `no_track_in_two_sectors_overlap` reported
+  one track twice once its noisy blocks were added (a P2 candidate with a
+  noise layer-4 anchor whose layer-5 window missed the true hit by 2 to 6
+  phi units).
+- The ownership fit is not a proven superset of the neighbor's own seed
+  decision. A compatible curvature point outside the candidate's live
+  lanes, a true layer-5 hit that is not among the eight reads, and the rule
+  that a neighbor receives only the eight home hits nearest its boundary
+  are not covered (algorithm note, "Ownership across sectors"). The
+  two-sector tests, counted from the block's output, found no double report
+  with it.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
@@ -250,9 +290,6 @@ run on the released RTL, and `bank_tables` has no verdict.
   stopped after 55 min in the Verilator front end at 5.8 GB to make room for
   the whole-design attempt. `wac_hit_store` has no result, because its build
   was stopped in the Verilator front end at 7.1 GB after 71 min.
-- `make synth` has not run since the ownership reach of neighbor reads, the
-  shared cot(theta) lane pick, the table-port cut and the r-z step
-  functions, so the area and clock rows are of the RTL before them.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
