@@ -724,11 +724,12 @@ which took about 3.5 h to write it with other jobs running.
 Mutants
 -------
 
-The mutant table ``dv/mutants.tsv`` holds 83 deliberate test bugs, each
+The mutant table ``dv/mutants.tsv`` holds 82 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
-Rows 18, 24, 26 and 32 left the table because their lines are gone, and
-row 87 because it does not build. Rows
+Rows 16, 18, 24, 26 and 32 left the table because their lines are gone (the
+ownership fit replaced the line of row 16), and row 87 because it does not
+build. No rows have been drawn for ``wac_rphi_own.sv``. Rows
 72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
 files added after the earlier draws (``wac_seed_cot.sv``,
 ``wac_minmax_lane.sv``). Rows 74 and 75 change the two terms that a
@@ -759,9 +760,18 @@ parameter.
 The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
-``make mutants-ci`` (in CI) runs every row. In ``.ci/run`` on a clean clone
-pinned to two cores, with a layout and gate-level builds beside it, it took
-1,491 s and gave the table below, and the proof of row 44 took 432 s.
+``make mutants-ci`` (in CI) runs every row but row 75. On the landed tree,
+on eight cores, it took 851 s and left rows 46 and 75 not killed. Row 46 was
+killed before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes
+two r-z lanes tie since the detector model draws the disk crossings too.
+``many_tracks_noise`` and ``efficiency_smoke`` kill it, and the row now
+names ``many_tracks_noise``. Row 75 drops the right reach that a P2
+candidate takes from an overlapping right-neighbor read. Under the ownership
+fit that reach changes the result only when the right neighbor's layer-5
+list was cut and no read fits, and neither the r-phi unit testbench nor a
+top-level test builds that case, so the row is not killed and stays out of
+CI (``MUTANT_CI_SKIP``) until a test does. The rows of ``rz`` and ``rphi``
+were then run again with that change, as the README gives.
 
 .. list-table::
    :header-rows: 1
@@ -771,11 +781,11 @@ pinned to two cores, with a layout and gate-level builds beside it, it took
      - Proved equivalent
      - Waived
      - Not killed
-   * - 71
-     - 57
-     - 12 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72)
+   * - 82
+     - 66
+     - 13 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 84)
      - 2 (31, 35)
-     - 0
+     - 1 (75), left out of CI
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
@@ -881,18 +891,11 @@ proofs now collect the ``end_*`` outputs into one partition, and both pass. Ever
 five units was killed again at its new line.
 
 
-After a full ``make test`` of the disk branch (80 unit tests and 83 top-level
-tests passed, with ``ownership_z_incompatible_left`` as the one known failure
-that ran), ``make coverage`` gives 3,809 of 3,838 lines (99.2 %) and 982 of
-1,002 branches (98.0 %) of ``rtl/``. Every unit stays at 90 % or more, the
-lowest being the ingest branches at 94.9 %. Three cover points of the disk
-front end are not hit, and ``make coverage`` fails on them:
-
-- ``RefusedDiskRegWrite`` (``wac_config.sv``). The test that refuses such
-  writes, ``link_en_write_rule``, is a known failure, so its coverage is not
-  counted.
-- ``HomeQueueFull`` (``wac_hit_ends.sv``), a full home write queue of a disk.
-- ``DiskReopen`` (``wac_ingest_framer.sv``), an event closed and a new one
-  opened in one cycle while the last enabled link is a disk link.
-
-None of them is known to be unreachable, so none is excluded.
+On the landed tree, after ``make test`` (80 unit tests and 86 top-level
+results), ``make coverage`` gives 3,944 of 3,975 lines (99.2 %) and 983 of
+1,004 branches (97.9 %) of ``rtl/``. Every unit stays at 90 % or more, the
+lowest being the ingest branches at 94.9 %. Of the 53 cover points, 52 are
+hit, and ``LostNoBuffer`` is unreachable with legal input. The three cover
+points of the disk front end are hit by ``link_en_write_rule``
+(``RefusedDiskRegWrite``), ``cover_disk_home_queue_full``
+(``HomeQueueFull``) and ``cover_disk_reopen`` (``DiskReopen``).
