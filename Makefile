@@ -76,14 +76,12 @@ MUTANT_CI_UNITS ?= edge_former,event_timer,ingest,hit,bin_index,out_sched,dedupe
 mutants:
 	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
 
-# Row 75 is left out until a test kills it: under the ownership fit it changes
-# the result only for a P2 candidate whose right neighbor's layer-5 list was cut,
-# and no test builds that case (README, Known issues).
-MUTANT_CI_SKIP  ?= 75
+# Rows left out of CI, as comma-separated ids (none at present)
+MUTANT_CI_SKIP  ?=
 
 mutants-ci:
 	python3 tools/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants-ci \
-	  --units $(MUTANT_CI_UNITS) --skip $(MUTANT_CI_SKIP) --jobs $(JOBS)
+	  --units $(MUTANT_CI_UNITS) --skip "$(MUTANT_CI_SKIP)" --jobs $(JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 synth:

@@ -657,7 +657,7 @@ endtask
 // P0 is disabled in bank 0, so that only the ownership rule applies to the P2
 // seeds there, and P0 seeds run in bank 1.
 task automatic test_ownership();
-  owner_case_t cases [25] = '{
+  owner_case_t cases [29] = '{
     '{PairP2, 0, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
     '{PairP2, 0, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
     '{PairP2, 0, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
@@ -682,7 +682,13 @@ task automatic test_ownership();
     '{PairP2, 0, 0, 0, 0, 1, 650, 0, "left layer-5 hit read on the upper end of the z reach"},
     '{PairP2, 0, 0, 0, 0, 1, 651, 1, "left layer-5 hit read above the z reach"},
     '{PairP2, 0, 1, 0, 0, 1, 651, 1, "window inside, left hit read above the z reach"},
-    '{PairP0, 0, 0, 0, 0, 1, 651, 1, "P0, left layer-5 hit read above the z reach"}
+    '{PairP0, 0, 0, 0, 0, 1, 651, 1, "P0, left layer-5 hit read above the z reach"},
+    '{PairP2, 1, 1, 1, 0, 1, 651, 0, "window inside, right list cut, right hit read above the z reach"},
+    '{PairP2, 1, 1, 1, 1, 1, 651, 1,
+      "window inside, right list cut, right hit read above the z reach, inner hits beyond the eight nearest"},
+    '{PairP2, 0, 1, 1, 0, 1, 651, 0, "window inside, left list cut, left hit read above the z reach"},
+    '{PairP2, 0, 1, 1, 1, 1, 651, 1,
+      "window inside, left list cut, left hit read above the z reach, inner hits beyond the eight nearest"}
   };
 
   begin_test("ownership");
