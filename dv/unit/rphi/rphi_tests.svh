@@ -31,6 +31,15 @@ typedef struct {
   string what;
 } edge_case_t;
 
+typedef struct {
+  bit    right;
+  bit    in_phi;        // the read overlaps the window, so z decides
+  int    past;          // steps past the edge of the fit
+  bit    layer_one;     // z edge of the layer-1 reach, layer-0 hit not received
+  bit    kept;
+  string what;
+} reach_case_t;
+
 // Adds the hits of a track to the pending lists and returns their leads.
 function automatic test_track_t track(int phi0, real grid, int half_width, bit [NumLayers-1:0] layers,
                                       real cot = 0.0, int z0 = 0);
@@ -774,6 +783,125 @@ task automatic test_ownership();
   end_test("ownership");
 endtask
 
+// Layer-5 z reach of an inner hit of layer 0 or 1, on its lower or upper end.
+function automatic int z_reach_end(int layer, hit_t inner, bit upper);
+  params_t p;
+  int      scale;
+  p     = params[0];
+  scale = (layer == 0) ? 16384 : 11070;
+  if (upper) return z_of(p.z0_min) + ((scale * (z_of(inner.z_hi) - z_of(p.z0_min))) >>> 12) + 4;
+  return z_of(p.z0_max) + ((scale * (z_of(inner.z_lo) - z_of(p.z0_max))) >>> 12) - 4;
+endfunction
+
+// P2 tracks whose layer-5 window stays inside the home range, with one
+// neighbor read placed on the edge of the fit or one step past it, in phi
+// outside the window or in z inside it. No list is cut, so only the fit
+// can drop the track.
+task automatic test_ownership_edges();
+  reach_case_t cases[8] = '{
+    '{0, 0, 0, 0, 0, "left read on the window widened by the inner width"},
+    '{0, 0, 1, 0, 1, "left read one past the widened window"},
+    '{1, 0, 0, 0, 0, "right read on the window widened by the inner width"},
+    '{1, 0, 1, 0, 1, "right read one past the widened window"},
+    '{0, 1, 0, 0, 0, "left read on the lower end of the layer-0 z reach"},
+    '{0, 1, 1, 0, 1, "left read below the layer-0 z reach"},
+    '{0, 1, 0, 1, 0, "left read on the upper end of the layer-1 z reach"},
+    '{0, 1, 1, 1, 1, "left read above the layer-1 z reach"}
+  };
+
+  begin_test("ownership_edges");
+  params[0].pair_enable = 3'b110;
+  push_config();
+  foreach (cases[i]) begin
+    int          seq;
+    int          buffer;
+    int          phi0;
+    int          centre;
+    int          base;
+    int          win_lo;
+    int          win_hi;
+    int          width;
+    int          lead;
+    int          trail;
+    int          z_lo;
+    int          z_hi;
+    int          addr;
+    int          first;
+    real         grid;
+    src_e        side;
+    hit_t        inner;
+    seed_t       s;
+    test_track_t t;
+    outcome_t    out;
+
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    grid   = cases[i].right ? 31.0 : 0.0;
+    base   = cases[i].right ? 24 : 0;
+    side   = cases[i].right ? SrcRight : SrcLeft;
+    centre = cases[i].right ? HomeHi - 1000 : HomeLo + 1000;
+    phi0   = centre - track_bend(5, grid);
+
+    // window and inner hit of the track alone
+    flush_steps();
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    store_event(buffer);
+    s = track_seed(seq, buffer, 0, PairP2, t, base);
+    window_of(s, 5, win_lo, win_hi);
+    inner = cases[i].layer_one ? store[buffer][1][find_hit(buffer, 1, t.lead[1])] : s.inner;
+    width = int'(inner.trail) - int'(inner.lead);
+
+    // neighbor read
+    if (!cases[i].in_phi) begin
+      segment_z(5, 0.0, z_lo, z_hi);
+      if (cases[i].right) begin
+        lead  = win_hi + width + cases[i].past;
+        trail = lead + 40;
+      end else begin
+        trail = win_lo - width - cases[i].past;
+        lead  = trail - 40;
+      end
+    end else begin
+      lead  = centre - 40;
+      trail = centre + 40;
+      if (cases[i].layer_one) begin
+        z_lo = z_reach_end(1, inner, 1) + cases[i].past;
+        z_hi = z_lo + 66;
+      end else begin
+        z_hi = z_reach_end(0, inner, 0) - cases[i].past;
+        z_lo = z_hi - 66;
+      end
+    end
+
+    // event
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    add_hit_z(5, lead, trail, z_lo, z_hi, side);
+    if (cases[i].layer_one) begin
+      for (int n = 0; n < 8; n++) add_hit(0, HomeLo + 100 + 50 * n, HomeLo + 110 + 50 * n);
+    end
+    store_event(buffer);
+
+    // seed and verdict
+    s = track_seed(seq, buffer, 0, PairP2, t, base);
+    out = add_one(s);
+    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
+    window_of(s, 5, win_lo, win_hi);
+    check(win_lo >= HomeLo && win_hi < HomeHi,
+          $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
+                    win_hi));
+    addr  = find_hit(buffer, 5, lead);
+    first = idx(buffer, 5, out.lookup[5] >> BinShift);
+    check(addr >= first && addr < first + RoadReads,
+          $sformatf("%s: neighbor hit %0d among the reads from %0d", cases[i].what, addr, first));
+    check(out.overlap[5] == (cases[i].in_phi ? 2 : 1),
+          $sformatf("%s: %0d reads overlap the window", cases[i].what, out.overlap[5]));
+    check(out.usable[5] == 1, $sformatf("%s: neighbor hit not usable", cases[i].what));
+  end
+  end_test("ownership_edges");
+endtask
+
 // Windows at the ends of the phi range, where the lookup point saturates.
 task automatic test_lookup_saturation();
   int       seq;
@@ -1044,6 +1172,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "thresholds") test_thresholds();
   if (only == "" || only == "redundancy") test_redundancy();
   if (only == "" || only == "ownership") test_ownership();
+  if (only == "" || only == "ownership_edges") test_ownership_edges();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();
   if (only == "" || only == "back_to_back") test_back_to_back();
