@@ -724,17 +724,18 @@ which took about 3.5 h to write it with other jobs running.
 Mutants
 -------
 
-The mutant table ``dv/mutants.tsv`` holds 82 deliberate test bugs, each
+The mutant table ``dv/mutants.tsv`` holds 94 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
 Rows 16, 18, 24, 26 and 32 left the table because their lines are gone (the
 ownership fit replaced the line of row 16), and row 87 because it does not
-build. No rows have been drawn for ``wac_rphi_own.sv``. Rows
+build. Rows
 72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
 files added after the earlier draws (``wac_seed_cot.sv``,
 ``wac_minmax_lane.sv``). Rows 74 and 75 change the two terms that a
 neighbor's layer-5 read adds to the ownership reach in
-``wac_rphi_entry.sv``.
+``wac_rphi_entry.sv``. Rows 89 to 100 were written by hand for the
+ownership fit (see Ownership fit below).
 
 The rows are run in groups, one for the top-level testbench and one for each
 unit testbench, and each group is built once:
@@ -760,18 +761,29 @@ parameter.
 The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
-``make mutants-ci`` (in CI) runs every row but row 75. On the landed tree,
-on eight cores, it took 851 s and left rows 46 and 75 not killed. Row 46 was
-killed before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes
-two r-z lanes tie since the detector model draws the disk crossings too.
+``make mutants-ci`` (in CI) runs every row of its units, and
+``MUTANT_CI_SKIP`` is empty. On the landed tree, on eight cores, it took
+851 s and left rows 46 and 75 not killed. Row 46 was killed
+before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes two
+r-z lanes tie since the detector model draws the disk crossings too.
 ``many_tracks_noise`` and ``efficiency_smoke`` kill it, and the row now
-names ``many_tracks_noise``. Row 75 drops the right reach that a P2
-candidate takes from an overlapping right-neighbor read. Under the ownership
-fit that reach changes the result only when the right neighbor's layer-5
-list was cut and no read fits, and neither the r-phi unit testbench nor a
-top-level test builds that case, so the row is not killed and stays out of
-CI (``MUTANT_CI_SKIP``) until a test does. The rows of ``rz`` and ``rphi``
-were then run again with that change, as the README gives.
+names ``many_tracks_noise``.
+
+Row 75 drops the right reach that a P2 candidate takes from an overlapping
+right-neighbor read. Under the ownership fit that reach changes the result
+only when the right neighbor's layer-5 list was cut, no right read fits an
+inner hit and the layer-5 window ends below home_hi. The r-phi unit test
+``ownership`` now has that case, with the inner hits among the eight nearest
+the bound (dropped with ``xsec_drop``) and beyond them (kept), and the same
+two cases on the left side. Row 75 fails the right-side case that expects
+the drop and nothing else. We also ran row 74's line with the left read's
+term removed, as a row of a scratch table, and it fails the left-side case
+that expects the drop and nothing else.
+
+After these changes we ran the 26 rows of ``rphi`` with
+``tools/mutants.py run --units rphi --jobs 2``. It took 372 s, and 24 rows
+were killed and 2 proved. The other 68 rows were not run again, and their
+verdicts are those of the earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -781,11 +793,11 @@ were then run again with that change, as the README gives.
      - Proved equivalent
      - Waived
      - Not killed
-   * - 82
-     - 66
+   * - 94
+     - 79
      - 13 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 84)
      - 2 (31, 35)
-     - 1 (75), left out of CI
+     - none
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
 and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
@@ -795,6 +807,83 @@ both arms give zero. Its miter holds the whole entry stage with the flops
 split into single bits, so that the two copies merge everywhere but in the
 lookup point. Row 72 changes a clamp at the clamp limit, where both arms
 give the limit.
+
+Ownership fit
+~~~~~~~~~~~~~
+
+Rows 89 to 98 change the lines of ``wac_rphi_own.sv`` that decide the fit:
+the margin of 4 mm, the constants K[0] and K[1], the widening of the window
+by the inner hit's width, the comparisons at both ends of the phi and z
+reach, the choice of the road layer and the gate of the left road fit. The
+address rule for the eight home hits nearest the left edge and the cut rule
+are in ``wac_rphi_accept.sv``, and rows 99 and 100 change them. Row 4
+already covers the right-edge address rule.
+
+The existing ownership cases place every neighbor read well inside the
+window in phi and test z only at the upper end of the layer-0 reach, so the
+r-phi unit test ``ownership_edges`` was added. It puts one neighbor read on
+each edge of the fit and one step past it (see the test plan). Every row
+names the r-phi unit testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Kind
+     - Failing tests
+   * - 89
+     - margin 3 mm instead of 4
+     - data
+     - ``ownership``, ``ownership_edges``
+   * - 90
+     - K[1] = 10070
+     - data
+     - ``ownership_edges``
+   * - 91
+     - K[0] = 2 instead of 4
+     - data
+     - ``ownership``, ``ownership_edges``, ``random_rz_tables``
+   * - 92
+     - width as trail + lead
+     - data
+     - ``ownership_edges`` and four random tests
+   * - 93
+     - upper phi edge narrowed by the width
+     - data
+     - ``ownership``, ``ownership_edges``
+   * - 94
+     - lower phi edge narrowed by the width
+     - data
+     - ``ownership``, ``ownership_edges``, ``random_config``
+   * - 95
+     - lower phi edge compared strictly
+     - data
+     - ``ownership_edges``
+   * - 96
+     - lower z reach compared strictly
+     - data
+     - ``ownership_edges``
+   * - 97
+     - road hits taken from the wrong inner layer
+     - control
+     - ``ownership_edges``
+   * - 98
+     - every valid road hit counts as a left fit
+     - control
+     - the first test, at the assertion ``OwnLeftWithoutRead``
+   * - 99
+     - address 16 counted as near the left edge
+     - data
+     - ``ownership``, ``ownership_edges``
+   * - 100
+     - left cut flag or a received inner hit, instead of both
+     - control
+     - ``ownership``, ``ownership_edges``, ``lookup_saturation``
+
+Rows 89 and 90 change a parameter and run alone. Row 98 stops the
+simulation at an RTL assertion before any result is compared, which the
+tool counts as a kill.
 
 Disk front end
 ~~~~~~~~~~~~~~

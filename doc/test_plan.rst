@@ -367,6 +367,27 @@ cycle before it, in its cycle and three cycles after it. They check that
 the first is kept and the others are dropped without a compare, with
 ``late_cand`` and counter 23.
 
+The r-phi testbench checks the ownership rule one track per event, with P0
+disabled in the bank of its P2 seeds so that no P2 candidate is dropped as
+redundant:
+
+- ``ownership`` puts a P2, P0 or P1 track near a home bound, with the
+  neighbor's layer-5 list complete or cut, its inner hits among the eight
+  nearest the bound or beyond them, and a neighbor read that fits or lies
+  outside the z reach. In four of its cases the layer-5 window stays inside
+  the home range, the neighbor's list is cut, and the neighbor read
+  overlaps the window in phi and lies above the z reach of both inner hits.
+  Only that read makes the track reach the neighbor. The track is dropped
+  with ``xsec_drop`` when its inner hits are among the eight nearest the
+  bound and kept when they are beyond them, on the left and on the right.
+- ``ownership_edges`` keeps the window inside the home range, cuts no list
+  and places one neighbor read either on the edge of the fit or one step
+  past it. In phi the read lies outside the window, at the window widened
+  by the inner hit's width, on the left and on the right. In z it overlaps
+  the window and lies on the lower end of the layer-0 reach, or on the
+  upper end of the layer-1 reach with the layer-0 hit beyond the eight
+  nearest. The track is dropped on the edge and kept past it.
+
 Coverage
 --------
 

@@ -148,7 +148,7 @@ says so. The results note holds the longer measurements behind the rows.
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 2.5 minutes (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
 | unit testbenches | no target | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8, hit store 20 of 20 | `make test-units` |
-| mutants | every row killed, at most two waived | 82 rows: 66 killed, 13 proved equivalent, 2 waived, and row 75 not killed and left out of CI (see Known issues and the results note, Mutants) | `make mutants`, `make mutants-ci` |
+| mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived. The 26 rows of `rphi`, with rows 89 to 100 on the ownership fit and row 75, were run on this tree (372 s, every one killed or proved), and the other rows keep the verdicts of earlier runs (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
@@ -199,11 +199,6 @@ verdict.
   one track twice once its noisy blocks were added (a P2 candidate with a
   noise layer-4 anchor whose layer-5 window missed the true hit by 2 to 6
   phi units).
-- Mutant row 75 is not killed and is left out of `make mutants-ci`
-  (`MUTANT_CI_SKIP`). Under the ownership fit, the right reach that it drops
-  matters only for a P2 candidate whose right neighbor's layer-5 list was
-  cut while no read fits, and no test builds that case. No rows have been
-  drawn for `wac_rphi_own.sv`.
 - The ownership fit is not a proven superset of the neighbor's own seed
   decision. A compatible curvature point outside the candidate's live
   lanes, a true layer-5 hit that is not among the eight reads, and the rule
