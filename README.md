@@ -147,7 +147,7 @@ says so. The results note holds the longer measurements behind the rows.
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (3,944 of 3,975) and 97.9 % of branches (983 of 1,004), every unit at 94.9 % or more; 52 of 53 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 2.5 minutes (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
-| unit testbenches | no target | seed generator 13 of 13, r-phi 25 of 25, duplicate removal 14 of 14, fitter 8 of 8, hit store 20 of 20 | `make test-units` |
+| unit testbenches | no target | seed generator 13 of 13, r-phi 26 of 26, duplicate removal 14 of 14, fitter 8 of 8, hit store 20 of 20 | `make test-units` |
 | mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived. The 26 rows of `rphi`, with rows 89 to 100 on the ownership fit and row 75, were run on this tree (372 s, every one killed or proved), and the other rows keep the verdicts of earlier runs (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
