@@ -248,8 +248,8 @@ test or run that covers the row, and says so where it does not exist yet.
      - Each port carries only the rows that its module reads, cut in the
        parent (design note, "Table reads"). Behaviour is unchanged.
      - ``make test`` and ``make formal`` unchanged. ``make pnr`` is clean
-       for ``wac_rz_step`` and ``wac_edge_former`` and has no result yet for
-       ``wac_rphi_stage`` and ``wac_seed_cot``.
+       for ``wac_rz_step``, ``wac_edge_former``, ``wac_seed_cot`` and
+       ``wac_rphi_stage`` at one hypothesis.
    * - R6-1
      - A noise cluster in the left sector's layer 5 overlaps the right
        sector's P0 window in phi but not in z. It counted for the ownership

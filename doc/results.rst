@@ -318,7 +318,12 @@ Makefile (``PNR_FLOW_<unit>``):
 - ``wac_seed_cot`` runs at 25 % utilization, because at 45 % its attempt
   with the cut ports left 10,685 violations after the first pass of the
   detailed router. At 25 % the first pass left 12,986, so the violations do
-  not come from the cell density.
+  not come from the cell density. Both earlier attempts were stopped in
+  detailed routing to free memory. The third, alone on the machine with
+  five router threads, ran to its end: 12,986, 2,919, 2,253, 40, 5, 5 and
+  then no violations after seven passes, in 36 min of detailed routing at a
+  peak of 14.6 GB. So the first pass's count only said that the router had
+  work left.
 
 The figures below were measured by ``make pnr`` on two to four cores with
 other jobs running. The four sub-modules with cut ports were laid out from
@@ -442,6 +447,17 @@ fillers. Runtime is the sum of the flow's steps.
      - 291.2 / 11.8, after global routing (366 mm of wire)
      -
      -
+   * - ``wac_seed_gen``
+     - ``wac_seed_cot`` with the cut ports, third attempt at 25 %
+       utilization (design area 4,298 um2 at 28 %, 310 mm of wire), run to
+       its end on version 1.0.2
+     - 38,819
+     - 0
+     - 39,136 (0 unrouted)
+     - 0
+     - 265.2 / 22.3
+     - 853.3 / 34.8
+     - 48 min
    * - ``wac_hit_store``
      - ``wac_hit_copy``, second attempt
      - 9,715
