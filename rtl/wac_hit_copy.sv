@@ -50,8 +50,13 @@ module wac_hit_copy
   logic      [NumBanks-1:0]               bank_read;
   logic      [NumBanks-1:0][RamAddrW-1:0] rd_ram_addr;
   hit_t      [NumBanks-1:0]               rd_data;
+  logic      [NumBanks-1:0]               forward;
+  logic      [NumBanks-1:0]               forward_q;
+  hit_t      [NumBanks-1:0]               forward_hit_q;
+  hit_t      [NumBanks-1:0]               rd_word;
   logic                                   rd_valid_q;
   logic                                   mirror_q;
+  buf_t                                   rd_buf_q;
   hit_addr_t                              rd_addr_q;
   hit_addr_t                              rd_stop_q;
   logic      [NumReads-1:0]               valid_d;
@@ -101,6 +106,34 @@ module wac_hit_copy
   end
 
   // ==========================================================================
+  // WRITE FORWARD
+  // ==========================================================================
+  // The macro returns the old word when a read meets a write of the same
+  // address. A write chosen just before the index is ready lands in the
+  // first ready cycle, so a read in that cycle takes the written word from
+  // here instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= '0;
+    end else begin
+      forward_q <= forward;
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_forward
+    assign forward[bank] = bank_read[bank] && wr_en_i[bank]
+                        && (wr_addr_i[bank] == rd_ram_addr[bank]);
+
+    always_ff @(posedge clk_i) begin
+      if (forward[bank]) begin
+        forward_hit_q[bank] <= wr_data_i[bank];
+      end
+    end
+
+    assign rd_word[bank] = forward_q[bank] ? forward_hit_q[bank] : rd_data[bank];
+  end
+
+  // ==========================================================================
   // ROTATION
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,6 +145,7 @@ module wac_hit_copy
   end
 
   always_ff @(posedge clk_i) begin
+    rd_buf_q  <= rd_buf_i;
     mirror_q  <= mirror;
     rd_addr_q <= rd_addr_i;
     rd_stop_q <= rd_stop_i;
@@ -122,7 +156,7 @@ module wac_hit_copy
   // its outputs need.
   always_comb begin
     for (int unsigned k = 0; k < NumBanks; k++) begin
-      by_lane[k] = (DiskRuns && mirror_q) ? rd_data[NumBanks-1-k] : rd_data[k];
+      by_lane[k] = (DiskRuns && mirror_q) ? rd_word[NumBanks-1-k] : rd_word[k];
     end
     for (int unsigned k = 0; k < FourW; k++) begin
       by_four[k] = rd_addr_q[2] ? by_lane[(k+4)%NumBanks] : by_lane[k];
@@ -162,13 +196,15 @@ module wac_hit_copy
   // ASSERTIONS
   // ==========================================================================
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_check
+    // A write meets a read of its buffer only in the first cycle of reads.
     `WAC_ASSERT_NEVER(ReadWriteSameBuffer,
-                      rd_valid_i && wr_en_i[bank]
+                      rd_valid_i && rd_valid_q && (rd_buf_q == rd_buf_i) && wr_en_i[bank]
                       && (wr_addr_i[bank] >= buf_base)
                       && (wr_addr_i[bank] < buf_base + RamAddrW'(BufDepth)))
     `WAC_ASSERT_NEVER(WriteOutsideBuffers,
                       wr_en_i[bank] && (wr_addr_i[bank] >= RamAddrW'(NumBufs * BufDepth)))
   end
+  `WAC_COVER(WriteForwarded, |forward)
   `WAC_ASSERT_NEVER(ReadBufferRange, rd_valid_i && (rd_buf_i >= buf_t'(NumBufs)))
   `WAC_ASSERT_NEVER(ReadStopOverRun, rd_valid_i && (rd_stop_i > hit_addr_t'(AddrMax)))
   `WAC_ASSERT_NEVER(ReadAddrOverRun, rd_valid_i && (rd_addr_i > hit_addr_t'(AddrMax)))

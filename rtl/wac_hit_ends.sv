@@ -46,6 +46,7 @@ module wac_hit_ends
   localparam int unsigned HomeDepth = 3;  // an end and an event change can meet in a bank
   localparam int unsigned LeftDepth = 2;
   localparam int unsigned RightDepth = 2;
+  localparam int unsigned RightPtrW = $clog2(RightDepth);
   localparam int unsigned NbrIndexW = $clog2(MaxNbr);
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = HitAddrW - BankW;
@@ -294,8 +295,6 @@ module wac_hit_ends
       };
 
   for (genvar queue = 0; queue < NumBanks; queue++) begin : gen_queue
-    hit_addr_t run_addr;
-
     assign home_push[queue]  = home_keep && (home_addr[BankW-1:0] == BankW'(queue));
     assign left_push[queue]  = left_keep && (left_addr[BankW-1:0] == BankW'(queue));
     assign right_push[queue] = right_keep && (right_ordinal == NbrIndexW'(queue));
@@ -328,24 +327,69 @@ module wac_hit_ends
         .full_o (left_full[queue])
     );
 
-    wac_fifo #(
-        .Depth (RightDepth),
-        .data_t(waiting_t)
-    ) u_right_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (right_push[queue]),
-        .data_i (right_entry),
-        .pop_i  (right_pop[queue]),
-        .data_o (right_head[queue]),
-        .empty_o(right_empty[queue]),
-        .full_o (right_full[queue])
-    );
+    // The right queue forms the store address of every entry in a register,
+    // so that the add and the mirror stay off the write choice and the pop.
+    // An entry is ready one cycle after both its push and the end of its home
+    // share, when its address has caught up with the final home_end.
+    waiting_t  [RightDepth-1:0] right_mem_q;
+    hit_addr_t [RightDepth-1:0] right_slot_addr_q;
+    logic      [RightDepth-1:0] right_live_q;
+    logic      [RightDepth-1:0] right_slot_ready_q;
+    logic      [RightDepth-1:0] right_slot_push;
+    logic      [RightDepth-1:0] right_slot_pop;
+    logic      [ RightPtrW-1:0] right_read_ptr_q;
+    logic      [ RightPtrW-1:0] right_write_ptr_q;
 
-    assign right_ready[queue] = !right_empty[queue] && home_done_q[right_head[queue].buffer];
-    assign run_addr = home_end_q[right_head[queue].buffer][right_head[queue].plus]
-                    + hit_addr_t'(right_head[queue].index);
-    assign right_addr[queue] = store_addr(run_addr, right_head[queue].plus);
+    for (genvar slot = 0; slot < RightDepth; slot++) begin : gen_slot
+      assign right_slot_push[slot] = right_push[queue] && (right_write_ptr_q == RightPtrW'(slot));
+      assign right_slot_pop[slot]  = right_pop[queue] && (right_read_ptr_q == RightPtrW'(slot));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        right_live_q       <= '0;
+        right_slot_ready_q <= '0;
+        right_read_ptr_q   <= '0;
+        right_write_ptr_q  <= '0;
+      end else begin
+        right_live_q <= (right_live_q & ~right_slot_pop) | right_slot_push;
+        for (int unsigned slot = 0; slot < RightDepth; slot++) begin
+          right_slot_ready_q[slot] <= right_live_q[slot] && !right_slot_pop[slot]
+                                   && !right_slot_push[slot]
+                                   && home_done_q[right_mem_q[slot].buffer];
+        end
+        if (right_push[queue]) begin
+          right_write_ptr_q <= right_write_ptr_q + 1'b1;
+        end
+        if (right_pop[queue]) begin
+          right_read_ptr_q <= right_read_ptr_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned slot = 0; slot < RightDepth; slot++) begin
+        if (right_slot_push[slot]) begin
+          right_mem_q[slot] <= right_entry;
+        end
+        right_slot_addr_q[slot] <= store_addr(
+            home_end_q[right_mem_q[slot].buffer][right_mem_q[slot].plus]
+            + hit_addr_t'(right_mem_q[slot].index),
+            right_mem_q[slot].plus
+        );
+      end
+    end
+
+    assign right_head[queue]  = right_mem_q[right_read_ptr_q];
+    assign right_empty[queue] = !right_live_q[right_read_ptr_q];
+    assign right_full[queue]  = right_live_q[right_write_ptr_q];
+    assign right_ready[queue] = right_slot_ready_q[right_read_ptr_q];
+    assign right_addr[queue]  = right_slot_addr_q[right_read_ptr_q];
+
+    `WAC_ASSERT_NEVER(RightOverflow, right_push[queue] && right_full[queue])
+    `WAC_ASSERT_NEVER(RightUnderflow, right_pop[queue] && right_empty[queue])
+    `WAC_ASSERT_NEVER(RightReadyTooSoon,
+                      right_ready[queue] && !home_done_q[right_head[queue].buffer])
   end
 
   // ==========================================================================

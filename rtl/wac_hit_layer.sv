@@ -364,6 +364,8 @@ module wac_hit_layer
   // cannot hold them past the build. The registered seal is used rather than
   // the strobe, which arrives late from the event timer. Within each group
   // the order is disk home, barrel left, barrel right, disk left, disk right.
+  // A write lands in the cycle after its choice, from the write stage below.
+  logic   [NumBanks-1:0] write_en;
   write_t [NumBanks-1:0] bank_write;
   logic   [ NumBufs-1:0] sealed;  // barrel index strobe seen
   logic   [ NumBufs-1:0] urgent;
@@ -371,7 +373,7 @@ module wac_hit_layer
   assign urgent = sealed;
 
   always_comb begin
-    wr_en_o    = '0;
+    write_en   = '0;
     bank_write = '0;
     left_pop   = '0;
     right_pop  = '0;
@@ -379,14 +381,14 @@ module wac_hit_layer
 
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (home_wr_valid_q && (home_wr_q.addr[BankW-1:0] == BankW'(bank))) begin
-        wr_en_o[bank]    = 1'b1;
+        write_en[bank]   = 1'b1;
         bank_write[bank] = home_wr_q;
       end
 
       for (int unsigned pass = 0; pass < 2; pass++) begin
-        if (!wr_en_o[bank] && disk_want[KindHome][bank]
+        if (!write_en[bank] && disk_want[KindHome][bank]
             && ((pass == 1) || urgent[disk_want_buf[KindHome][bank]])) begin
-          wr_en_o[bank] = 1'b1;
+          write_en[bank] = 1'b1;
           bank_write[bank] = '{
               buffer: disk_want_buf[KindHome][bank],
               addr: disk_want_addr[KindHome][bank],
@@ -394,9 +396,9 @@ module wac_hit_layer
           };
           disk_grant[KindHome][bank] = 1'b1;
         end
-        if (!wr_en_o[bank] && !left_empty[bank]
+        if (!write_en[bank] && !left_empty[bank]
             && ((pass == 1) || urgent[left_head[bank].buffer])) begin
-          wr_en_o[bank] = 1'b1;
+          write_en[bank] = 1'b1;
           bank_write[bank] = '{
               buffer: left_head[bank].buffer,
               addr: hit_addr_t'(bank),
@@ -405,10 +407,10 @@ module wac_hit_layer
           left_pop[bank] = 1'b1;
         end
         for (int unsigned queue = 0; queue < NumBanks; queue++) begin
-          if (!wr_en_o[bank] && right_ready[queue]
+          if (!write_en[bank] && right_ready[queue]
               && (right_addr[queue][BankW-1:0] == BankW'(bank))
               && ((pass == 1) || urgent[right_head[queue].buffer])) begin
-            wr_en_o[bank] = 1'b1;
+            write_en[bank] = 1'b1;
             bank_write[bank] = '{
                 buffer: right_head[queue].buffer,
                 addr: right_addr[queue],
@@ -418,9 +420,9 @@ module wac_hit_layer
           end
         end
         for (int unsigned kind = KindLeft; kind < NumKinds; kind++) begin
-          if (!wr_en_o[bank] && disk_want[kind][bank]
+          if (!write_en[bank] && disk_want[kind][bank]
               && ((pass == 1) || urgent[disk_want_buf[kind][bank]])) begin
-            wr_en_o[bank] = 1'b1;
+            write_en[bank] = 1'b1;
             bank_write[bank] = '{
                 buffer: disk_want_buf[kind][bank],
                 addr: disk_want_addr[kind][bank],
@@ -433,11 +435,36 @@ module wac_hit_layer
     end
   end
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
-    assign wr_addr_o[bank] = RamAddrW'(bank_write[bank].buffer) * RamAddrW'(BufDepth)
-                           + RamAddrW'(bank_write[bank].addr[HitAddrW-1:BankW]);
-    assign wr_data_o[bank] = bank_write[bank].hit;
+  // ==========================================================================
+  // WRITE STAGE
+  // ==========================================================================
+  // The chosen writes are registered before they leave for the read copies,
+  // because the choice takes most of the cycle. The macro word is formed
+  // after the register, which keeps its add off the choice path. A write
+  // chosen in the last cycle before the index is ready lands in the first
+  // ready cycle, and the copies forward it to a read of the same word.
+  logic   [NumBanks-1:0] wr_en_q;
+  write_t [NumBanks-1:0] wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      wr_en_q <= write_en;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    wr_q <= bank_write;
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
+    assign wr_addr_o[bank] = RamAddrW'(wr_q[bank].buffer) * RamAddrW'(BufDepth)
+                           + RamAddrW'(wr_q[bank].addr[HitAddrW-1:BankW]);
+    assign wr_data_o[bank] = wr_q[bank].hit;
+  end
+
+  assign wr_en_o = wr_en_q;
 
   // ==========================================================================
   // BARREL BIN INDEX
@@ -497,10 +524,10 @@ module wac_hit_layer
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write_check
     `WAC_ASSERT_NEVER(WriteAddrOverRun,
-                      wr_en_o[bank] && (bank_write[bank].addr >= hit_addr_t'(AddrMax)))
+                      write_en[bank] && (bank_write[bank].addr >= hit_addr_t'(AddrMax)))
     `WAC_ASSERT_NEVER(WriteBank,
-                      wr_en_o[bank] && (bank_write[bank].addr[BankW-1:0] != BankW'(bank)))
-    `WAC_ASSERT_NEVER(WriteAfterSeal, wr_en_o[bank] && ready_o[bank_write[bank].buffer])
+                      write_en[bank] && (bank_write[bank].addr[BankW-1:0] != BankW'(bank)))
+    `WAC_ASSERT_NEVER(WriteAfterSeal, write_en[bank] && ready_o[bank_write[bank].buffer])
   end
 
 `ifndef SYNTHESIS
@@ -521,7 +548,7 @@ module wac_hit_layer
       end
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (wr_en_o[bank]) begin
+      if (write_en[bank]) begin
         unwritten_d[bank_write[bank].buffer] = unwritten_d[bank_write[bank].buffer] - 1'b1;
       end
     end

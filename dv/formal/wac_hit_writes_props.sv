@@ -26,7 +26,7 @@ module wac_hit_writes_props
     input logic        [ NumBufs-1:0][           3:0] right_taken_q,
     input buf_strobe_t                                open_i,
     input buf_strobe_t                                index_i,
-    input logic        [NumBanks-1:0]                 wr_en_o,
+    input logic        [NumBanks-1:0]                 write_en,
     input buf_t        [NumBanks-1:0]                 wr_buf,
     input logic        [         2:0]                 inc_valid,
     input buf_t        [         2:0]                 inc_buf,
@@ -173,7 +173,7 @@ module wac_hit_writes_props
     for (int unsigned b = 0; b < NumBufs; b++) begin
       draining[b] = phase_q[b] == BufIndexed && since_index_q[b] <= since_t'(DrainMax);
       for (int unsigned k = 0; k < NumBanks; k++) begin
-        written[b] |= wr_en_o[k] && wr_buf[k] == buf_t'(b);
+        written[b] |= write_en[k] && wr_buf[k] == buf_t'(b);
       end
       for (int unsigned s = 0; s < 3; s++) begin
         counted[b] |= inc_valid[s] && inc_buf[s] == buf_t'(b);
@@ -290,7 +290,7 @@ bind wac_hit_layer wac_hit_writes_props u_hit_writes_props (
     .right_taken_q(right_count_q),
     .open_i(open_i),
     .index_i(index_i),
-    .wr_en_o(wr_en_o),
+    .write_en(write_en),
     .wr_buf({
       bank_write[7].buffer,
       bank_write[6].buffer,
