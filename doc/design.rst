@@ -221,10 +221,10 @@ Writes
 ~~~~~~
 
 Every bank of a store has one write port, which all read copies of the
-store share. In each cycle it takes the barrel home hit that arrived in the
-previous cycle, which has no queue. Otherwise it takes the first of these
-that has a hit for the bank, looking first only at hits of a buffer whose
-index strobe came in an earlier cycle and then at all:
+store share. In each cycle it chooses the barrel home hit that arrived in
+the previous cycle, which has no queue. Otherwise it chooses the first of
+these that has a hit for the bank, looking first only at hits of a buffer
+whose index strobe came in an earlier cycle and then at all:
 
 #. the head of the disk home queue of the bank
 #. the head of the barrel left queue of the bank
@@ -233,12 +233,23 @@ index strobe came in an earlier cycle and then at all:
 #. the first ready disk right queue whose hit lands in the bank
 
 Before an event's strobe no buffer has a pending strobe with hits left,
-because the previous event's hits all landed before its index was ready, so
-the order is then the fixed one above.
+because the previous event's hits were all chosen before its index was
+ready, so the order is then the fixed one above.
+
+The chosen write is registered in a write stage, and it reaches the macros
+of every copy in the next cycle. The choice, the queue pops and the
+registered seal are the same as without the stage, so a bank takes the
+same hits in the same order, one cycle later. ``wr_en_o``, ``wr_data_o``
+and the buffer and row of ``wr_addr_o`` come from the stage's flops, and
+the macro word (buffer x D + row) is one small add after them.
 
 A right queue is ready once the home share of its event has ended, because
 right hit j lands at home_end + j. The queues are ``wac_fifo`` instances in
-flops, eight of each kind per store.
+flops, eight of each kind per store, except the disk right queues. These
+form the store address of every entry in a register from the run bounds,
+so the add and the mirror stay off the choice and the pop. A disk right
+entry is therefore ready one cycle after both its push and the end of its
+home share, when its address has caught up with the final home_end.
 
 .. list-table:: Write queues of one store
    :header-rows: 1
@@ -266,7 +277,7 @@ flops, eight of each kind per store.
    * - disk right
      - place k of the hit in its disk's share, over both ends (k < 8)
      - 2
-     - buffer, end, j, hit
+     - buffer, end, j, hit, store address
 
 A depth of two covers two events that meet in one queue. The disk home
 queue needs a third place. A bank takes two disk home hits in a row when a
@@ -284,31 +295,62 @@ because the negative end fills banks 7 downward and the positive end banks
 0 upward, eight hits at most over both.
 
 Bin counts are taken when a hit arrives, so a write may still wait in a
-queue at the index strobe, and it must land before the index is ready at
-s + 96, when reads may start. Hits can arrive until the cycle before the
+queue at the index strobe, and it must land by s + 96, when the index is
+ready and reads may start. Hits can arrive until the cycle before the
 strobe, because the last link word of a window of 80 cycles reaches the
 store about seven cycles later and s can equal t0, and a home share may end
-in the strobe cycle itself. The worst case for one bank is then:
+in the strobe cycle itself. We count the worst case for one bank in the
+cycles in which the writes are chosen:
 
-- the last barrel home hit is written by the strobe cycle;
-- of the two disk home hits that can meet in the bank, the first is written
+- the last barrel home hit is chosen by the strobe cycle;
+- of the two disk home hits that can meet in the bank, the first is chosen
   by the strobe cycle, because two barrel home hits in a row never share a
   bank within an event;
 - one disk home, one barrel left, one disk left, one barrel right and two
-  disk right hits remain, six writes, which end by s + 94.
+  disk right hits remain, six writes, which are chosen by s + 94.
 
 The strobe cycle itself keeps the fixed order, because the strobe comes late
-in the cycle from the event timer and the seal that the write port reads is
+in the cycle from the event timer and the seal that the choice reads is
 registered. That cycle already goes to the barrel home or the first disk
 home hit whenever the worst case above has them. From the next cycle on, a
 later event's queued hits never go ahead of the six, so only its barrel home
 hits can take the bank first. They fill consecutive addresses at one per
-cycle at most, so they take a given bank at most once in any eight cycles,
-and the six writes end by s + 95, one cycle before the index is ready. Without the strobe rule, a later event's disk home, left and
-right hits could each take the bank once, and two of them in the wrong
-cycles pushed the end past the build. The formal write proof covers store 0
-alone, whose drain ends within seven cycles of the strobe. The assertions
-``UnwrittenAtRead`` and ``WriteAfterSeal`` check every store in simulation.
+cycle at most, so they take a given bank at most once in any eight cycles.
+The six writes are therefore chosen by s + 95, and with the write stage the
+last of them lands in s + 96. Without the strobe rule, a later event's disk
+home, left and right hits could each take the bank once, and two of them in
+the wrong cycles pushed the end past the build.
+
+The disk right hits can be chosen from s + 90 only, one cycle later than
+the other queued hits, when the home share ends in the strobe cycle. That
+leaves the count above unchanged. If the bank has nothing else to choose at
+s + 89, at most the two disk right hits and one later barrel home hit
+remain, and they are chosen by s + 92. Otherwise the bank chooses one write in
+every cycle from s + 89 on, as before.
+
+The stage costs the cycle of margin that the budget had, so a write can now
+land in the first cycle in which the index is ready. Reads may start in
+that cycle, and a macro returns the old word when a read meets a write of
+the same address. We keep s + 96 with a write-before-read rule in the read
+copies rather than move the index or S_SEED:
+
+- every copy compares each bank's read address with the write that lands
+  in the same cycle, and when both name the same word it returns the
+  written hit in place of the macro's word;
+- a write may meet a read of its own buffer only in the first cycle of
+  reads, because a write chosen once the index is ready is an error.
+
+The forward costs one flag and one 64-bit register per bank in each of the
+18 copies (9,360 flops) and one 2:1 multiplexer in front of the rotation.
+In the event budget the last hit is still written by s + 96, and no read
+sees a word before its write.
+
+``UnwrittenAtRead`` and ``WriteAfterSeal`` check the choice in every store
+in simulation, so they hold every choice to s + 95 and every write to
+s + 96, and the copies check the second rule above with
+``ReadWriteSameBuffer``. The formal write proof also works on the choice. It
+covers store 0 alone, whose drain is chosen within seven cycles of the
+strobe.
 
 The order check runs per stream, end and disk, with one lead register per
 stream, because the first hit of each end is always kept. A disk neighbor
@@ -505,11 +547,11 @@ in the ``make synth`` run of version 1.0.1.
      - 251.7
      - 2,697 for two
    * - ``wac_hit_layer``, ``Layer 5`` (barrel run of layer 5 and both end
-       runs of D0)
-     - 18,887
-     - 149,030
-     - -426.4 at ``wr_addr_o``, 20.6 inside
-     - 11,762 for its ``wac_hit_ends``, about 58,800 for five
+       runs of D0), with the write stage
+     - 19,392
+     - 152,034
+     - 93.4 inside, 894.9 at ``wr_addr_o``
+     - 11,803 for its ``wac_hit_ends``, about 59,000 for five
    * - the extra road-read copy of store 5
      - 1,834
      - 8 macros
@@ -527,14 +569,22 @@ requirements, before the disk track path. The disk tables of ``wac_config``
 in flops (tables 10, 11, 14 and 15) and the ten disk bin indexes (about
 3,750 um2 each) are most of it.
 
-The write port of a store with disks misses the clock in this run. The path
-starts at the read pointer of a right queue in ``wac_hit_ends``, forms the
-queue head's store address, goes through the right-queue choice and the
-bank choice, each in two passes, and leaves at ``wr_addr_o`` with 30 % of
-the period as output delay. Registering the head address in the queue
-moved the miss into the choice (-44.7 ps inside, -285.0 ps at the port), so
-that change was not kept. The write must be pipelined, and the "Writes"
-budget then taken again.
+Without the write stage, the write port of a store with disks missed the
+clock by 426.4 ps at ``wr_addr_o``, which has 30 % of the period as output
+delay. The path started at the read pointer of a disk right queue, formed
+the head's store address, and went through the right-queue choice and the
+bank choice, each in two passes. The write stage (see Writes) ends that
+path at a flop, and the port now has 894.9 ps of slack.
+
+With the stage alone the pop became the worst path (-73.8 ps), from a disk
+right entry through the address add, both choices and the grant back to the
+queue's pointers. The registered store address per disk right entry takes
+the add and the mirror off it, and the disk right queues' flops then have
+245.1 ps of slack. The worst path of the unit, 93.4 ps, runs from
+``home_i`` into the barrel bin index and is not part of the write. The
+stage and the entry addresses add 505 um2 to the unit. The forward in the
+18 read copies (see Writes) was not synthesized, and its 9,360 flops are
+not in the figures above.
 
 Memories
 --------

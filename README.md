@@ -129,7 +129,7 @@ says so. The results note holds the longer measurements behind the rows.
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.308 mm2 with macros on version 1.0.1, the tree before the ownership fit and the disk front end (see the results note, Area and timing). The disk front end adds about 0.134 mm2 in runs of its units alone (design note, "Disk front end"), so the block with it comes to about 0.44 mm2 before the disk track path | `make synth`, `make synth-unit` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, the write port of a hit store with disks misses by 426.4 ps (see Known issues); the others meet, the ingest with 6.3 ps | `make synth`, `make synth-unit` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, all meet, the ingest with 6.3 ps and the layer store with disks with 93.4 ps (see Known issues) | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_hit_store`, `wac_rphi` (one stage at one hypothesis) and `wac_config`. `wac_seed_cot`, the sub-module of `wac_seed_gen`, misses after two attempts with 12,986 and 10,685 router violations left by the first pass (see Known issues and the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, and with that of `wac_config` only on a model compiled by hand. `wac_rphi` fails (out of memory), and `wac_hit_store` has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
@@ -177,12 +177,13 @@ verdict.
 - `make synth` ran on version 1.0.1, the tree before the ownership fit and
   the disk front end, so the area and clock rows are of that tree. Both
   changes were synthesized only unit by unit with `make synth-unit`.
-- The write port of a hit store with disks misses the clock:
-  `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives -426.4 ps at
-  `wr_addr_o`, from the read pointer of a disk right queue through the
-  right-queue choice and the bank choice. The paths inside the store meet.
-  The write must be pipelined in the RTL, and the drain budget of the
-  design note taken again (design note, "Disk front end").
+- The write port of a hit store with disks is now registered:
+  `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives 894.9 ps of
+  slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
+  stage moves the last write of an event to s + 96, the first cycle in
+  which the index is ready, so the read copies forward a write to a read of
+  the same word in that cycle. The forward adds about 9,400 flops over the
+  18 copies and has not been synthesized (design note, "Writes").
 - Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
   are reported by neither sector, against 10 before the ownership fit. 18
   are lost to the ownership rule, all of negative charge: the inner hits lie
