@@ -53,7 +53,7 @@ module wac_hit_writes_props
 
   typedef logic [SinceW-1:0] since_t;
 
-  localparam int unsigned DrainMax = 7;  // index strobe to the last write, before ready
+  localparam int unsigned DrainMax = 7;  // index strobe to the last choice, before ready
 
   `WAC_FORMAL_RESET
 
@@ -162,6 +162,8 @@ module wac_hit_writes_props
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
+  // A write counts in the cycle of its choice, one cycle before the write
+  // stage hands it to the copies, which forward it to a read in that cycle.
   logic [NumBufs-1:0] written;
   logic [NumBufs-1:0] counted;
   logic [NumBufs:0] draining;  // indexed at most DrainMax cycles ago
