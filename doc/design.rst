@@ -582,9 +582,9 @@ queue's pointers. The registered store address per disk right entry takes
 the add and the mirror off it, and the disk right queues' flops then have
 245.1 ps of slack. The worst path of the unit, 93.4 ps, runs from
 ``home_i`` into the barrel bin index and is not part of the write. The
-stage and the entry addresses add 505 um2 to the unit. The forward in the
-18 read copies (see Writes) was not synthesized, and its 9,360 flops are
-not in the figures above.
+stage and the entry addresses make the unit 505 um2 larger than the run
+without them. The forward in the 18 read copies (see Writes) was not
+synthesized, and its 9,360 flops are not in the figures above.
 
 Memories
 --------
