@@ -16,6 +16,7 @@ module wac_hit_copy
     input  logic      [NumBanks-1:0]               wr_en_i,
     input  logic      [NumBanks-1:0][RamAddrW-1:0] wr_addr_i,
     input  hit_t      [NumBanks-1:0]               wr_data_i,
+    input  hit_t      [NumBanks-1:0]               wr_last_i,    // write of the previous cycle
     input  logic                                   rd_valid_i,
     input  buf_t                                   rd_buf_i,
     // A copy without disk runs never reads mirrored.
@@ -52,7 +53,6 @@ module wac_hit_copy
   hit_t      [NumBanks-1:0]               rd_data;
   logic      [NumBanks-1:0]               forward;
   logic      [NumBanks-1:0]               forward_q;
-  hit_t      [NumBanks-1:0]               forward_hit_q;
   hit_t      [NumBanks-1:0]               rd_word;
   logic                                   rd_valid_q;
   logic                                   mirror_q;
@@ -111,7 +111,7 @@ module wac_hit_copy
   // The macro returns the old word when a read meets a write of the same
   // address. A write chosen just before the index is ready lands in the
   // first ready cycle, so a read in that cycle takes the written word from
-  // here instead.
+  // the store's register of the last write instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_q <= '0;
@@ -124,13 +124,7 @@ module wac_hit_copy
     assign forward[bank] = bank_read[bank] && wr_en_i[bank]
                         && (wr_addr_i[bank] == rd_ram_addr[bank]);
 
-    always_ff @(posedge clk_i) begin
-      if (forward[bank]) begin
-        forward_hit_q[bank] <= wr_data_i[bank];
-      end
-    end
-
-    assign rd_word[bank] = forward_q[bank] ? forward_hit_q[bank] : rd_data[bank];
+    assign rd_word[bank] = forward_q[bank] ? wr_last_i[bank] : rd_data[bank];
   end
 
   // ==========================================================================

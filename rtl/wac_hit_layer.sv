@@ -9,34 +9,35 @@ module wac_hit_layer
     localparam int unsigned NumRuns    = 3,
     localparam int unsigned NumStreams = 6
 ) (
-    input  logic                                       clk_i,
+    input logic clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  ef_out_t                                    home_i,
-    input  ef_out_t                                    left_i,
-    input  ef_out_t                                    right_i,
+    input ef_out_t home_i,
+    input ef_out_t left_i,
+    input ef_out_t right_i,
     // Store 0 holds no disk, and its disk inputs are tied off.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ef_out_t                                    disk_home_i,
-    input  ef_out_t                                    disk_left_i,
-    input  ef_out_t                                    disk_right_i,
-    input  logic        [           2:0]               disk_en_i,     // home, left, right links
+    input ef_out_t disk_home_i,
+    input ef_out_t disk_left_i,
+    input ef_out_t disk_right_i,
+    input logic [2:0] disk_en_i,  // home, left, right links
     /* verilator lint_on UNUSEDSIGNAL */
-    input  buf_strobe_t                                open_i,
-    input  buf_strobe_t                                index_i,
-    output logic        [  NumBanks-1:0]               wr_en_o,
-    output logic        [  NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
-    output hit_t        [  NumBanks-1:0]               wr_data_o,
-    output run_t        [   NumBufs-1:0]               run_o,
-    output run_t        [   NumBufs-1:0][ NumEnds-1:0] disk_run_o,
-    output index_t      [   NumRuns-1:0][ NumBufs-1:0] idx_o,
-    output logic        [   NumBufs-1:0]               ready_o,
-    output logic        [NumStreams-1:0]               drop_o,
-    output seq_t        [NumStreams-1:0]               drop_seq_o,
-    output buf_t        [NumStreams-1:0]               drop_buf_o
+    input buf_strobe_t open_i,
+    input buf_strobe_t index_i,
+    output logic [NumBanks-1:0] wr_en_o,
+    output logic [NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
+    output hit_t [NumBanks-1:0] wr_data_o,
+    output hit_t [NumBanks-1:0] wr_last_o,  // data written in the previous cycle
+    output run_t [NumBufs-1:0] run_o,
+    output run_t [NumBufs-1:0][NumEnds-1:0] disk_run_o,
+    output index_t [NumRuns-1:0][NumBufs-1:0] idx_o,
+    output logic [NumBufs-1:0] ready_o,
+    output logic [NumStreams-1:0] drop_o,
+    output seq_t [NumStreams-1:0] drop_seq_o,
+    output buf_t [NumStreams-1:0] drop_buf_o
 );
 
   `include "wac_assert.svh"
@@ -465,6 +466,20 @@ module wac_hit_layer
   end
 
   assign wr_en_o = wr_en_q;
+
+  // One register of the last write per bank serves the forward of every read
+  // copy of the store.
+  hit_t [NumBanks-1:0] wr_last_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_last
+    always_ff @(posedge clk_i) begin
+      if (wr_en_q[bank]) begin
+        wr_last_q[bank] <= wr_q[bank].hit;
+      end
+    end
+  end
+
+  assign wr_last_o = wr_last_q;
 
   // ==========================================================================
   // BARREL BIN INDEX

@@ -95,6 +95,7 @@ module wac_hit_store
   logic       [NumLayers-1:0][  NumBanks-1:0]               wr_en;
   logic       [NumLayers-1:0][  NumBanks-1:0][RamAddrW-1:0] wr_addr;
   hit_t       [NumLayers-1:0][  NumBanks-1:0]               wr_data;
+  hit_t       [NumLayers-1:0][  NumBanks-1:0]               wr_last;
   run_t       [NumLayers-1:0][   NumBufs-1:0]               layer_run;
   run_t       [NumLayers-1:0][   NumBufs-1:0][ NumEnds-1:0] layer_disk_run;
   store_idx_t [NumLayers-1:0]                               idx;
@@ -146,6 +147,7 @@ module wac_hit_store
         .wr_en_o     (wr_en[layer]),
         .wr_addr_o   (wr_addr[layer]),
         .wr_data_o   (wr_data[layer]),
+        .wr_last_o   (wr_last[layer]),
         .run_o       (layer_run[layer]),
         .disk_run_o  (layer_disk_run[layer]),
         .idx_o       (idx[layer]),
@@ -246,6 +248,7 @@ module wac_hit_store
             .wr_en_i    (wr_en[layer]),
             .wr_addr_i  (wr_addr[layer]),
             .wr_data_i  (wr_data[layer]),
+            .wr_last_i  (wr_last[layer]),
             .rd_valid_i (road_valid_q[slot][layer]),
             .rd_buf_i   (road_buf_q[slot][layer]),
             .rd_mirror_i(road_run_q[slot][layer] == RunPlus),
@@ -288,6 +291,7 @@ module wac_hit_store
         .wr_en_i(wr_en[CopyLayer]),
         .wr_addr_i(wr_addr[CopyLayer]),
         .wr_data_i(wr_data[CopyLayer]),
+        .wr_last_i(wr_last[CopyLayer]),
         .rd_valid_i(req.valid),
         .rd_buf_i(req.buffer),
         .rd_mirror_i(req.run == RunPlus),

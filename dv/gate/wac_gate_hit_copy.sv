@@ -9,6 +9,7 @@ module wac_hit_copy
     input  logic      [NumBanks-1:0]               wr_en_i,
     input  logic      [NumBanks-1:0][RamAddrW-1:0] wr_addr_i,
     input  hit_t      [NumBanks-1:0]               wr_data_i,
+    input  hit_t      [NumBanks-1:0]               wr_last_i,
     input  logic                                   rd_valid_i,
     input  buf_t                                   rd_buf_i,
     input  hit_addr_t                              rd_addr_i,

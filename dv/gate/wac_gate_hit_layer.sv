@@ -14,6 +14,7 @@ module wac_hit_layer
     output logic        [NumBanks-1:0]               wr_en_o,
     output logic        [NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
     output hit_t        [NumBanks-1:0]               wr_data_o,
+    output hit_t        [NumBanks-1:0]               wr_last_o,
     output run_t        [ NumBufs-1:0]               run_o,
     output hit_addr_t   [ NumBufs-1:0][ NumBins-1:0] idx_o,
     output logic        [ NumBufs-1:0]               ready_o,

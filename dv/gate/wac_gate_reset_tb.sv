@@ -399,6 +399,7 @@ module wac_gate_reset_tb
       .wr_en_o   (wr_en_o[layer]),
       .wr_addr_o (),
       .wr_data_o (),
+      .wr_last_o (),
       .run_o     (run_o[layer]),
       .idx_o     (),
       .ready_o   (ready_o[layer]),
@@ -417,6 +418,7 @@ module wac_gate_reset_tb
     .wr_en_i   ('0), \
     .wr_addr_i ('0), \
     .wr_data_i ('0), \
+    .wr_last_i ('0), \
     .rd_valid_i(1'b0), \
     .rd_buf_i  ('0), \
     .rd_addr_i ('0), \
