@@ -340,8 +340,10 @@ copies rather than move the index or S_SEED:
 - a write may meet a read of its own buffer only in the first cycle of
   reads, because a write chosen once the index is ready is an error.
 
-The forward costs one flag and one 64-bit register per bank in each of the
-18 copies (9,360 flops) and one 2:1 multiplexer in front of the rotation.
+Each layer store keeps the hit of the last write of every bank in a
+register, which all its copies share, and each copy keeps one flag per bank
+and a 2:1 multiplexer in front of the rotation. That is 3,072 register flops
+over the six stores and 144 flags.
 In the event budget the last hit is still written by s + 96, and no read
 sees a word before its write.
 
@@ -583,8 +585,9 @@ the add and the mirror off it, and the disk right queues' flops then have
 245.1 ps of slack. The worst path of the unit, 93.4 ps, runs from
 ``home_i`` into the barrel bin index and is not part of the write. The
 stage and the entry addresses make the unit 505 um2 larger than the run
-without them. The forward in the 18 read copies (see Writes) was not
-synthesized, and its 9,360 flops are not in the figures above.
+without them. The forward (see Writes) came later and was not
+synthesized: its last-write register adds 512 flops to this unit and its
+flags and multiplexers sit in the read copies.
 
 Memories
 --------

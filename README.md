@@ -182,8 +182,9 @@ verdict.
   slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
   stage moves the last write of an event to s + 96, the first cycle in
   which the index is ready, so the read copies forward a write to a read of
-  the same word in that cycle. The forward adds about 9,400 flops over the
-  18 copies and has not been synthesized (design note, "Writes").
+  the same word in that cycle. The forward adds about 3,200 flops over the
+  six stores and their 18 copies and has not been synthesized (design note,
+  "Writes").
 - Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
   are reported by neither sector, against 10 before the ownership fit. 18
   are lost to the ownership rule, all of negative charge: the inner hits lie
