@@ -774,9 +774,10 @@ Where the RAM is cut out, the macro outputs are free inputs of the proof.
      - bin counts cut out
      - prove, k = 3
    * - a kept hit is counted only while its buffer is open and never in its
-       index strobe cycle, and a bank write reaches a buffer only while it is
-       open or within seven cycles after its index strobe, so never while it
-       is ready for reads and never again before its next open
+       index strobe cycle, and a bank write is chosen for a buffer only while
+       it is open or within seven cycles after its index strobe, so never
+       while it is ready for reads and never again before its next open
+       (the write lands one cycle after its choice)
      - ``wac_hit_layer`` with its bin index and write queues
      - full, bin counts and order-check leads cut out
      - prove, k = 10
