@@ -9,34 +9,35 @@ module wac_hit_layer
     localparam int unsigned NumRuns    = 3,
     localparam int unsigned NumStreams = 6
 ) (
-    input  logic                                       clk_i,
+    input logic clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  ef_out_t                                    home_i,
-    input  ef_out_t                                    left_i,
-    input  ef_out_t                                    right_i,
+    input ef_out_t home_i,
+    input ef_out_t left_i,
+    input ef_out_t right_i,
     // Store 0 holds no disk, and its disk inputs are tied off.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ef_out_t                                    disk_home_i,
-    input  ef_out_t                                    disk_left_i,
-    input  ef_out_t                                    disk_right_i,
-    input  logic        [           2:0]               disk_en_i,     // home, left, right links
+    input ef_out_t disk_home_i,
+    input ef_out_t disk_left_i,
+    input ef_out_t disk_right_i,
+    input logic [2:0] disk_en_i,  // home, left, right links
     /* verilator lint_on UNUSEDSIGNAL */
-    input  buf_strobe_t                                open_i,
-    input  buf_strobe_t                                index_i,
-    output logic        [  NumBanks-1:0]               wr_en_o,
-    output logic        [  NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
-    output hit_t        [  NumBanks-1:0]               wr_data_o,
-    output run_t        [   NumBufs-1:0]               run_o,
-    output run_t        [   NumBufs-1:0][ NumEnds-1:0] disk_run_o,
-    output index_t      [   NumRuns-1:0][ NumBufs-1:0] idx_o,
-    output logic        [   NumBufs-1:0]               ready_o,
-    output logic        [NumStreams-1:0]               drop_o,
-    output seq_t        [NumStreams-1:0]               drop_seq_o,
-    output buf_t        [NumStreams-1:0]               drop_buf_o
+    input buf_strobe_t open_i,
+    input buf_strobe_t index_i,
+    output logic [NumBanks-1:0] wr_en_o,
+    output logic [NumBanks-1:0][RamAddrW-1:0] wr_addr_o,
+    output hit_t [NumBanks-1:0] wr_data_o,
+    output hit_t [NumBanks-1:0] wr_last_o,  // data written in the previous cycle
+    output run_t [NumBufs-1:0] run_o,
+    output run_t [NumBufs-1:0][NumEnds-1:0] disk_run_o,
+    output index_t [NumRuns-1:0][NumBufs-1:0] idx_o,
+    output logic [NumBufs-1:0] ready_o,
+    output logic [NumStreams-1:0] drop_o,
+    output seq_t [NumStreams-1:0] drop_seq_o,
+    output buf_t [NumStreams-1:0] drop_buf_o
 );
 
   `include "wac_assert.svh"
@@ -364,6 +365,8 @@ module wac_hit_layer
   // cannot hold them past the build. The registered seal is used rather than
   // the strobe, which arrives late from the event timer. Within each group
   // the order is disk home, barrel left, barrel right, disk left, disk right.
+  // A write lands in the cycle after its choice, from the write stage below.
+  logic   [NumBanks-1:0] write_en;
   write_t [NumBanks-1:0] bank_write;
   logic   [ NumBufs-1:0] sealed;  // barrel index strobe seen
   logic   [ NumBufs-1:0] urgent;
@@ -371,7 +374,7 @@ module wac_hit_layer
   assign urgent = sealed;
 
   always_comb begin
-    wr_en_o    = '0;
+    write_en   = '0;
     bank_write = '0;
     left_pop   = '0;
     right_pop  = '0;
@@ -379,14 +382,14 @@ module wac_hit_layer
 
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (home_wr_valid_q && (home_wr_q.addr[BankW-1:0] == BankW'(bank))) begin
-        wr_en_o[bank]    = 1'b1;
+        write_en[bank]   = 1'b1;
         bank_write[bank] = home_wr_q;
       end
 
       for (int unsigned pass = 0; pass < 2; pass++) begin
-        if (!wr_en_o[bank] && disk_want[KindHome][bank]
+        if (!write_en[bank] && disk_want[KindHome][bank]
             && ((pass == 1) || urgent[disk_want_buf[KindHome][bank]])) begin
-          wr_en_o[bank] = 1'b1;
+          write_en[bank] = 1'b1;
           bank_write[bank] = '{
               buffer: disk_want_buf[KindHome][bank],
               addr: disk_want_addr[KindHome][bank],
@@ -394,9 +397,9 @@ module wac_hit_layer
           };
           disk_grant[KindHome][bank] = 1'b1;
         end
-        if (!wr_en_o[bank] && !left_empty[bank]
+        if (!write_en[bank] && !left_empty[bank]
             && ((pass == 1) || urgent[left_head[bank].buffer])) begin
-          wr_en_o[bank] = 1'b1;
+          write_en[bank] = 1'b1;
           bank_write[bank] = '{
               buffer: left_head[bank].buffer,
               addr: hit_addr_t'(bank),
@@ -405,10 +408,10 @@ module wac_hit_layer
           left_pop[bank] = 1'b1;
         end
         for (int unsigned queue = 0; queue < NumBanks; queue++) begin
-          if (!wr_en_o[bank] && right_ready[queue]
+          if (!write_en[bank] && right_ready[queue]
               && (right_addr[queue][BankW-1:0] == BankW'(bank))
               && ((pass == 1) || urgent[right_head[queue].buffer])) begin
-            wr_en_o[bank] = 1'b1;
+            write_en[bank] = 1'b1;
             bank_write[bank] = '{
                 buffer: right_head[queue].buffer,
                 addr: right_addr[queue],
@@ -418,9 +421,9 @@ module wac_hit_layer
           end
         end
         for (int unsigned kind = KindLeft; kind < NumKinds; kind++) begin
-          if (!wr_en_o[bank] && disk_want[kind][bank]
+          if (!write_en[bank] && disk_want[kind][bank]
               && ((pass == 1) || urgent[disk_want_buf[kind][bank]])) begin
-            wr_en_o[bank] = 1'b1;
+            write_en[bank] = 1'b1;
             bank_write[bank] = '{
                 buffer: disk_want_buf[kind][bank],
                 addr: disk_want_addr[kind][bank],
@@ -433,11 +436,50 @@ module wac_hit_layer
     end
   end
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
-    assign wr_addr_o[bank] = RamAddrW'(bank_write[bank].buffer) * RamAddrW'(BufDepth)
-                           + RamAddrW'(bank_write[bank].addr[HitAddrW-1:BankW]);
-    assign wr_data_o[bank] = bank_write[bank].hit;
+  // ==========================================================================
+  // WRITE STAGE
+  // ==========================================================================
+  // The chosen writes are registered before they leave for the read copies,
+  // because the choice takes most of the cycle. The macro word is formed
+  // after the register, which keeps its add off the choice path. A write
+  // chosen in the last cycle before the index is ready lands in the first
+  // ready cycle, and the copies forward it to a read of the same word.
+  logic   [NumBanks-1:0] wr_en_q;
+  write_t [NumBanks-1:0] wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      wr_en_q <= write_en;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    wr_q <= bank_write;
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write
+    assign wr_addr_o[bank] = RamAddrW'(wr_q[bank].buffer) * RamAddrW'(BufDepth)
+                           + RamAddrW'(wr_q[bank].addr[HitAddrW-1:BankW]);
+    assign wr_data_o[bank] = wr_q[bank].hit;
+  end
+
+  assign wr_en_o = wr_en_q;
+
+  // One register of the last write per bank serves the forward of every read
+  // copy of the store.
+  hit_t [NumBanks-1:0] wr_last_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_last
+    always_ff @(posedge clk_i) begin
+      if (wr_en_q[bank]) begin
+        wr_last_q[bank] <= wr_q[bank].hit;
+      end
+    end
+  end
+
+  assign wr_last_o = wr_last_q;
 
   // ==========================================================================
   // BARREL BIN INDEX
@@ -497,10 +539,10 @@ module wac_hit_layer
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_write_check
     `WAC_ASSERT_NEVER(WriteAddrOverRun,
-                      wr_en_o[bank] && (bank_write[bank].addr >= hit_addr_t'(AddrMax)))
+                      write_en[bank] && (bank_write[bank].addr >= hit_addr_t'(AddrMax)))
     `WAC_ASSERT_NEVER(WriteBank,
-                      wr_en_o[bank] && (bank_write[bank].addr[BankW-1:0] != BankW'(bank)))
-    `WAC_ASSERT_NEVER(WriteAfterSeal, wr_en_o[bank] && ready_o[bank_write[bank].buffer])
+                      write_en[bank] && (bank_write[bank].addr[BankW-1:0] != BankW'(bank)))
+    `WAC_ASSERT_NEVER(WriteAfterSeal, write_en[bank] && ready_o[bank_write[bank].buffer])
   end
 
 `ifndef SYNTHESIS
@@ -521,7 +563,7 @@ module wac_hit_layer
       end
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (wr_en_o[bank]) begin
+      if (write_en[bank]) begin
         unwritten_d[bank_write[bank].buffer] = unwritten_d[bank_write[bank].buffer] - 1'b1;
       end
     end
