@@ -515,9 +515,9 @@ PSLVERR, and writes to them are ignored with PSLVERR.
    * - 0x000
      - ``ID``
      - RO
-     - 0x5741_0102. Bits 31:16 are the block code 0x5741, bits 15:8 the
+     - 0x5741_0103. Bits 31:16 are the block code 0x5741, bits 15:8 the
        major version (1), bits 7:4 the minor version (0) and bits 3:0 the
-       patch (2), so the version reads 1.0.2
+       patch (3), so the version reads 1.0.3
    * - 0x004
      - ``CTRL``
      - RW
