@@ -240,8 +240,13 @@ verdict.
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
 - `wac_rphi_stage` is laid out at one hypothesis, because at two its
-  detailed router passed 16.9 GB in its second pass with 10,824 violations
-  and was stopped, on this machine of 24 GB. The stage at one hypothesis
+  detailed router has never ended on this machine of 24 GB. The first run
+  passed 16.9 GB in its second pass with 10,824 violations and was
+  stopped. A second run on version 1.0.2, with three router threads, was
+  killed for memory at 15.6 GB near the end of the first pass while other
+  jobs ran, restarted from its global route, and stopped after the first
+  pass (20,166 violations, 47 min) to free the machine for CI. Neither
+  counts as an attempt. The stage at one hypothesis
   routes clean, but its inputs need 4,790 hold buffers after clock-tree
   synthesis. How many the stage needs inside the full design, where its
   inputs come from flops on the same clock tree, has not been measured.
