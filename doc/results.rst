@@ -479,6 +479,19 @@ fillers. Runtime is the sum of the flow's steps.
      -
      -
    * - ``wac_rphi``
+     - ``wac_rphi_stage`` at two hypotheses on version 1.0.2, three router
+       threads. Killed for memory at 15.6 GB at 90 % of the first pass of
+       detailed routing, restarted from the global route, and stopped after
+       the first pass with 20,166 violations (47 min, 15.0 GB) to free the
+       machine for CI
+     -
+     - 0
+     -
+     -
+     -
+     -
+     -
+   * - ``wac_rphi``
      - ``wac_rphi_stage`` at one hypothesis with the cut ports, second
        attempt, on the default die. Hold repair after clock-tree synthesis
        inserted 4,790 buffers
