@@ -183,18 +183,28 @@ GATE_UNITS   ?=
 GATE_STEPS   ?= gate_top gate_reset_x
 gate_netlist  = $(if $(findstring /,$(1)),$(1),$(BUILD)/flow_$(1)/results/asap7/$(1)/base/1_2_yosys.v)
 
-# The left and right edge formers need netlists of their own, written by
+# The neighbor and disk edge formers need netlists of their own, written by
 # DESIGN_NAME=wac_edge_former VERILOG_TOP_PARAMS='Source wac_pkg::SrcLeft'
-# bash syn/run_flow.sh synth $(BUILD)/flow_wac_edge_former_left (and SrcRight).
-export GATE_EDGE_LEFT  ?= $(BUILD)/flow_wac_edge_former_left/results/asap7/wac_edge_former/base/1_2_yosys.v
-export GATE_EDGE_RIGHT ?= $(BUILD)/flow_wac_edge_former_right/results/asap7/wac_edge_former/base/1_2_yosys.v
+# bash syn/run_flow.sh synth $(BUILD)/flow_wac_edge_former_left (and SrcRight),
+# and the same with 'Disk 1' added for the three disk formers, in
+# flow_wac_edge_former_disk_home, _disk_left and _disk_right.
+gate_edge_former = $(BUILD)/flow_wac_edge_former_$(1)/results/asap7/wac_edge_former/base/1_2_yosys.v
+export GATE_EDGE_LEFT       ?= $(call gate_edge_former,left)
+export GATE_EDGE_RIGHT      ?= $(call gate_edge_former,right)
+export GATE_EDGE_DISK_HOME  ?= $(call gate_edge_former,disk_home)
+export GATE_EDGE_DISK_LEFT  ?= $(call gate_edge_former,disk_left)
+export GATE_EDGE_DISK_RIGHT ?= $(call gate_edge_former,disk_right)
 
 # A unit too large to synthesize alone runs as its own RTL around netlists of
 # its sub-modules, one for each parameter set of their instances. The part
-# wac_hit_copy:NumReads_4 is written by make synth-unit UNIT=wac_hit_copy
-# PARAMS='NumReads 4', and dv/gate/wac_gate_hit_copy.sv gives each instance
-# the netlist of its parameters.
-GATE_PARTS_wac_hit_store := wac_hit_copy:NumReads_4 wac_hit_copy:NumReads_8 \
+# wac_hit_copy:NumReads_4_BufDepth_10_DiskRuns_0 is written by make synth-unit
+# UNIT=wac_hit_copy PARAMS='NumReads 4 BufDepth 10 DiskRuns 0', and
+# dv/gate/wac_gate_hit_copy.sv gives each instance the netlist of its
+# parameters. Store 0 holds the barrel run alone, and stores 1 to 5 add the
+# disk runs in deeper buffers.
+GATE_COPIES              := NumReads_8_BufDepth_10_DiskRuns_0 NumReads_8_BufDepth_21_DiskRuns_1 \
+                            NumReads_4_BufDepth_10_DiskRuns_0 NumReads_4_BufDepth_21_DiskRuns_1
+GATE_PARTS_wac_hit_store := $(foreach copy,$(GATE_COPIES),wac_hit_copy:$(copy)) \
                             $(foreach layer,0 1 2 3 4 5,wac_hit_layer:Layer_$(layer))
 GATE_PARTS_wac_rphi      := $(foreach layer,0 1 2 3 4 5,wac_rphi_stage:Layer_$(layer)_NumHyp_2)
 # The whole design is its top-level shell, the other units and the shells and

@@ -49,8 +49,8 @@ missing() {
   done
 }
 
-# The eight edge formers differ in their Source parameter, which a netlist
-# fixes. The three netlists are renamed after their Source, with the
+# The edge formers differ in their Source and Disk parameters, which a
+# netlist fixes. The six netlists are renamed after their parameters, with the
 # submodules they hold, and dv/gate/wac_gate_edge_former.sv picks one.
 gate_files() {
   local dir="$1" side file
@@ -58,13 +58,16 @@ gate_files() {
   [ -n "$netlist" ] || { part_files "$dir"; return; }
   [ "$top" = wac_edge_former ] || return 0
   files=("$root/dv/gate/wac_gate_edge_former.sv")
-  for side in home left right; do
+  for side in home left right disk_home disk_left disk_right; do
     case "$side" in
       home) file="$netlist" ;;
       left) file="${GATE_EDGE_LEFT:-}" ;;
       right) file="${GATE_EDGE_RIGHT:-}" ;;
+      disk_home) file="${GATE_EDGE_DISK_HOME:-}" ;;
+      disk_left) file="${GATE_EDGE_DISK_LEFT:-}" ;;
+      disk_right) file="${GATE_EDGE_DISK_RIGHT:-}" ;;
     esac
-    [ -f "$file" ] || { problem="no netlist of the $side edge former ('$file')"; return 1; }
+    [ -f "$file" ] || { problem="no netlist of the ${side/_/ } edge former ('$file')"; return 1; }
     sed -E "s/\<wac_edge_former\>/wac_edge_former_$side/g" "$file" > "$dir/wac_edge_former_$side.v"
     files+=("$dir/wac_edge_former_$side.v")
   done

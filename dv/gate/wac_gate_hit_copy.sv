@@ -1,8 +1,10 @@
 module wac_hit_copy
   import wac_pkg::*;
 #(
-    parameter int unsigned RamAddrW = $clog2(NumBufs * BankDepth),
-    parameter int unsigned NumReads = RoadReads
+    parameter int unsigned RamAddrW = $clog2(NumBufs * BankDepthDisk),
+    parameter int unsigned NumReads = RoadReads,
+    parameter int unsigned BufDepth = BankDepthDisk,
+    parameter bit          DiskRuns = 1'b1
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -12,6 +14,7 @@ module wac_hit_copy
     input  hit_t      [NumBanks-1:0]               wr_last_i,
     input  logic                                   rd_valid_i,
     input  buf_t                                   rd_buf_i,
+    input  logic                                   rd_mirror_i,
     input  hit_addr_t                              rd_addr_i,
     input  hit_addr_t                              rd_stop_i,
     output logic      [NumReads-1:0]               valid_o,
@@ -19,14 +22,25 @@ module wac_hit_copy
     output hit_t      [NumReads-1:0]               hits_o
 );
 
-  // Each read width is synthesized on its own, and run_gate.sh renames the
-  // netlists after their parameters so that they can be read side by side.
-  if (RamAddrW == $clog2(NumBufs * BankDepth) && NumReads == 4) begin : gen_quad
-    wac_hit_copy_NumReads_4 u_netlist (.*);
-  end else if (RamAddrW == $clog2(NumBufs * BankDepth) && NumReads == 8) begin : gen_road
-    wac_hit_copy_NumReads_8 u_netlist (.*);
+  // Every part keeps the default RamAddrW, which the store passes, so it is
+  // left out of the part names.
+  localparam bit DefaultAddr = RamAddrW == $clog2(NumBufs * BankDepthDisk);
+
+  // PART NETLISTS
+  if (DefaultAddr && NumReads == 8 && BufDepth == 10 && DiskRuns == 1'b0) begin : gen_road_barrel
+    wac_hit_copy_NumReads_8_BufDepth_10_DiskRuns_0 u_netlist (.*);
+  end else if (DefaultAddr && NumReads == 8 && BufDepth == 21 && DiskRuns == 1'b1)
+  begin : gen_road_disk
+    wac_hit_copy_NumReads_8_BufDepth_21_DiskRuns_1 u_netlist (.*);
+  end else if (DefaultAddr && NumReads == 4 && BufDepth == 10 && DiskRuns == 1'b0)
+  begin : gen_quad_barrel
+    wac_hit_copy_NumReads_4_BufDepth_10_DiskRuns_0 u_netlist (.*);
+  end else if (DefaultAddr && NumReads == 4 && BufDepth == 21 && DiskRuns == 1'b1)
+  begin : gen_quad_disk
+    wac_hit_copy_NumReads_4_BufDepth_21_DiskRuns_1 u_netlist (.*);
   end else begin : gen_none
-    $fatal(1, "no netlist of wac_hit_copy with RamAddrW %0d and NumReads %0d", RamAddrW, NumReads);
+    $fatal(1, "no netlist of wac_hit_copy with RamAddrW %0d, NumReads %0d, BufDepth %0d and DiskRuns %0d",
+           RamAddrW, NumReads, BufDepth, DiskRuns);
   end
 
 endmodule

@@ -40,8 +40,9 @@ module wac_gate_reset_tb
 `ifdef WAC_GATE_CONFIG
   localparam bit HasApb = 1'b1;
 
-  wire enable_o;
-  wire active_bank_o;
+  wire                    enable_o;
+  wire                    active_bank_o;
+  wire [NumDiskLinks-1:0] link_en_o;
 
   wac_config u_dut (
     .clk_i        (clk),
@@ -58,16 +59,20 @@ module wac_gate_reset_tb
     .pslverr_o    (pslverr_o),
     .enable_o     (enable_o),
     .active_bank_o(active_bank_o),
+    .link_en_o    (link_en_o),
     .armed_i      (1'b0),
     .bank_busy_i  ('0),
     .in_flight_i  ('0),
     .params_o     (),
+    .disk_z_o     (),
     .geom_o       (),
+    .disk_geom_o  (),
     .rphi_o       (),
     .seedc_o      (),
     .rz_o         (),
     .aux_o        (),
     .nbr_o        (),
+    .disk_nbr_o   (),
     .fitc_req_i   ('0),
     .fitc_data_o  (),
     .cnt_inc_i    ('0)
@@ -78,6 +83,7 @@ module wac_gate_reset_tb
     `WAC_GATE_KNOWN(pslverr_o)
     `WAC_GATE_KNOWN(enable_o)
     `WAC_GATE_KNOWN(active_bank_o)
+    `WAC_GATE_KNOWN(link_en_o)
   endtask
 
 `elsif WAC_GATE_INGEST
@@ -91,6 +97,7 @@ module wac_gate_reset_tb
   wire         [NumLinks-1:0] word_end_o;
   buf_strobe_t                evt_open_o;
   buf_strobe_t                index_o;
+  wire     [NumDiskLinks-1:0] open_link_en_o;
   evt_strobe_t                seed_start_o;
   evt_strobe_t                fit_start_o;
   evt_strobe_t                release_o;
@@ -105,6 +112,7 @@ module wac_gate_reset_tb
     .link_tlast_i  ('0),
     .enable_i      (1'b0),
     .active_bank_i (1'b0),
+    .link_en_i     ('0),
     .params_i      ('0),
     .armed_o       (armed_o),
     .bank_busy_o   (bank_busy_o),
@@ -118,6 +126,7 @@ module wac_gate_reset_tb
     .word_buf_o    (),
     .word_bank_o   (),
     .evt_open_o    (evt_open_o),
+    .open_link_en_o(open_link_en_o),
     .index_o       (index_o),
     .seed_start_o  (seed_start_o),
     .fit_start_o   (fit_start_o),
@@ -133,6 +142,7 @@ module wac_gate_reset_tb
     `WAC_GATE_KNOWN(word_valid_o)
     `WAC_GATE_KNOWN(word_end_o)
     `WAC_GATE_KNOWN(evt_open_o.valid)
+    `WAC_GATE_KNOWN(open_link_en_o)
     `WAC_GATE_KNOWN(index_o.valid)
     `WAC_GATE_KNOWN(seed_start_o.valid)
     `WAC_GATE_KNOWN(fit_start_o.valid)
@@ -146,10 +156,14 @@ module wac_gate_reset_tb
   ef_out_t home_hit_o;
   ef_out_t left_hit_o;
   ef_out_t right_hit_o;
+  ef_out_t disk_home_hit_o;
+  ef_out_t disk_left_hit_o;
+  ef_out_t disk_right_hit_o;
 
-`define WAC_GATE_SIDE(side, source) \
+`define WAC_GATE_SIDE(side, source, disk) \
   wac_edge_former #( \
-    .Source(source) \
+    .Source(source), \
+    .Disk  (disk) \
   ) u_``side ( \
     .clk_i         (clk), \
     .rst_ni        (rst_n), \
@@ -166,9 +180,12 @@ module wac_gate_reset_tb
     .hit_o         (side``_hit_o) \
   );
 
-  `WAC_GATE_SIDE(home, SrcHome)
-  `WAC_GATE_SIDE(left, SrcLeft)
-  `WAC_GATE_SIDE(right, SrcRight)
+  `WAC_GATE_SIDE(home, SrcHome, 1'b0)
+  `WAC_GATE_SIDE(left, SrcLeft, 1'b0)
+  `WAC_GATE_SIDE(right, SrcRight, 1'b0)
+  `WAC_GATE_SIDE(disk_home, SrcHome, 1'b1)
+  `WAC_GATE_SIDE(disk_left, SrcLeft, 1'b1)
+  `WAC_GATE_SIDE(disk_right, SrcRight, 1'b1)
 
   task automatic check_outputs(input string when);
     `WAC_GATE_KNOWN(home_hit_o.valid)
@@ -177,6 +194,12 @@ module wac_gate_reset_tb
     `WAC_GATE_KNOWN(left_hit_o.last)
     `WAC_GATE_KNOWN(right_hit_o.valid)
     `WAC_GATE_KNOWN(right_hit_o.last)
+    `WAC_GATE_KNOWN(disk_home_hit_o.valid)
+    `WAC_GATE_KNOWN(disk_home_hit_o.last)
+    `WAC_GATE_KNOWN(disk_left_hit_o.valid)
+    `WAC_GATE_KNOWN(disk_left_hit_o.last)
+    `WAC_GATE_KNOWN(disk_right_hit_o.valid)
+    `WAC_GATE_KNOWN(disk_right_hit_o.last)
   endtask
 
 `elsif WAC_GATE_SEED_GEN
@@ -376,12 +399,15 @@ module wac_gate_reset_tb
 `elsif WAC_GATE_HIT_STORE
   localparam bit HasApb = 1'b0;
 
-  wire  [NumLayers-1:0][NumBanks-1:0] wr_en_o;
-  run_t [NumLayers-1:0][ NumBufs-1:0] run_o;
-  wire  [NumLayers-1:0][ NumBufs-1:0] ready_o;
-  wire  [NumLayers-1:0][         2:0] drop_o;
-  wire  [RoadReads-1:0]               road_valid_o;
-  wire  [QuadReads-1:0]               quad_valid_o;
+  wire  [NumLayers-1:0][NumBanks-1:0]              wr_en_o;
+  run_t [NumLayers-1:0][ NumBufs-1:0]              run_o;
+  run_t [NumLayers-1:0][ NumBufs-1:0][NumEnds-1:0] disk_run_o;
+  wire  [NumLayers-1:0][ NumBufs-1:0]              ready_o;
+  wire  [NumLayers-1:0][         5:0]              drop_o;
+  wire  [RoadReads-1:0]                            road_barrel_valid_o;
+  wire  [RoadReads-1:0]                            road_disk_valid_o;
+  wire  [QuadReads-1:0]                            quad_barrel_valid_o;
+  wire  [QuadReads-1:0]                            quad_disk_valid_o;
 
   // Icarus cannot index the multi-dimensional packed arrays of wac_hit_store
   // with loop variables, so its sub-modules are checked without it.
@@ -389,55 +415,69 @@ module wac_gate_reset_tb
     wac_hit_layer #(
       .Layer(layer_t'(layer))
     ) u_layer (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .home_i    ('0),
-      .left_i    ('0),
-      .right_i   ('0),
-      .open_i    ('0),
-      .index_i   ('0),
-      .wr_en_o   (wr_en_o[layer]),
-      .wr_addr_o (),
-      .wr_data_o (),
-      .wr_last_o (),
-      .run_o     (run_o[layer]),
-      .idx_o     (),
-      .ready_o   (ready_o[layer]),
-      .drop_o    (drop_o[layer]),
-      .drop_seq_o(),
-      .drop_buf_o()
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .home_i      ('0),
+      .left_i      ('0),
+      .right_i     ('0),
+      .disk_home_i ('0),
+      .disk_left_i ('0),
+      .disk_right_i('0),
+      .disk_en_i   ('0),
+      .open_i      ('0),
+      .index_i     ('0),
+      .wr_en_o     (wr_en_o[layer]),
+      .wr_addr_o   (),
+      .wr_data_o   (),
+      .wr_last_o   (),
+      .run_o       (run_o[layer]),
+      .disk_run_o  (disk_run_o[layer]),
+      .idx_o       (),
+      .ready_o     (ready_o[layer]),
+      .drop_o      (drop_o[layer]),
+      .drop_seq_o  (),
+      .drop_buf_o  ()
     );
   end
 
-`define WAC_GATE_COPY(name, reads) \
+  // One copy of each parameter set of the store
+`define WAC_GATE_COPY(name, reads, depth, disk) \
   wac_hit_copy #( \
-    .NumReads(reads) \
+    .NumReads(reads), \
+    .BufDepth(depth), \
+    .DiskRuns(disk) \
   ) u_``name``_copy ( \
-    .clk_i     (clk), \
-    .rst_ni    (rst_n), \
-    .wr_en_i   ('0), \
-    .wr_addr_i ('0), \
-    .wr_data_i ('0), \
-    .wr_last_i ('0), \
-    .rd_valid_i(1'b0), \
-    .rd_buf_i  ('0), \
-    .rd_addr_i ('0), \
-    .rd_stop_i ('0), \
-    .valid_o   (name``_valid_o), \
-    .base_o    (), \
-    .hits_o    () \
+    .clk_i      (clk), \
+    .rst_ni     (rst_n), \
+    .wr_en_i    ('0), \
+    .wr_addr_i  ('0), \
+    .wr_data_i  ('0), \
+    .wr_last_i  ('0), \
+    .rd_valid_i (1'b0), \
+    .rd_buf_i   ('0), \
+    .rd_mirror_i(1'b0), \
+    .rd_addr_i  ('0), \
+    .rd_stop_i  ('0), \
+    .valid_o    (name``_valid_o), \
+    .base_o     (), \
+    .hits_o     () \
   );
 
-  `WAC_GATE_COPY(road, RoadReads)
-  `WAC_GATE_COPY(quad, QuadReads)
+  `WAC_GATE_COPY(road_barrel, RoadReads, BankDepth, 1'b0)
+  `WAC_GATE_COPY(road_disk, RoadReads, BankDepthDisk, 1'b1)
+  `WAC_GATE_COPY(quad_barrel, QuadReads, BankDepth, 1'b0)
+  `WAC_GATE_COPY(quad_disk, QuadReads, BankDepthDisk, 1'b1)
 
   task automatic check_outputs(input string when);
     `WAC_GATE_KNOWN(wr_en_o)
     `WAC_GATE_KNOWN(run_o)
+    `WAC_GATE_KNOWN(disk_run_o)
     `WAC_GATE_KNOWN(ready_o)
     `WAC_GATE_KNOWN(drop_o)
-    `WAC_GATE_KNOWN(road_valid_o)
-    `WAC_GATE_KNOWN(quad_valid_o)
+    `WAC_GATE_KNOWN(road_barrel_valid_o)
+    `WAC_GATE_KNOWN(road_disk_valid_o)
+    `WAC_GATE_KNOWN(quad_barrel_valid_o)
+    `WAC_GATE_KNOWN(quad_disk_valid_o)
   endtask
 
 `elsif WAC_GATE_RPHI
