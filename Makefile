@@ -154,9 +154,9 @@ PNR_FLOW_wac_hit_store  := $(PNR_CTS_REPAIR)
 PNR_TOP_wac_rphi        := wac_rphi_stage
 # On its earlier layout, hold repair of the stage's inputs after clock-tree
 # synthesis hit the default limit after 6,446 buffers.
-# The stage runs at one hypothesis: at two, its detailed router passed 16.9 GB
-# in its second pass, more than this machine can give it beside other runs.
-PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 1
+# The stage runs at two hypotheses, its size in the design. Its detailed
+# router needed 16.5 GB with three threads, so it runs alone on the machine.
+PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 2
 PNR_FLOW_wac_rphi       := $(PNR_CTS_REPAIR)
 # The flop tables of both banks are one module without parameters, so the
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.

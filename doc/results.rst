@@ -492,6 +492,20 @@ fillers. Runtime is the sum of the flow's steps.
      -
      -
    * - ``wac_rphi``
+     - ``wac_rphi_stage`` at two hypotheses on version 1.0.2, three router
+       threads, restarted once more from the global route of the attempt
+       above and run alone to its end. Hold repair after clock-tree
+       synthesis inserted 13,422 buffers. The detailed router took five
+       passes (20,166, 3,725, 2,841, 147 and 0 violations), 2 h 49 min and
+       16.5 GB at peak
+     - 62,407
+     - 0
+     - 62,628 (0 unrouted)
+     - 0
+     - 163.2 / 37.2
+     - 753.2 / 13.4
+     - 193 min
+   * - ``wac_rphi``
      - ``wac_rphi_stage`` at one hypothesis with the cut ports, second
        attempt, on the default die. Hold repair after clock-tree synthesis
        inserted 4,790 buffers
