@@ -206,10 +206,12 @@ cycle is that the lower link's tag is framed first.
 
 A word on link *k* with tag *T* is handled as follows, in order:
 
-#. Block not enabled, or link *k* not yet armed (see Enable below): the word
-   is dropped and counted as a disabled drop, unless *T* is the tag of an
-   open slot in which link *k* has not yet ended its share (step 3). While
-   the block is disabled, steps 2, 4 and 5 do not apply.
+#. Block not enabled, link *k* not yet armed, or *T* recorded while the
+   links were arming (see Enable below): the word is dropped and counted as
+   a disabled drop, unless *T* is the tag of an open slot in which link *k*
+   has not yet ended its share (step 3). While the block is disabled, or
+   link *k* is not yet armed, or *T* is recorded, steps 2, 4 and 5 do not
+   apply.
 #. Link *k* has an unfinished share in an open slot that is older than the
    event of *T* (every open slot counts as older when *T* is not the tag of
    an open slot): that share is ended as if TLAST had come, the event gets
@@ -297,12 +299,26 @@ After reset the block is disabled. Software loads the tables, switches to
 the loaded bank and sets ``CTRL.enable``.
 
 On enable every enabled link is unarmed. A link becomes armed-pending when
-it sends a TLAST. The block records the tags of the words it sees on enabled
-links while any enabled link is unarmed, up to the last four distinct tags.
-When every enabled link has sent a TLAST since enable, all links are armed, and from then on a word whose tag is one
-of the recorded tags is still dropped as a disabled drop. The first word with
-any other tag opens the first event and the record is cleared. So the first
-framed event is whole on every link.
+it sends a TLAST. When every enabled link has sent a TLAST since enable, all
+links are armed. A word is taken as armed when every enabled link sent such
+a TLAST in an earlier cycle or on a lower link in the same cycle, so in the
+cycle of the last TLAST the words of lower links and of the link that sends
+it are not yet armed.
+
+The block records the tag of every word that is not yet armed on an enabled
+link, as a set of all 256 tags. An armed word whose tag is in the record is
+handled by step 1 of the framing: it joins an open share of its tag on its
+link or is dropped as a disabled drop. So no tag seen while the links were
+arming ever opens an event, ends a share or counts as a late word, and a
+lagging link's older shares are dropped. The first event is opened by the
+first armed word with any other tag. It is whole on every link that sends
+its share inside the event's window, and a link that lags by more than the
+window cannot be. A late word, or any other word, leaves the record as it
+is. The record is cleared at disable, and it no longer applies to words
+taken 4,096 or more cycles after the cycle of the TLAST that arms the links.
+A link that lags by more than that can open an event with a stale share, and
+an arming that sees so many tags that a real event's tag is recorded drops
+that event's words.
 
 On disable no new event opens. Words of events already open keep being
 framed, and every accepted event is released. Words that would open a new
