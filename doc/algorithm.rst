@@ -469,29 +469,35 @@ above its z_hi fails X's test and can pass this one, which only adds drops.
 The bound assumes that X loads the same r-z table and luminous window as
 this sector.
 
-In phi, fits_phi holds for I of layer L when h is compatible with the widened copy of I
-at some point of X's pair p (P0 for layer 0, P1 for layer 1), over the whole
-grid:
+In phi, fits_phi holds for I of layer L when the widened copies of h and I
+are compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1),
+over the whole grid:
 
 .. code-block:: text
 
-   lt = h.lead  - I.lead  - maxw[L]                          (19-bit signed)
-   tl = h.trail - I.trail + maxw[L]
+   lt = (h.trail - maxw[5]) - (I.lead  + maxw[L])            (19-bit signed)
+   tl = (h.lead  + maxw[5]) - (I.trail - maxw[L])
    fits_phi = (lt <= D[p][31]) and (tl >= D[p][0])
 
-X's seed needs a point c with h.lead - I'.trail <= D[p][c] <= h.trail -
-I'.lead for its copy I' of I. I' lies inside [I.trail - maxw[L], I.lead +
-maxw[L]], so lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
+X's anchor A' for the track is its own layer-5 hit formed from cluster words
+of its list, and for the same reason as for I it lies inside [h.trail -
+maxw[5], h.lead + maxw[5]] for the hit h that holds such a word here. So X's
+seed needs a point c with A'.lead - I'.trail <= D[p][c] <= A'.trail -
+I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
 D[p][31] because the table generator writes the constants rising with the
 grid point. The test therefore covers every point of X, inside the
-candidate's lanes or not, and whatever anchor X takes. The interval [lt, tl]
-is at least maxw[L] wide, more than the step between two grid points (about
-160 units for P0 and 135 for P1), so the test is no wider than X's own test
-of the widened copy at the 32 points. X's pair window adds nothing, because
-it holds every compatible pair. Both edges are converted in both sectors
-from the same words with the same origins, and the frame offset cancels in a
-difference. The bound assumes that X loads the same seed-pair constants as
-this sector.
+candidate's lanes or not. The width of [lt, tl] is at least maxw[5] +
+maxw[L] (484 units for layer 1), more than the step between two grid points
+(316 to 319 units for P0, 266 to 268 for P1), so the test is no wider than
+X's own test of the widened copies at the 32 points. X's pair window adds
+nothing, because it holds every compatible pair. Both edges are converted
+in both sectors from the same words with the same origins, and the frame
+offset cancels in a difference. The argument assumes that X loads the same
+seed-pair constants as this sector, and that X anchors the track on its own
+layer-5 cluster of the track. That cluster lies within margin[5] of the
+boundary when this sector holds the track's hits in layers 0 to 4, so it is
+in X's list unless the list was cut, which the first case covers. A noise
+anchor far inside X is not covered.
 
 Candidate cap
 -------------

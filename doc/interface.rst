@@ -303,7 +303,8 @@ it sends a TLAST. When every enabled link has sent a TLAST since enable, all
 links are armed. A word is taken as armed when every enabled link sent such
 a TLAST in an earlier cycle or on a lower link in the same cycle, so in the
 cycle of the last TLAST the words of lower links and of the link that sends
-it are not yet armed.
+it are not yet armed. A tag that a lower link records in a cycle is already
+in the record for the words of higher links in that cycle.
 
 The block records the tag of every word that is not yet armed on an enabled
 link, as a set of all 256 tags. An armed word whose tag is in the record is
