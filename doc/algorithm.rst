@@ -234,8 +234,9 @@ two seeds, and tracks that only P2 can seed would be lost under load.
 The seeds taken in a step enter the r-phi pipeline in that step, the first
 in slot 0. Seed order, and therefore candidate order, is step order and then
 slot order. At most 128 seeds are taken. When the 64 steps end, every anchor
-of an engine whose items are not all finished counts as not examined, and the
-event gets ``seed_cut``. Every wide seed taken sets ``seed_wide`` and counts.
+whose items are not all finished (the current one and those after it in its
+engine's walk) counts as not examined, and the event gets ``seed_cut``. Every
+wide seed taken sets ``seed_wide`` and counts.
 
 Road windows
 ------------
@@ -250,7 +251,8 @@ S[L][c] the r-phi lane constant:
    live[k] = mn[k] - mx[k] >= 0
 
 The seed's live mask from the seed generator is not used here. A seed with
-no live lane makes no candidate. For every other layer L the road window is
+no live lane makes no candidate, reads no road and counts nothing. For every
+other layer L the road window is
 
 .. code-block:: text
 
@@ -371,7 +373,8 @@ Redundant fallback candidates
 When P0 is enabled, a P1 candidate with a layer-0 hit and a P2 candidate with
 a home layer-5 hit (address 8 to home_end - 1) are dropped without a flag,
 because P0 finds those tracks. This keeps the candidate cap for distinct
-tracks.
+tracks. These drops come before the ownership rule, so such a candidate sets
+no ``xsec_drop`` and does not count in counter 13.
 
 Ownership across sectors
 ------------------------
@@ -652,6 +655,9 @@ solution of the linear model u[L] = dphi0 + (r_L / 16) drho (r_L in metres)
 and v[L] = dz0 / 32 + 2 r_L 2^-16 dcot (r_L in mm), with the weights
 1 / sigma^2 of the chi-square, scaled by 2^shift and rounded. Each shift is
 the largest one that keeps every coefficient of that parameter in 16 bits.
+The accuracy target is measured against a double-precision least-squares
+solution of the same linearised model, with the residuals u and v, the lever
+arms and the weights of the event's bank.
 
 Selection
 ---------

@@ -229,14 +229,18 @@ A word on link *k* with tag *T* is handled as follows, in order:
 An event closes when every enabled link has ended its share or at
 t0 + W_IN, whichever comes first, but never before or together with an older
 open event. An event whose own close comes while an older event is open
-closes in the cycle after the older event closes, and takes its words until
-then. Events therefore close in t0 order, even after a bank switch to a
-shorter W_IN. W_IN is a parameter (at most 80), and the
-window holds the cycles t0 to t0 + W_IN - 1. The close ends every share
-still open, as a forced end without a flag. Words of a closed event are late
-words. A late word taken in cycle c sets ``late_word`` in the newest accepted
-event with c < t0 + 380, because that event's header is not yet built, and
-counts. When no such event exists it only counts.
+closes in the cycle after the older event closes, and takes its words up to
+and including the older event's close cycle (the cycle of its last TLAST, or
+its t0 + W_IN). Events therefore close in t0 order, even after a bank switch
+to a shorter W_IN. W_IN is a parameter (at most 80), and the window holds the
+cycles t0 to t0 + W_IN - 1. The close ends every share still open, as a
+forced end without a flag. A close takes effect at once, so its slot is free
+in step 5 for the word whose step 2 caused it and for the words of higher
+links in the same cycle. Words of a closed event are late words. A late word
+taken in cycle c sets ``late_word`` in the newest accepted event with
+c < t0 + 380, an event opened earlier in the same cycle by a lower link
+included, and counts. That event's header is not yet built at c. When no
+such event exists the late word only counts.
 
 A new event gets its internal start s = max(t0, s_prev + 64), where s_prev is
 the start of the previous accepted event. The event is early when
@@ -296,7 +300,9 @@ Enable and disable
 ------------------
 
 After reset the block is disabled. Software loads the tables, switches to
-the loaded bank and sets ``CTRL.enable``.
+the loaded bank and sets ``CTRL.enable``. A new ``CTRL.enable`` value takes
+effect at the end of its access, so the words taken in the cycle in which the
+access completes are framed under the old value.
 
 On enable every enabled link is unarmed. A link becomes armed-pending when
 it sends a TLAST. When every enabled link has sent a TLAST since enable, all
@@ -491,11 +497,15 @@ high) whatever TREADY is. If TREADY is high in that cycle, the event goes
 out normally, and a low TREADY later only holds the current beat. If TREADY
 is low in that cycle, the event is lost. The header stays presented, as
 AXI4-Stream requires, and once it is taken a lost-closing beat with TLAST
-follows instead of the tracks. The header never carries TLAST. If the output
-is still busy with an earlier event at t0 + 384, the event is lost and
-nothing of it appears. Every lost event counts and is reported in the
-``lost`` field of the next header. TVALID never drops while a beat is
-waiting, and a beat does not change while it waits.
+follows instead of the tracks. A header that is not taken in its slot
+carries its event's ``ntracks``, class counts and flags, although a
+lost-closing beat follows, and its ``lost`` field counts only the events lost
+before it. Its own loss is counted in the next header. The header never
+carries TLAST. If the output is still busy with an earlier event at
+t0 + 384, the event is lost and nothing of it appears. Every lost event
+counts and is reported in the ``lost`` field of the next header. TVALID
+never drops while a beat is waiting, and a beat does not change while it
+waits.
 
 Results are kept in eight result buffers taken from a free list when an
 event writes its first track, flag or class counts. Every event writes its
@@ -519,7 +529,8 @@ Register map
 ------------
 
 All registers are 32 bits. Unmapped addresses read zero and respond with
-PSLVERR, and writes to them are ignored with PSLVERR.
+PSLVERR, and writes to them are ignored with PSLVERR. Writes to ``ID`` and
+``STATUS`` are ignored, without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -543,15 +554,24 @@ PSLVERR, and writes to them are ignored with PSLVERR.
      - ``STATUS``
      - RO
      - bit 0 ``armed`` (all links armed), bit 1 ``active_bank``, bit 2
-       ``switch_pending``, bits 10:8 events in flight
+       ``switch_pending``, bits 10:8 events in flight. An accepted event is
+       in flight for an access that completes at edge t0 + 2 to t0 + 381.
+       This span decides bits 10:8, ``switch_pending``, the bank rule and
+       the ``LINK_EN`` and ``DISK_Z`` rule. ``armed`` reads 1 from the
+       second edge after the one at which the TLAST that completes the
+       arming is taken, one cycle after framing treats the links as armed.
+       After a disable, an access that completes two edges after the
+       disabling access still reads 1, and one that completes three or more
+       edges after it reads 0 until the links arm again
    * - 0x00C
      - ``TBL_SEL``
      - RW
-     - bits 3:0 table, bit 8 bank written and read through ``TBL_DATA``
+     - bits 3:0 table, bit 8 bank written and read through ``TBL_DATA``.
+       Reset 0
    * - 0x010
      - ``TBL_ADDR``
      - RW
-     - bits 10:0 word address inside the table
+     - bits 10:0 word address inside the table. Reset 0
    * - 0x014
      - ``TBL_DATA``
      - RW
@@ -649,6 +669,9 @@ in the APB setup phase, so it needs no wait state.
      - disk neighbor cluster words dropped by the 8 cap
    * - 26
      - words taken on masked links
+
+A counter counts as the block meets each case, so a read while an event is
+open or in flight can show part of that event's counts.
 
 Bank switch
 -----------
@@ -814,7 +837,7 @@ banked and switched like the others, and no unit reads them yet.
      - seed window of pairs P0 to P2, phi units
    * - 4
      - 6:0
-     - W_IN, cycles. Values above 80 act as 80
+     - W_IN, cycles. Values above 80 act as 80, and 0 acts as 1
    * - 5
      - 2:0
      - hits needed in the high-pT class

@@ -250,11 +250,12 @@ top (30 % of the period as maximum and 5 % as minimum), which assumes that
 the logic on the far side of every unit port fits in the rest of the cycle.
 
 ``make synth-unit`` gives 8,596 cells for ``wac_select``, 8,488 for
-``wac_out_sched``, 16,397 for ``wac_dedupe``, 6,539 for the home
-``wac_edge_former`` (17,956 for a neighbor one) and 18,095 for ``wac_ingest``, so
-these run at full size. A unit
-past 40,000 cells runs as one representative sub-module, named in the
-Makefile (``PNR_TOP_<unit>``, with ``PNR_PARAMS_<unit>`` for its parameters).
+``wac_out_sched``, 16,397 for ``wac_dedupe``, 6,539 for the home-link
+``wac_edge_former`` and 18,095 for ``wac_ingest``, so these run at full size.
+The neighbor formers (17,956 cells) and the disk formers were not laid out
+and have synthesis figures only. A unit past 40,000 cells runs as one
+representative sub-module, named in the Makefile (``PNR_TOP_<unit>``, with
+``PNR_PARAMS_<unit>`` for its parameters).
 
 .. list-table::
    :header-rows: 1
