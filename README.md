@@ -127,7 +127,7 @@ says so. The results note holds the longer measurements behind the rows.
 | the same, busier | 99.5 % | 99.68 % (3,987 of 4,000), 99.70 % at the left edge and 99.65 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.05 % of events | `make test`, `efficiency_boundary_busy` |
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
-| fitter accuracy | q/pT and z0 within 2 LSB of a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks | `make test`, `fit_accuracy` |
+| fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.308 mm2 with macros on version 1.0.1, the tree before the ownership fit and the disk front end (see the results note, Area and timing). The disk front end adds about 0.134 mm2 in runs of its units alone (design note, "Disk front end"), so the block with it comes to about 0.44 mm2 before the disk track path | `make synth`, `make synth-unit` |
 | clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, all meet, the ingest with 6.3 ps and the layer store with disks with 93.4 ps (see Known issues) | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
