@@ -354,16 +354,17 @@ module wac_hit_store
   // ==========================================================================
   // Drops of one cycle can belong to two events, so each buffer keeps its own
   // pending report and one is sent per cycle, round robin.
-  logic         [NumBufs-1:0] flag_pend_q;
-  logic         [NumBufs-1:0] flag_pend_d;
-  seq_t         [NumBufs-1:0] flag_seq_q;
-  seq_t         [NumBufs-1:0] flag_seq_d;
-  buf_t                       flag_ptr_q;
-  buf_t                       flag_ptr_d;
-  flag_report_t               flag_q;
-  flag_report_t               flag_d;
-  logic         [CntIncW-1:0] drop_count;
-  logic         [CntIncW-1:0] drop_count_q;
+  logic         [  NumBufs-1:0]                 flag_pend_q;
+  logic         [  NumBufs-1:0]                 flag_pend_d;
+  seq_t         [  NumBufs-1:0]                 flag_seq_q;
+  seq_t         [  NumBufs-1:0]                 flag_seq_d;
+  buf_t                                         flag_ptr_q;
+  buf_t                                         flag_ptr_d;
+  flag_report_t                                 flag_q;
+  flag_report_t                                 flag_d;
+  logic         [  CntIncW-1:0]                 drop_count;
+  logic         [  CntIncW-1:0]                 drop_count_q;
+  logic         [NumLayers-1:0][NumStreams-1:0] drop_q;
 
   always_comb begin
     logic found;
@@ -394,17 +395,19 @@ module wac_hit_store
       end
     end
 
-    drop_count = '0;
     for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         if (drop[layer][stream]) begin
           flag_pend_d[drop_buf[layer][stream]] = 1'b1;
           flag_seq_d[drop_buf[layer][stream]]  = drop_seq[layer][stream];
-          drop_count                           = drop_count + 1'b1;
         end
       end
     end
   end
+
+  // The drops are counted a cycle after the order check, because the check
+  // and a 36-input sum do not fit in one cycle.
+  assign drop_count = CntIncW'($countones(drop_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,12 +415,14 @@ module wac_hit_store
       flag_seq_q   <= '0;
       flag_ptr_q   <= '0;
       flag_q       <= '0;
+      drop_q       <= '0;
       drop_count_q <= '0;
     end else begin
       flag_pend_q  <= flag_pend_d;
       flag_seq_q   <= flag_seq_d;
       flag_ptr_q   <= flag_ptr_d;
       flag_q       <= flag_d;
+      drop_q       <= drop;
       drop_count_q <= drop_count;
     end
   end
