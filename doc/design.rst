@@ -177,6 +177,69 @@ width for the ranking and reads liveness from its sign. r-z ANDs the same
 sign into the lane's live bit, which is exact because a live lane always
 has mn >= mx inside the luminous window.
 
+Front end
+---------
+
+Arming
+~~~~~~
+
+``wac_ingest_arming`` decides for every word at the ports whether it passes
+to framing steps 2 to 5, one cycle ahead of the framer, which reads the pass
+bits from its input register. A word passes when it is armed and its tag is
+not recorded.
+
+The record is a register of 256 bits, one per tag. Every word taken on an
+enabled link while not yet armed sets the bit of its tag, and a lower link's
+unarmed word counts for the links above it in the same cycle. No word
+clears a bit, and the whole record is cleared while the block is disabled.
+The lookup is one 256:1 select per link on the tag at the port, beside the
+same-cycle tag compares, so nothing on the word path depends on how many
+tags were seen.
+
+The record's life is a 12-bit down counter. It is loaded with 4,095 in the
+cycle of the TLAST that arms the links and counts down once per cycle until
+it reaches zero. The record applies in the arming cycle itself and in every
+later cycle in which the counter is not zero. The last word it applies to is
+therefore taken 4,095 cycles after the arming TLAST, and a word taken 4,096
+cycles after it passes on its tag. ``armed_o`` is the registered armed bit as
+before, so ``STATUS.armed`` keeps its timing.
+
+In ``make synth-unit UNIT=wac_ingest`` the arming takes 1,397 um2, and its
+worst path, from a port through the lookup into the record, has 743.4 ps of
+slack before placement.
+
+The framer applies step 2 only to words that pass. A join by step 1, while
+the block is disabled, on an unarmed link or with a recorded tag, ends no
+older share. A link can then have unfinished shares in both slots and send
+words of the newer one first, and its older share ends later at its close.
+
+Row merge
+~~~~~~~~~
+
+Each edge former keeps one pending cluster, tagged with the sequence number
+of its event. A converted cluster pairs with it only when both carry the
+same sequence number and the rule of ``algorithm.rst`` holds, so a cluster
+of the link's other open event makes the pending one leave alone. A share
+end that reaches the merge without a word of its own share emits the
+pending cluster as the share's last hit when the sequence numbers match.
+Otherwise it sends a bare end, and the cluster stays pending for its own
+share. A TLAST word is merged before its own end is applied, so that end
+always finds a cluster of its share or nothing.
+
+At most two beats are formed in a cycle:
+
+- a TLAST word that does not pair, which emits the pending cluster and then
+  itself with the end;
+- a bare end beside a cluster of the other open share, followed in the same
+  cycle by a word that emits or merges that cluster.
+
+The output sends one beat per cycle, and the beats behind it wait in two
+spill registers, oldest first. The second register is needed when a bare
+end of the older share meets the newer share's clusters and the newer
+share's TLAST word follows in the next cycle without pairing. More beats
+would need the ends of three shares of one link in a run of cycles without
+a free output cycle, which ``SpillOverflow`` checks in simulation.
+
 Stores
 ------
 
@@ -475,9 +538,10 @@ grows, and we moved four pieces off that path:
 - The event timer keeps the next sequence number in a register. It is stale
   in the cycle after a step, which never accepts an event.
 
-``make synth-unit UNIT=wac_ingest`` then gives 4,344 um2 in 29,851 cells,
-and the worst path before placement has 6.3 ps of slack, from the input
-word register through the opening decision to the timer's buffer record.
+``make synth-unit UNIT=wac_ingest`` then gives 5,262 um2 in 39,068 cells
+with the arming record of all 256 tags, and the worst path before placement
+has 72.2 ps of slack, from a framer slot register through the opening
+decision to a deferred share end's buffer.
 
 The seven disk links have their own edge formers, one per link, which
 convert disk words with the disk geometry (table 8, or table 9 for the

@@ -352,35 +352,41 @@ module wac_edge_former
   // ==========================================================================
   // ROW MERGE
   // ==========================================================================
-  logic           pend_valid_q;
-  logic           pend_valid_d;
-  cluster_t       pend_q;
-  cluster_t       pend_d;
-  ef_out_t        spill_q;
-  ef_out_t        spill_d;
-  ef_out_t        out_q;
-  ef_out_t        out_d;
-  ef_out_t        last_only;
-  ef_out_t  [1:0] beats;
-  logic     [1:0] beat_count;
-  logic           pairs;
-  ef_hit_t        merged;
-  logic           merged_cut;
-  logic           spill_full;
-  logic           end_first;
-  logic           end_behind;
+  localparam int unsigned SpillDepth = 2;
+
+  logic                      pend_valid_q;
+  logic                      pend_valid_d;
+  cluster_t                  pend_q;
+  cluster_t                  pend_d;
+  ef_out_t  [SpillDepth-1:0] spill_q;
+  ef_out_t  [SpillDepth-1:0] spill_d;
+  ef_out_t                   out_q;
+  ef_out_t                   out_d;
+  ef_out_t                   last_only;
+  ef_out_t  [           1:0] beats;
+  logic     [           1:0] beat_count;
+  logic                      pairs;
+  ef_hit_t                   merged;
+  logic                      merged_cut;
+  logic     [SpillDepth-1:0] spill_full;
+  logic                      end_first;
+  logic                      end_behind;
+  logic                      end_takes_pend;  // pending cluster is the ending share's last hit
 
   function automatic ef_out_t hit_beat(logic cut, ef_hit_t data, logic last);
     return '{valid: 1'b1, last: last, cut: cut, data: data};
   endfunction
 
-  assign end_first  = edge_end_valid_q && !edge_end_q.after_word;
-  assign end_behind = edge_end_valid_q && edge_end_q.after_word;
+  assign end_first      = edge_end_valid_q && !edge_end_q.after_word;
+  assign end_behind     = edge_end_valid_q && edge_end_q.after_word;
+  assign end_takes_pend = pend_valid_q && (pend_q.data.seq == edge_end_q.seq);
 
   // Pairing rule, with max(lead) < min(trail) split into four compares. A
-  // cluster of the other disk end never pairs, so an end change flushes.
+  // cluster of another event or of the other disk end never pairs, so a
+  // change of either flushes.
   always_comb begin
     pairs = pend_valid_q
+         && (pend_q.data.seq == edge_q.data.seq)
          && (pend_q.data.layer == edge_q.data.layer)
          && (pend_q.data.end_minus == edge_q.data.end_minus)
          && (pend_q.module_id == edge_q.module_id)
@@ -412,11 +418,11 @@ module wac_edge_former
     beats                 = '0;
     beat_count            = '0;
 
-    // share end ahead of the word
+    // share end ahead of the word, a cluster of the other open share stays
     if (end_first) begin
-      beats[0]     = pend_valid_q ? hit_beat(pend_q.cut, pend_q.data, 1'b1) : last_only;
+      beats[0]     = end_takes_pend ? hit_beat(pend_q.cut, pend_q.data, 1'b1) : last_only;
       beat_count   = 2'd1;
-      pend_valid_d = 1'b0;
+      pend_valid_d = pend_valid_q && !end_takes_pend;
     end
 
     // new cluster
@@ -447,25 +453,38 @@ module wac_edge_former
     end
   end
 
-  // Two beats in one cycle happen only when a TLAST word does not merge. The
-  // second waits in the spill register. A beat of the next share can meet it
-  // only after a switch to a shorter W_IN, and then takes its place.
-  assign spill_full = spill_q.valid || spill_q.last;
+  // Two beats in one cycle come from a TLAST word that does not merge, or from
+  // a bare end next to a cluster of the other open share. Beats past the one
+  // sent wait in the spill registers, oldest first.
+  always_comb begin
+    for (int i = 0; i < SpillDepth; i++) begin
+      spill_full[i] = spill_q[i].valid || spill_q[i].last;
+    end
+  end
 
   always_comb begin
     out_d   = '0;
     spill_d = '0;
-    if (spill_full) begin
-      out_d = spill_q;
+    if (spill_full[1]) begin
+      out_d      = spill_q[0];
+      spill_d[0] = spill_q[1];
       if (beat_count != 0) begin
-        spill_d = beats[0];
+        spill_d[1] = beats[0];
+      end
+    end else if (spill_full[0]) begin
+      out_d = spill_q[0];
+      if (beat_count != 0) begin
+        spill_d[0] = beats[0];
+      end
+      if (beat_count == 2'd2) begin
+        spill_d[1] = beats[1];
       end
     end else begin
       if (beat_count != 0) begin
         out_d = beats[0];
       end
       if (beat_count == 2'd2) begin
-        spill_d = beats[1];
+        spill_d[0] = beats[1];
       end
     end
   end
@@ -497,15 +516,17 @@ module wac_edge_former
   `WAC_ASSERT_NEVER(DiskBitMissing, Disk && word_valid_i && !word_i.disk)
   `WAC_ASSERT_NEVER(RSegOutOfRange, Disk && word_valid_i && (word_i.zseg >= ZSegW'(NumRSeg)))
   `WAC_ASSERT_NEVER(ModuleOutOfRange, word_valid_i && (word_i.module_id[5:3] != '0))
-  `WAC_ASSERT_NEVER(SpillOverflow, spill_full && (beat_count == 2'd2))
-  `WAC_ASSERT_NEVER(
-      MixedShares,
-      edge_valid_q && pend_valid_q && !end_first && (pend_q.data.seq != edge_q.data.seq))
-  `WAC_ASSERT_NEVER(EndOfOtherShare,
-                    edge_end_valid_q && pend_valid_q && (pend_q.data.seq != edge_end_q.seq))
+  `WAC_ASSERT_NEVER(SpillOverflow, spill_full[1] && (beat_count == 2'd2))
+  `WAC_ASSERT_NEVER(SpillOutOfOrder, spill_full[1] && !spill_full[0])
+  `WAC_ASSERT_NEVER(FirstLastOfOtherShare, beats[0].last && (beats[0].data.seq != edge_end_q.seq))
+  `WAC_ASSERT_NEVER(SecondLastOfOtherShare, beats[1].last && (beats[1].data.seq != edge_end_q.seq))
+  `WAC_ASSERT(BareEndBesideOther, end_first && pend_valid_q && !end_takes_pend |-> !beats[0].valid)
+  `WAC_ASSERT(OtherClusterKept,
+              end_first && pend_valid_q && !end_takes_pend |-> pend_valid_d || (beat_count == 2'd2))
   `WAC_ASSERT_NEVER(HomeCut, (Source == SrcHome) && hit_o.cut)
   `WAC_COVER(MergeSeen, edge_valid_q && pairs)
-  `WAC_COVER(SpillSeen, spill_full && (beat_count != 0))
+  `WAC_COVER(SpillSeen, spill_full[0] && (beat_count != 0))
+  `WAC_COVER(EndBesideOtherShare, end_first && pend_valid_q && !end_takes_pend)
 
   if (Disk) begin : gen_disk_cover
     `WAC_COVER(EndChangeFlush,

@@ -17,8 +17,9 @@ module wac_ingest_arming
     output logic                      armed_o
 );
 
-  localparam int unsigned RecordDepth = 4;
-  localparam int unsigned RecordElems = NumLinks + RecordDepth;
+  localparam int unsigned NumTags = 2 ** TagW;
+  localparam int unsigned RecordLife = 4096;  // cycles from the arming TLAST
+  localparam int unsigned LifeW = $clog2(RecordLife);
 
   function automatic logic [NumLinks-1:0] below(int unsigned link);
     return NumLinks'((1 << link) - 1);
@@ -27,23 +28,27 @@ module wac_ingest_arming
   // ==========================================================================
   // STATE
   // ==========================================================================
-  tag_t [RecordDepth-1:0] record_q;  // tags seen while arming, newest first
-  tag_t [RecordDepth-1:0] record_d;
-  logic [RecordDepth-1:0] record_valid_q;
-  logic [RecordDepth-1:0] record_valid_d;
-  logic [   NumLinks-1:0] pending_q;
-  logic [   NumLinks-1:0] pending_d;
-  logic                   armed_q;
-  logic                   armed_d;
+  logic [ NumTags-1:0] record_q;  // one bit per tag
+  logic [ NumTags-1:0] record_d;
+  logic [   LifeW-1:0] life_q;  // cycles left in which the record applies
+  logic [   LifeW-1:0] life_d;
+  logic [NumLinks-1:0] pending_q;
+  logic [NumLinks-1:0] pending_d;
+  logic                armed_q;
+  logic                armed_d;
 
   // ==========================================================================
-  // STEP 1
+  // WORDS
   // ==========================================================================
-  logic [   NumLinks-1:0] tlast_seen;
-  logic [   NumLinks-1:0] armed_at;
-  logic [   NumLinks-1:0] recorded;
-  logic [   NumLinks-1:0] in_record;
-  logic [   NumLinks-1:0] new_tag;  // armed word whose tag is not recorded
+  logic [NumLinks-1:0] tlast_seen;
+  logic [NumLinks-1:0] armed_at;
+  logic [NumLinks-1:0] recorded;
+  logic [NumLinks-1:0] in_record;
+  logic                record_on;
+
+  // The record applies from enable through the arming cycle, and then while
+  // cycles of its life are left.
+  assign record_on = !armed_q || (life_q != '0);
 
   always_comb begin
     tlast_seen = valid_i & last_i;
@@ -51,21 +56,12 @@ module wac_ingest_arming
       armed_at[k]  = enable_i && (armed_q || &(pending_q | ~enabled_i | (tlast_seen & below(k))));
       recorded[k]  = valid_i[k] && enable_i && !armed_at[k];
 
-      in_record[k] = 1'b0;
-      for (int r = 0; r < RecordDepth; r++) begin
-        in_record[k] |= record_valid_q[r] && (word_i[k].tag == record_q[r]);
-      end
+      in_record[k] = record_q[word_i[k].tag];
       for (int j = 0; j < k; j++) begin
         in_record[k] |= recorded[j] && (word_i[j].tag == word_i[k].tag);
       end
 
-      new_tag[k] = valid_i[k] && armed_at[k] && !in_record[k];
-    end
-
-    // The first armed word with a tag outside the record clears it, so every
-    // armed word after it in the same cycle passes as well.
-    for (int k = 0; k < NumLinks; k++) begin
-      pass_o[k] = new_tag[k] || (valid_i[k] && armed_at[k] && |(new_tag & below(k)));
+      pass_o[k] = valid_i[k] && armed_at[k] && !(record_on && in_record[k]);
     end
   end
 
@@ -75,60 +71,42 @@ module wac_ingest_arming
   assign pending_d = enable_i ? (pending_q | tlast_seen) : '0;
   assign armed_d   = enable_i && (armed_q || &(pending_d | ~enabled_i));
 
-  // The record keeps the last four distinct tags seen by unarmed links, by
-  // their latest occurrence, with this cycle's words ahead of the stored ones.
   always_comb begin
-    tag_t        [RecordElems-1:0] elem_tag;
-    logic        [RecordElems-1:0] elem_valid;
-    logic        [RecordElems-1:0] elem_first;
-    int unsigned                   ahead;
-
+    record_d = record_q;
     for (int k = 0; k < NumLinks; k++) begin
-      elem_tag[k]   = word_i[NumLinks-1-k].tag;
-      elem_valid[k] = recorded[NumLinks-1-k];
-    end
-    for (int r = 0; r < RecordDepth; r++) begin
-      elem_tag[NumLinks+r]   = record_q[r];
-      elem_valid[NumLinks+r] = record_valid_q[r];
-    end
-    for (int a = 0; a < RecordElems; a++) begin
-      elem_first[a] = elem_valid[a];
-      for (int b = 0; b < a; b++) begin
-        if (elem_valid[b] && elem_tag[b] == elem_tag[a]) begin
-          elem_first[a] = 1'b0;
-        end
+      if (recorded[k]) begin
+        record_d[word_i[k].tag] = 1'b1;
       end
     end
+    if (!enable_i) begin
+      record_d = '0;
+    end
+  end
 
-    // Every element's place is counted on its own rather than along the list,
-    // which keeps this off one long chain.
-    record_d       = '0;
-    record_valid_d = '0;
-    for (int a = 0; a < RecordElems; a++) begin
-      ahead = $countones(elem_first & RecordElems'((1 << a) - 1));
-      for (int r = 0; r < RecordDepth; r++) begin
-        if (elem_first[a] && ahead == r) begin
-          record_d[r] |= elem_tag[a];
-          record_valid_d[r] = 1'b1;
-        end
-      end
-    end
-    if (!enable_i || |new_tag) begin
-      record_valid_d = '0;
+  // Loaded in the arming cycle with the life less that cycle, so that the
+  // last word checked is taken RecordLife - 1 cycles after the arming TLAST.
+  always_comb begin
+    life_d = life_q;
+    if (!enable_i) begin
+      life_d = '0;
+    end else if (armed_d && !armed_q) begin
+      life_d = LifeW'(RecordLife - 1);
+    end else if (life_q != '0) begin
+      life_d = life_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_q       <= '0;
-      record_valid_q <= '0;
-      pending_q      <= '0;
-      armed_q        <= 1'b0;
+      record_q  <= '0;
+      life_q    <= '0;
+      pending_q <= '0;
+      armed_q   <= 1'b0;
     end else begin
-      record_q       <= record_d;
-      record_valid_q <= record_valid_d;
-      pending_q      <= pending_d;
-      armed_q        <= armed_d;
+      record_q  <= record_d;
+      life_q    <= life_d;
+      pending_q <= pending_d;
+      armed_q   <= armed_d;
     end
   end
 
@@ -141,10 +119,17 @@ module wac_ingest_arming
 
   `WAC_ASSERT_NEVER(PassWhileDisabled, !enable_i && |pass_o)
   `WAC_ASSERT_NEVER(PassWithoutWord, |(pass_o & ~valid_i))
+  `WAC_ASSERT_NEVER(PassRecordedTag, record_on && |(pass_o & in_record))
   `WAC_ASSERT_NEVER(RecordWhileArmed, armed_q && |recorded)
+  `WAC_ASSERT_NEVER(RecordDropsTag, enable_i && |(record_q & ~record_d))
+  `WAC_ASSERT_NEVER(RecordWhileDisabled, !$past(enable_i) && |record_q)
+  `WAC_ASSERT_NEVER(LifeBeforeArmed, !armed_q && (life_q != '0))
+  `WAC_ASSERT(LifeFromArming, armed_q && !$past(armed_q) |-> life_q == LifeW'(RecordLife - 1))
   `WAC_ASSERT(ArmedUntilDisable, armed_q && enable_i |=> armed_q)
   `WAC_ASSERT(ArmedOnlyEnabled, armed_q |-> $past(enable_i))
   `WAC_ASSERT_NEVER(MaskedWord, |(valid_i & ~enabled_i))
   `WAC_ASSERT_NEVER(MaskedPending, |(pending_q & ~$past(enabled_i)))
+  `WAC_COVER(RecordedTagHeld, armed_q && record_on && |(valid_i & in_record))
+  `WAC_COVER(RecordExpires, armed_q && (life_q == LifeW'(1)))
 
 endmodule

@@ -195,9 +195,9 @@ module wac_ingest_framer
         cand[k][n] = pass_i[k] && !known[k] && !(|(framed[k] & kept(n)));
       end
 
-      // An unarmed word of an open share still ends the older shares, but
-      // nothing is ended by force while the block is disabled.
-      step2[k]   = enable_i && (pass_i[k] || any_join[k]);
+      // A join by step 1 (disabled, unarmed or a recorded tag) ends no older
+      // share, so a link can then hold two open shares.
+      step2[k]   = enable_i && pass_i[k];
 
       cluster[k] = !word_i[k].empty;
       if (k < NumHome) begin

@@ -129,7 +129,7 @@ says so. The results note holds the longer measurements behind the rows.
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.308 mm2 with macros on version 1.0.1, the tree before the ownership fit and the disk front end (see the results note, Area and timing). The disk front end adds about 0.134 mm2 in runs of its units alone (design note, "Disk front end"), so the block with it comes to about 0.44 mm2 before the disk track path | `make synth`, `make synth-unit` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, all meet, the ingest with 6.3 ps and the layer store with disks with 93.4 ps (see Known issues) | `make synth`, `make synth-unit` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, all meet, the ingest with 72.2 ps and the layer store with disks with 93.4 ps (see Known issues) | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, and with that of `wac_config` only on a model compiled by hand. `wac_rphi` fails (out of memory), and `wac_hit_store` has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
@@ -230,9 +230,6 @@ verdict.
   because the worst case of the candidate drain leaves 7 cycles before S_FIT
   (`cand_drain_worst_case`). Only the duplicate-removal unit testbench
   reaches the rule.
-- In the cycle in which arming completes, a tag pushed out of the four-entry
-  record by a lower link is missed, so a higher link's word with that tag is
-  dropped. This needs traffic that breaks the link contract.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
