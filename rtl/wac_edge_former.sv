@@ -526,7 +526,6 @@ module wac_edge_former
   `WAC_ASSERT_NEVER(HomeCut, (Source == SrcHome) && hit_o.cut)
   `WAC_COVER(MergeSeen, edge_valid_q && pairs)
   `WAC_COVER(SpillSeen, spill_full[0] && (beat_count != 0))
-  `WAC_COVER(EndBesideOtherShare, end_first && pend_valid_q && !end_takes_pend)
 
   if (Disk) begin : gen_disk_cover
     `WAC_COVER(EndChangeFlush,

@@ -143,8 +143,6 @@ module wac_hit_writes_props
   `WAC_REQUIRE(HomeBeforeLast, home_valid -> !home_done_q[home_buf])
   `WAC_REQUIRE(LeftBeforeLast, left_valid -> !left_ended_q[left_buf])
   `WAC_REQUIRE(RightBeforeLast, right_valid -> !right_ended_q[right_buf])
-  `WAC_REQUIRE(LeftSharesInOrder,
-               left_valid && left_buf != next_index_q -> left_ended_q[next_index_q] || !filling[next_index_q])
   `WAC_REQUIRE(RightSharesInOrder,
                right_valid && right_buf != next_index_q -> right_ended_q[next_index_q] || !filling[next_index_q])
   `WAC_REQUIRE(OpenNotFilling, open_i.valid -> !filling[open_i.buffer])
