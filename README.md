@@ -230,6 +230,13 @@ verdict.
   because the worst case of the candidate drain leaves 7 cycles before S_FIT
   (`cand_drain_worst_case`). Only the duplicate-removal unit testbench
   reaches the rule.
+- A link can send clusters of a newer share before its older share ends
+  while the block is disabled, on an unarmed link or with a recorded tag
+  (interface note, "Event framing"). The hit-write proof allows this for home
+  and left-neighbor shares, but it still assumes that right-neighbor shares
+  (links 7 and 14) reach a store in order (`RightSharesInOrder`). Without
+  that assumption its invariant `RightNewerAfterOlder` fails in the base
+  case, and no test sends such traffic on a right-neighbor link.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
