@@ -37,6 +37,20 @@ Top-level tests
      - eight overlap clusters per layer on both neighbors, the cut mark
    * - ``enable_disable_mid_event``, ``enable_first_event_whole``
      - enable and disable at event boundaries
+   * - ``arming_two_behind``, ``arming_stalled_share``
+     - tags seen while the links arm never open an event: one link two
+       events behind and another whose TLAST arms the links, or one link
+       stalled 420 cycles inside its first share. The first event and the
+       disabled-drop, late-word and event counters are checked
+   * - ``arming_record_after_late_word``
+     - a late word after a re-enable leaves the tag record, so the next
+       recorded share is a disabled drop and the following event is the
+       first, whole on all eight links
+   * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
+     - a link's pending row-1 cluster of one event does not pair with the
+       row-0 cluster of the next, with the older share still open while the
+       block is disabled, and in the second test closed with a cluster of the
+       newer event pending. Both events must read as their own words alone
    * - ``bank_switch_mid_event``
      - a switch requested in mid-event, a write to a busy bank
    * - ``reset_mid_traffic``

@@ -66,7 +66,9 @@ class wac_event_proc;
   // ==========================================================================
   // Order errors are taken out first, so the 64 and 8 caps count well-formed
   // cluster words only. Every share has ended by the time an event is
-  // processed, so the pending cluster of each link is emitted.
+  // processed, so the pending cluster of each link is emitted. A pending
+  // cluster is also emitted alone where the framer saw a cluster of the other
+  // open event on the link, because clusters pair only within one event.
   function void ingest(wac_event_words event_words);
     for (int link = 0; link < NumLinks; link++) begin
       wac_hit pending = null;
@@ -112,6 +114,10 @@ class wac_event_proc;
           end
         end
 
+        if (i < event_words.split[link].size() && event_words.split[link][i] && pending != null) begin
+          emit(pending);
+          pending = null;
+        end
         pending = merge_rows(pending, convert(link, word, event_words.words[link][i]));
       end
 
@@ -119,15 +125,15 @@ class wac_event_proc;
     end
   endfunction
 
-  function bit is_disk_link(int link);
+  static function bit is_disk_link(int link);
     return link >= int'(LinkDisk0);
   endfunction
 
-  function bit is_home_link(int link);
+  static function bit is_home_link(int link);
     return link < int'(NumHome) || (link >= int'(LinkDisk0) && link < int'(LinkDiskLeft));
   endfunction
 
-  function bit well_formed(int link, link_word_t word);
+  static function bit well_formed(int link, link_word_t word);
     int layer = int'(word.layer);
     if (int'(word.module_id) >= int'(NumModules)) return 1'b0;
     if (link < int'(NumHome)) return layer == link;

@@ -16,6 +16,8 @@ class wac_frame;
   wac_event_words words;
   bit [NumLinks-1:0] ended;  // by TLAST, a new tag or the close
   bit [NumLinks-1:0] links;  // links enabled when it opened
+  int home_words[NumLinks];  // well-formed cluster words so far, for the row merge
+  int nbr_words[NumLinks][NumLayers];
   model_flags_t flags;
   wac_expected expected;
   wac_event_proc proc;
@@ -55,14 +57,15 @@ class wac_model;
   // arming
   bit armed;
   bit [NumLinks-1:0] tlast_seen;
-  bit record_active;
-  bit [7:0] record[$];
+  longint armed_cycle;  // cycle of the TLAST that armed the links
+  bit [255:0] record;  // tags seen while arming
 
   // framing
   wac_frame slot[2];
   longint last_close;  // cycle in which the latest close took effect
   longint frames_opened;
   bit [7:0] framed_tags[$];  // last four framed events
+  wac_frame last_cluster[NumLinks];  // event of the latest converted cluster on each link
   wac_frame in_flight[$];  // accepted, not yet released
   wac_frame in_order[$];  // accepted, not yet handed to the scoreboard
   bit has_s_prev;
@@ -102,13 +105,14 @@ class wac_model;
     link_en = '0;
     armed = 1'b0;
     tlast_seen = '0;
-    record_active = 1'b0;
-    record.delete();
+    armed_cycle = 0;
+    record = '0;
     slot[0] = null;
     slot[1] = null;
     last_close = -1;
     frames_opened = 0;
     framed_tags.delete();
+    foreach (last_cluster[link]) last_cluster[link] = null;
     in_flight.delete();
     in_order.delete();
     has_s_prev = 1'b0;
@@ -158,7 +162,8 @@ class wac_model;
   // A CTRL write takes effect at the end of its access, so it is applied to
   // words of later cycles only. This also makes the model independent of
   // the order in which a testbench reports a write and a word of one cycle.
-  // Only a rising enable restarts the arming. s_prev survives it.
+  // Only a rising enable restarts the arming, and only a falling one clears
+  // the record. s_prev survives both.
   function void apply_ctrl(longint last_cycle);
     while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
       bit [31:0] value = ctrl_value.pop_front();
@@ -170,9 +175,8 @@ class wac_model;
       if (value[0] && !enabled) begin
         armed = 1'b0;
         tlast_seen = '0;
-        record_active = 1'b0;
-        record.delete();
       end
+      if (!value[0] && enabled) record = '0;
       enabled = value[0];
       if (value[1]) active_bank = !active_bank;
     end
@@ -202,43 +206,33 @@ class wac_model;
       return;
     end
 
-    // Words of an open share are framed even before arming. The block is
-    // enabled, so the forced end of older shares applies to them.
+    // The word that arms the links is itself not yet armed. Unarmed and
+    // recorded words only join their open share, and no share is ended by
+    // force for them.
     if (!armed) begin
-      remember_tag(tag);
+      record[tag] = 1'b1;
       if (last) tlast_seen[link] = 1'b1;
       if ((tlast_seen | ~enabled_links()) == '1) begin
         armed = 1'b1;
-        record_active = 1'b1;
+        armed_cycle = cycle;
       end
-      if (share != null) frame_word(cycle, link, tag, data, last);
+      if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
 
-    if (record_active) begin
-      if (tag inside {record}) begin
-        if (share != null) frame_word(cycle, link, tag, data, last);
-        else count(CntDisabledDrop);
-        return;
-      end
-      record_active = 1'b0;
-      record.delete();
+    if (record_active(tag, cycle)) begin
+      if (share != null) add_word(share, link, data, last, cycle);
+      else count(CntDisabledDrop);
+      return;
     end
 
     frame_word(cycle, link, tag, data, last);
   endfunction
 
-  // the last four distinct tags, most recent at the back
-  function void remember_tag(bit [7:0] tag);
-    foreach (record[i]) begin
-      if (record[i] == tag) begin
-        record.delete(i);
-        break;
-      end
-    end
-    record.push_back(tag);
-    if (record.size() > 4) void'(record.pop_front());
+  // No word clears the record, and it lapses ArmRecordSpan cycles after arming.
+  function bit record_active(bit [7:0] tag, longint cycle);
+    return record[tag] && cycle < armed_cycle + longint'(ArmRecordSpan);
   endfunction
 
   function wac_frame open_slot(bit [7:0] tag);
@@ -320,7 +314,24 @@ class wac_model;
 
   function void add_word(wac_frame frame, int link, bit [63:0] data, bit last, longint cycle);
     frame.words.words[link].push_back(data);
+    frame.words.split[link].push_back(1'b0);
+    if (converts(frame, link, data)) begin
+      if (last_cluster[link] != frame) frame.words.split[link][$] = 1'b1;
+      last_cluster[link] = frame;
+    end
     if (last) end_share(frame, link, cycle);
+  endfunction
+
+  // A cluster of the other open event in between ends the row merge's pending
+  // cluster, so the framer marks the word after it. The test repeats the
+  // checks and caps of ingest. Early and overrun events convert nothing.
+  function bit converts(wac_frame frame, int link, bit [63:0] data);
+    link_word_t word = link_word_t'(data);
+    int layer = int'(word.layer);
+
+    if (!frame.accepted || word.empty || !wac_event_proc::well_formed(link, word)) return 1'b0;
+    if (wac_event_proc::is_home_link(link)) return ++frame.home_words[link] <= int'(MaxHome);
+    return ++frame.nbr_words[link][layer] <= int'(MaxNbr);
   endfunction
 
   function void end_share(wac_frame frame, int link, longint cycle);

@@ -3842,6 +3842,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_efficiency.svh"
   `include "wac_tb_tests_cover.svh"
   `include "wac_tb_tests_disk.svh"
+  `include "wac_tb_tests_arming.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -4021,6 +4022,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_efficiency_test(name, vif, seed);
         if (test == null) test = wac_make_cover_test(name, vif, seed);
         if (test == null) test = wac_make_disk_test(name, vif, seed);
+        if (test == null) test = wac_make_arming_test(name, vif, seed);
         return test;
       end
     endcase

@@ -1,0 +1,427 @@
+  // ==========================================================================
+  // PLACED SHARES
+  // ==========================================================================
+  // Shares put on each link at fixed cycles, for framing cases that need
+  // word-exact timing. Every link is idle when its next share is due, so each
+  // share starts exactly in its cycle.
+  class wac_test_placed extends wac_test;
+    wac_sent_event placed[int];  // by tag
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // The first piece of a share is the one its event's record keeps.
+    function wac_link_share put(bit [7:0] tag, int link, bit [63:0] words[$], longint at,
+                                bit hold_tlast = 0);
+      wac_link_share share = new();
+      share.words = words;
+      share.earliest = at;
+      share.hold_tlast = hold_tlast;
+      env.links[link].queue.push_back(share);
+      if (!placed.exists(tag)) begin
+        wac_sent_event record = new();
+        record.ev = blank_event(tag);
+        record.start = at;
+        foreach (record.shares[i]) record.shares[i] = new();
+        placed[tag] = record;
+        env.sent.push_back(record);
+      end
+      if (placed[tag].shares[link].words.size() == 0) placed[tag].shares[link] = share;
+      foreach (words[i]) placed[tag].ev.words[link].push_back(words[i]);
+      return share;
+    endfunction
+
+    function void put_empty(bit [7:0] tag, int link, longint at, bit hold_tlast = 0);
+      bit [63:0] words[$];
+      words.push_back(stray_word(tag, link));
+      void'(put(tag, link, words, at, hold_tlast));
+    endfunction
+
+    // headers in output order must carry exactly these tags
+    function void check_released_tags(int tags[$]);
+      string seen = "";
+      bit    same = env.rx.events.size() == tags.size();
+      foreach (env.rx.events[i]) begin
+        seen = {seen, $sformatf(" 0x%02h", env.rx.events[i].tag())};
+        if (i < tags.size() && env.rx.events[i].tag() != tags[i]) same = 0;
+        if (!env.rx.events[i].taken_in_slot)
+          fail($sformatf("tag 0x%02h not taken in its slot", env.rx.events[i].tag()));
+      end
+      check(same, $sformatf("headers of tags%s, expected %0d from 0x%02h", seen, tags.size(),
+                            (tags.size() > 0) ? tags[0] : 0));
+    endfunction
+
+    // the released beats of an event against the model run on its words alone
+    function void check_alone(bit [7:0] tag, string what);
+      wac_rx_event rx_event = header_of(placed[tag]);
+      wac_result   result = env.probe(env.tables[active_bank], placed[tag].ev.words);
+      if (rx_event == null) begin
+        fail($sformatf("%s: tag 0x%02h not released", what, tag));
+        return;
+      end
+      check(rx_event.ntracks() == result.tracks.size(),
+            $sformatf("%s: tag 0x%02h has %0d tracks, its words alone give %0d", what, tag,
+                      rx_event.ntracks(), result.tracks.size()));
+      foreach (result.tracks[k]) begin
+        if (k >= rx_event.beats.size()) break;
+        check(rx_event.beats[k] == result.tracks[k].beat,
+              $sformatf("%s: tag 0x%02h track %0d reads %032h, its words alone give %032h", what,
+                        tag, k, rx_event.beats[k], result.tracks[k].beat));
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // STALE TAGS AFTER ARMING
+  // ==========================================================================
+  // The block is enabled before any word. Link 7 runs two events behind the
+  // others, and link 3 holds its first share open until cycle c = E + 320,
+  // where its TLAST arms the links while links 0 to 2 send A + 5 and link 7
+  // sends A + 3. Every tag up to A + 5 is recorded, so A + 6 is the first
+  // event and neither lagging link opens one.
+  class wac_test_arming_two_behind extends wac_test_placed;
+    localparam int NumTags = 9;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual task body();
+      bit [7:0] first = next_tag;
+      longint   start;
+      longint   armed;
+      int       expected[$];
+
+      setup(0, 0);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ctrl(CtrlEnable);
+      start = env.cycle + 8;
+      armed = start + 5 * period;
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        for (int n = 0; n < NumTags; n++) begin
+          bit [7:0] tag = first + 8'(n);
+          case (link)
+            3: begin
+              if (n == 0) begin
+                put_empty(tag, link, start, 1);
+                put_empty(tag, link, armed);
+              end else begin
+                put_empty(tag, link, armed + n * period);
+              end
+            end
+            7: put_empty(tag, link, start + 2 * period + n * period);
+            default: put_empty(tag, link, start + n * period);
+          endcase
+        end
+      end
+      next_tag += 8'(NumTags);
+      env.drain();
+
+      // Before c: 30 words of links 0 to 2 and 4 to 6, 3 of link 7 and one
+      // of link 3. In c: 6 of the lower links, link 3's TLAST and link 7's
+      // A + 3. After c: link 3's A + 1 to A + 5 and link 7's A + 4 and A + 5.
+      for (int n = 6; n < NumTags; n++) expected.push_back(first + n);
+      check_released_tags(expected);
+      for (int n = 0; n < 6; n++)
+        check(env.rx.find(first + n) == null, $sformatf("tag 0x%02h seen while arming released",
+                                                        first + n));
+      check_counter(CntDisabledDrop, 49, "disabled drops");
+      check_counter(CntLateWord, 6, "late words");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntOverrun, 0, "overrun events");
+      check_counter(CntLost, 0, "lost events");
+      check_counter(CntEvents, NumTags - 6, "accepted events");
+      min_events = NumTags - 6;
+    endtask
+  endclass
+
+  // Link 2 stalls inside its first share (tag 1) for 420 cycles while the
+  // other links send tags 1 to 14 every 64 cycles, and then sends tags 2 to
+  // 14 at the contract's 56 cycles apart. Tags 1 to 7 are recorded by the
+  // arming, so link 2's shares of them are disabled drops, and its later
+  // shares come after their events have closed and are late words.
+  class wac_test_arming_stalled_share extends wac_test_placed;
+    localparam int NumTags = 14;
+    localparam int Stall = 420;
+    localparam int LagLink = 2;
+    localparam int CatchUp = 56;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual task body();
+      longint start;
+      int     expected[$];
+
+      setup(0, 0);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ctrl(CtrlEnable);
+      start = env.cycle + 8;
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        for (int tag = 1; tag <= NumTags; tag++) begin
+          if (link != LagLink) begin
+            put_empty(8'(tag), link, start + (tag - 1) * period);
+          end else if (tag == 1) begin
+            put_empty(8'(tag), link, start, 1);
+            put_empty(8'(tag), link, start + Stall);
+          end else begin
+            put_empty(8'(tag), link, start + Stall + (tag - 1) * CatchUp);
+          end
+        end
+      end
+      env.drain();
+
+      // Before and in the arming cycle: tags 1 to 7 on seven links and link
+      // 2's two words of tag 1. After it: link 2's tags 2 to 7.
+      for (int tag = 8; tag <= NumTags; tag++) expected.push_back(tag);
+      check_released_tags(expected);
+      check_counter(CntDisabledDrop, 57, "disabled drops");
+      check_counter(CntLateWord, NumTags - 7, "late words");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntOverrun, 0, "overrun events");
+      check_counter(CntLost, 0, "lost events");
+      check_counter(CntEvents, NumTags - 7, "accepted events");
+      min_events = NumTags - 7;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // LATE WORD AFTER RE-ENABLE
+  // ==========================================================================
+  // CTRL.enable goes to 0 and back while A and A + 1 are in flight and
+  // link 7 is inside its share of A. Links 0 to 6 send A + 2 while the links
+  // arm, link 7's TLAST of A arms them, and its share of A + 1 is then a late
+  // word. The late word leaves the record, so link 7's A + 2 is a disabled
+  // drop and A + 3 is the first event, whole on all eight links.
+  class wac_test_arming_record_after_late_word extends wac_test_placed;
+    localparam int NumTags = 4;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+    endfunction
+
+    function void put_first_word(wac_gen_event ev, int link, longint at);
+      bit [63:0] words[$];
+      if (link < NumHome && ev.words[link].size() > 0) words.push_back(ev.words[link][0]);
+      else words.push_back(stray_word(ev.tag, link));
+      void'(put(ev.tag, link, words, at));
+    endfunction
+
+    virtual task body();
+      wac_gen_event events[NumTags];
+      longint       start;
+      longint       on_cycle;
+      longint       home_cycle[NumTags] = '{0, 64, 128, 300};
+      int           drops, late, accepted;
+      int           expected[$];
+      bit [7:0]     first = next_tag;
+      wac_rx_event  rx_event;
+
+      setup();
+      read_counter_value(CntDisabledDrop, drops);
+      read_counter_value(CntLateWord, late);
+      read_counter_value(CntEvents, accepted);
+      foreach (events[n]) events[n] = env.new_event(first + 8'(n));
+      next_tag += 8'(NumTags);
+      start = env.cycle + 8;
+
+      for (int link = 0; link < NumHome + 1; link++)
+        foreach (events[n]) put_first_word(events[n], link, start + home_cycle[n]);
+      put_empty(first, LinkRight, start, 1);
+      put_empty(first, LinkRight, start + 200);
+      put_empty(first + 1, LinkRight, start + 210);
+      put_empty(first + 2, LinkRight, start + 270);
+      put_empty(first + 3, LinkRight, start + 330);
+
+      env.wait_until(start + 96);
+      ctrl(0);
+      ctrl(CtrlEnable);
+      on_cycle = env.cycle;
+      check(on_cycle < start + 2 * period, "stimulus: enable written after A + 2 was sent");
+      env.drain();
+
+      expected = '{first, first + 1, first + 3};
+      check_released_tags(expected);
+      check(placed[first+3].t0 == start + 300, "stimulus: A + 3 did not start at T + 300");
+      rx_event = header_of(placed[first+3]);
+      if (rx_event != null)
+        check(!rx_event.flags()[FlagBitNoTlast] && !rx_event.flags()[FlagBitLateWord] &&
+              !rx_event.flags()[FlagBitEarly],
+              $sformatf("A + 3 carries flags 0x%06h", rx_event.flags()));
+      check_alone(first + 3, "A + 3");
+      check_counter(CntDisabledDrop, drops + 9, "disabled drops");
+      check_counter(CntLateWord, late + 1, "late words");
+      check_counter(CntEvents, accepted + 3, "accepted events");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      min_events = 3;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
+  // ==========================================================================
+  // Link 5 leaves its share of A open with a pending row-1 cluster on the
+  // module, z segment and strips of A + 1's first layer-5 cluster. CTRL.enable
+  // goes to 0 after A + 1 opens, so link 5's share of A + 1, sent at
+  // t0 + join_offset, joins A + 1 without ending A's share. Clusters of the
+  // two events must not pair, and A + 1 must read as its own words alone.
+  // With join_offset 78 A closes inside A + 1's share, with a cluster of
+  // A + 1 pending.
+  class wac_test_row_merge_two_events extends wac_test_placed;
+    localparam int MergeLink = 5;
+    localparam int LowerStrips = 32;
+    localparam int Tries = 200;
+    localparam int CleanEvents = 3;
+
+    int join_offset = 70;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 2;
+      env.detector.pt_min_gev = 4.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 0;
+      env.detector.both_charges = 1;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+    endfunction
+
+    function bit overlaps(bit [63:0] first_word, bit [63:0] second_word);
+      int first_lead, first_trail, second_lead, second_trail;
+      env.tables[active_bank].edges(first_word, first_lead, first_trail);
+      env.tables[active_bank].edges(second_word, second_lead, second_trail);
+      return ((first_lead > second_lead) ? first_lead : second_lead) <
+             ((first_trail < second_trail) ? first_trail : second_trail);
+    endfunction
+
+    // An event whose layer-5 share opens with a row-0 cluster N that the
+    // row-1 copy P overlaps, where merging P into N changes the tracks.
+    function wac_gen_event pick_next(bit [7:0] tag, output bit [63:0] lower, output bit [63:0] pending);
+      int min_words = (join_offset + 2 >= env.tables[active_bank].win_in()) ? 3 : 2;
+      for (int attempt = 0; attempt < Tries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        bit [63:0]    merged[NumLinks][$];
+        bit [63:0]    first_word;
+        wac_result    alone, wrong;
+        bit           same;
+        if (ev.words[MergeLink].size() < min_words) continue;
+        first_word = ev.words[MergeLink][0];
+        if (first_word[55] || first_word[44] || int'(first_word[43:32]) < LowerStrips) continue;
+        pending = first_word;
+        pending[63:56] = tag - 1;
+        pending[44] = 1'b1;
+        lower = first_word;
+        lower[63:56] = tag - 1;
+        lower[43:32] = first_word[43:32] - 12'(LowerStrips);
+        if (!overlaps(pending, first_word) || overlaps(lower, pending)) continue;
+
+        alone = env.probe(env.tables[active_bank], ev.words);
+        merged = ev.words;
+        merged[MergeLink].push_front(pending);
+        wrong = env.probe(env.tables[active_bank], merged);
+        same = alone.tracks.size() == wrong.tracks.size();
+        foreach (alone.tracks[k]) if (same && alone.tracks[k].beat != wrong.tracks[k].beat) same = 0;
+        if (alone.tracks.size() > 0 && !same) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      bit [7:0]     tag_a = next_tag;
+      bit [7:0]     tag_b = next_tag + 1;
+      wac_gen_event ev_b;
+      bit [63:0]    lower, pending;
+      bit [63:0]    share_a[$];
+      longint       start;
+      longint       off_cycle;
+      wac_rx_event  rx_a;
+      int           first_clean;
+
+      setup();
+      ev_b = pick_next(tag_b, lower, pending);
+      if (ev_b == null) begin
+        fail("stimulus: no event with a layer-5 row-0 cluster whose merge changes its tracks");
+        return;
+      end
+      next_tag += 2;
+      start = env.cycle + 8;
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        if (link == MergeLink) continue;
+        put_empty(tag_a, link, start);
+        void'(put(tag_b, link, ev_b.words[link], start + period));
+      end
+      share_a = '{lower, pending};
+      void'(put(tag_a, MergeLink, share_a, start + 5, 1));
+      void'(put(tag_b, MergeLink, ev_b.words[MergeLink], start + join_offset));
+
+      env.wait_until(start + period - 1);
+      ctrl(0);
+      off_cycle = env.cycle;
+      check(off_cycle > start + period && off_cycle < start + join_offset,
+            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
+
+      // arming again, then clean events
+      env.wait_until(start + 3 * period);
+      ctrl(CtrlEnable);
+      void'(env.send_empty(8'hfe, env.cycle + 2));
+      first_clean = env.sent.size();
+      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      env.drain();
+
+      rx_a = header_of(placed[tag_a]);
+      check(rx_a != null && rx_a.taken_in_slot, "A not released");
+      check_alone(tag_a, "A");
+      check_alone(tag_b, "A + 1");
+      for (int i = first_clean; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        check(rx_event != null && rx_event.taken_in_slot,
+              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
+      end
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      min_events = 2 + CleanEvents;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // ARMING AND ROW MERGE TESTS
+  // ==========================================================================
+  function automatic wac_test wac_make_arming_test(string name, virtual wac_tb_if vif,
+                                                   int unsigned seed);
+    case (name)
+      "arming_two_behind": begin
+        wac_test_arming_two_behind test = new(name, vif, seed);
+        return test;
+      end
+      "arming_stalled_share": begin
+        wac_test_arming_stalled_share test = new(name, vif, seed);
+        return test;
+      end
+      "arming_record_after_late_word": begin
+        wac_test_arming_record_after_late_word test = new(name, vif, seed);
+        return test;
+      end
+      "row_merge_two_events", "row_merge_two_events_at_close": begin
+        wac_test_row_merge_two_events test = new(name, vif, seed);
+        if (name == "row_merge_two_events_at_close") test.join_offset = 78;
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
