@@ -46,11 +46,24 @@ Top-level tests
      - a late word after a re-enable leaves the tag record, so the next
        recorded share is a disabled drop and the following event is the
        first, whole on all eight links
+   * - ``arming_record_lapse``
+     - a recorded tag sent 4,095 cycles after the arming TLAST is a
+       disabled drop, and one sent at 4,096 opens the first event. The
+       disabled-drop and event counters and the released tags are checked
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
      - a link's pending row-1 cluster of one event does not pair with the
        row-0 cluster of the next, with the older share still open while the
        block is disabled, and in the second test closed with a cluster of the
        newer event pending. Both events must read as their own words alone
+   * - ``row_merge_two_events_right``
+     - the same two open shares on the right neighbor link, whose clusters
+       come in increasing phi, so that the older event's pending cluster
+       meets the newer event's clusters there
+   * - ``row_merge_pending_at_end``
+     - the older share ends at its window close while a cluster of the newer
+       event on the same link is pending. The older event gets no hit at
+       that end, and the pending cluster still pairs with the newer event's
+       next cluster, whose split would change the tracks
    * - ``bank_switch_mid_event``
      - a switch requested in mid-event, a write to a busy bank
    * - ``reset_mid_traffic``

@@ -271,6 +271,100 @@
   endclass
 
   // ==========================================================================
+  // RECORD LAPSE
+  // ==========================================================================
+  // Links 0 to 6 send an empty share of A and link 7 one of B in cycle c, so
+  // link 7's TLAST arms the links and both tags are recorded. Link 7 sends B
+  // again at c + 4,095, a disabled drop, and A comes on all eight links at
+  // c + 4,096, where the record no longer applies and A opens the first event.
+  class wac_test_arming_record_lapse extends wac_test_placed;
+    localparam longint Span = 4096;
+    localparam longint ReadDelay = 32;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+    endfunction
+
+    // A share with no event record, so the tag's t0 is left to the event sent later.
+    function wac_link_share push_word(int link, bit [63:0] word, longint at);
+      wac_link_share share = new();
+      share.words.push_back(word);
+      share.earliest = at;
+      env.links[link].queue.push_back(share);
+      return share;
+    endfunction
+
+    virtual task body();
+      bit [7:0]      tag_open = next_tag;
+      bit [7:0]      tag_drop = next_tag + 1;
+      wac_gen_event  ev;
+      wac_link_share arming[NumBarrelLinks];
+      wac_link_share last_drop;
+      longint        armed;
+      int            drops;
+      int            expected[$];
+
+      setup(0, 0);
+      ev = env.new_event(tag_open);
+      next_tag += 2;
+      ctrl(CtrlEnable);
+      armed = env.cycle + 8;
+
+      // arming
+      for (int link = 0; link < NumBarrelLinks; link++)
+        arming[link] = push_word(link, stray_word((link == LinkRight) ? tag_drop : tag_open, link),
+                                 armed);
+
+      // last recorded cycle, then the first past the record
+      last_drop = push_word(LinkRight, stray_word(tag_drop, LinkRight), armed + Span - 1);
+      env.wait_until(armed + 1);
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        bit [63:0] words[$] = ev.words[link];
+        if (words.size() == 0) words.push_back(stray_word(tag_open, link));
+        void'(put(tag_open, link, words, armed + Span));
+      end
+
+      // A counter may lag its word by a few cycles, so each is read well after.
+      env.wait_until(armed + ReadDelay);
+      foreach (arming[link])
+        check(arming[link].first_cycle == armed,
+              $sformatf("stimulus: link %0d sent its arming share at c + %0d", link,
+                        arming[link].first_cycle - armed));
+      read_counter_value(CntDisabledDrop, drops);
+      check(drops == NumBarrelLinks, $sformatf("%0d disabled drops while arming, expected %0d", drops,
+                                               NumBarrelLinks));
+      env.wait_until(armed + Span + ReadDelay);
+      check(last_drop.first_cycle == armed + Span - 1,
+            $sformatf("stimulus: B sent again at c + %0d", last_drop.first_cycle - armed));
+      read_counter_value(CntDisabledDrop, drops);
+      check(drops == NumBarrelLinks + 1,
+            $sformatf("%0d disabled drops after c + 4,096, expected %0d with B at c + 4,095", drops,
+                      NumBarrelLinks + 1));
+      env.drain();
+
+      expected = '{tag_open};
+      check_released_tags(expected);
+      check(placed[tag_open].t0 == armed + Span,
+            $sformatf("stimulus: A taken at c + %0d", placed[tag_open].t0 - armed));
+      check_alone(tag_open, "A");
+      check_counter(CntDisabledDrop, NumBarrelLinks + 1, "disabled drops");
+      check_counter(CntLateWord, 0, "late words");
+      check_counter(CntNoTlast, 0, "missing TLAST");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntEvents, 1, "accepted events");
+      min_events = 1;
+    endtask
+  endclass
+
+  // ==========================================================================
   // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
   // ==========================================================================
   // Link 5 leaves its share of A open with a pending row-1 cluster on the
@@ -279,14 +373,16 @@
   // t0 + join_offset, joins A + 1 without ending A's share. Clusters of the
   // two events must not pair, and A + 1 must read as its own words alone.
   // With join_offset 78 A closes inside A + 1's share, with a cluster of
-  // A + 1 pending.
+  // A + 1 pending. On the right neighbor link (merge_link 7) the clusters of
+  // a layer come in increasing phi as on a home link, so A's share keeps the
+  // same order there.
   class wac_test_row_merge_two_events extends wac_test_placed;
-    localparam int MergeLink = 5;
     localparam int LowerStrips = 32;
-    localparam int Tries = 200;
+    localparam int Tries = 2000;
     localparam int CleanEvents = 3;
 
     int join_offset = 70;
+    int merge_link = 5;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -303,14 +399,14 @@
 
     function bit overlaps(bit [63:0] first_word, bit [63:0] second_word);
       int first_lead, first_trail, second_lead, second_trail;
-      env.tables[active_bank].edges(first_word, first_lead, first_trail);
-      env.tables[active_bank].edges(second_word, second_lead, second_trail);
+      env.tables[active_bank].edges(first_word, first_lead, first_trail, merge_link);
+      env.tables[active_bank].edges(second_word, second_lead, second_trail, merge_link);
       return ((first_lead > second_lead) ? first_lead : second_lead) <
              ((first_trail < second_trail) ? first_trail : second_trail);
     endfunction
 
-    // An event whose layer-5 share opens with a row-0 cluster N that the
-    // row-1 copy P overlaps, where merging P into N changes the tracks.
+    // An event whose share on merge_link opens with a row-0 cluster N that
+    // the row-1 copy P overlaps, where merging P into N changes the tracks.
     function wac_gen_event pick_next(bit [7:0] tag, output bit [63:0] lower, output bit [63:0] pending);
       int min_words = (join_offset + 2 >= env.tables[active_bank].win_in()) ? 3 : 2;
       for (int attempt = 0; attempt < Tries; attempt++) begin
@@ -319,8 +415,8 @@
         bit [63:0]    first_word;
         wac_result    alone, wrong;
         bit           same;
-        if (ev.words[MergeLink].size() < min_words) continue;
-        first_word = ev.words[MergeLink][0];
+        if (ev.words[merge_link].size() < min_words) continue;
+        first_word = ev.words[merge_link][0];
         if (first_word[55] || first_word[44] || int'(first_word[43:32]) < LowerStrips) continue;
         pending = first_word;
         pending[63:56] = tag - 1;
@@ -332,7 +428,7 @@
 
         alone = env.probe(env.tables[active_bank], ev.words);
         merged = ev.words;
-        merged[MergeLink].push_front(pending);
+        merged[merge_link].push_front(pending);
         wrong = env.probe(env.tables[active_bank], merged);
         same = alone.tracks.size() == wrong.tracks.size();
         foreach (alone.tracks[k]) if (same && alone.tracks[k].beat != wrong.tracks[k].beat) same = 0;
@@ -355,20 +451,21 @@
       setup();
       ev_b = pick_next(tag_b, lower, pending);
       if (ev_b == null) begin
-        fail("stimulus: no event with a layer-5 row-0 cluster whose merge changes its tracks");
+        fail($sformatf("stimulus: no event whose first row-0 cluster on link %0d changes its tracks in a merge",
+                       merge_link));
         return;
       end
       next_tag += 2;
       start = env.cycle + 8;
 
       for (int link = 0; link < NumBarrelLinks; link++) begin
-        if (link == MergeLink) continue;
+        if (link == merge_link) continue;
         put_empty(tag_a, link, start);
         void'(put(tag_b, link, ev_b.words[link], start + period));
       end
       share_a = '{lower, pending};
-      void'(put(tag_a, MergeLink, share_a, start + 5, 1));
-      void'(put(tag_b, MergeLink, ev_b.words[MergeLink], start + join_offset));
+      void'(put(tag_a, merge_link, share_a, start + 5, 1));
+      void'(put(tag_b, merge_link, ev_b.words[merge_link], start + join_offset));
 
       env.wait_until(start + period - 1);
       ctrl(0);
@@ -400,6 +497,145 @@
   endclass
 
   // ==========================================================================
+  // PENDING CLUSTER OF THE NEWER EVENT AT A SHARE END
+  // ==========================================================================
+  // As above, link 5 keeps its share of A open and joins A + 1 while the block
+  // is disabled. A + 1's share holds a pair Q, R that merges, where a split
+  // pair changes its tracks. Q is taken at t0 + W_IN - 1, A's close ends its
+  // share in the next cycle with Q pending, and R follows one cycle later. A
+  // carries A + 1's clusters on the other links and one stray cluster on
+  // link 5, so that Q emitted into A would change A's tracks as well. A gets
+  // no hit at its end, and Q must still pair with R.
+  class wac_test_row_merge_pending_at_end extends wac_test_row_merge_two_events;
+    localparam int MaxLead = 9;  // words of A + 1 ahead of Q, so its share starts after the disable
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    function bit pairs(bit [63:0] first_word, bit [63:0] second_word);
+      return !first_word[55] && !second_word[55] && first_word[50:45] == second_word[50:45] &&
+             first_word[27:22] == second_word[27:22] && first_word[44] != second_word[44] &&
+             overlaps(first_word, second_word);
+    endfunction
+
+    // the model's result with the pair split ahead of the given word
+    function wac_result probe_split(bit [63:0] words[NumLinks][$], int link, int index);
+      wac_model       twin = new(ModelHyps);
+      wac_event_words event_words = new();
+      wac_result      result = new();
+      for (int id = 0; id < NumTables; id++) twin.load_table(0, id, env.tables[active_bank].words[id]);
+      foreach (words[k]) begin
+        event_words.words[k] = words[k];
+        foreach (words[k][i]) event_words.split[k].push_back(k == link && i == index);
+      end
+      twin.run_event(0, event_words, result);
+      return result;
+    endfunction
+
+    function bit differs(wac_result first, wac_result second);
+      if (first.tracks.size() != second.tracks.size()) return 1;
+      foreach (first.tracks[k]) if (first.tracks[k].beat != second.tracks[k].beat) return 1;
+      return 0;
+    endfunction
+
+    // A + 1 and the words of A, with Q at the given index of A + 1's share.
+    function wac_gen_event pick_pair(bit [7:0] tag, output int index, output wac_gen_event ev_a);
+      for (int attempt = 0; attempt < Tries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        bit [63:0]    share[$] = ev.words[merge_link];
+        bit [63:0]    lower;
+        if (share.size() < 2) continue;
+        ev_a = retag(ev, tag - 1);
+        lower = ev_a.words[merge_link][0];
+        lower[43:32] = (lower[43:32] >= 12'(LowerStrips)) ? lower[43:32] - 12'(LowerStrips) : '0;
+        ev_a.words[merge_link] = '{lower};
+        for (index = 0; index <= MaxLead && index + 1 < share.size(); index++) begin
+          bit [63:0] wrong_a[NumLinks][$];
+          if (!pairs(share[index], share[index+1])) continue;
+          if (index > 0 && pairs(share[index-1], share[index])) continue;
+          if (!differs(env.probe(env.tables[active_bank], ev.words),
+                       probe_split(ev.words, merge_link, index + 1)))
+            continue;
+          wrong_a = ev_a.words;
+          wrong_a[merge_link].push_back(share[index]);
+          if (differs(env.probe(env.tables[active_bank], ev_a.words),
+                      env.probe(env.tables[active_bank], wrong_a)))
+            return ev;
+        end
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      bit [7:0]      tag_a = next_tag;
+      bit [7:0]      tag_b = next_tag + 1;
+      wac_gen_event  ev_a, ev_b;
+      int            index;
+      bit [63:0]     head[$];
+      bit [63:0]     tail[$];
+      longint        start;
+      longint        close_cycle;
+      longint        off_cycle;
+      wac_link_share first_piece, second_piece;
+      int            first_clean;
+
+      setup();
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ev_b = pick_pair(tag_b, index, ev_a);
+      if (ev_b == null) begin
+        fail($sformatf("stimulus: no event with a merging pair on link %0d whose split changes the tracks",
+                       merge_link));
+        return;
+      end
+      next_tag += 2;
+      start = env.cycle + 8;
+      close_cycle = start + env.tables[active_bank].win_in();
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        if (link == merge_link) continue;
+        void'(put(tag_a, link, ev_a.words[link], start));
+        void'(put(tag_b, link, ev_b.words[link], start + period));
+      end
+      void'(put(tag_a, merge_link, ev_a.words[merge_link], start + 5, 1));
+      for (int i = 0; i < ev_b.words[merge_link].size(); i++) begin
+        if (i <= index) head.push_back(ev_b.words[merge_link][i]);
+        else tail.push_back(ev_b.words[merge_link][i]);
+      end
+      first_piece = put(tag_b, merge_link, head, close_cycle - 1 - index, 1);
+      second_piece = put(tag_b, merge_link, tail, close_cycle + 1);
+
+      env.wait_until(start + period - 1);
+      ctrl(0);
+      off_cycle = env.cycle;
+      check(off_cycle > start + period && off_cycle < close_cycle - 1 - index,
+            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
+
+      // arming again, then clean events
+      env.wait_until(start + 3 * period);
+      ctrl(CtrlEnable);
+      void'(env.send_empty(8'hfe, env.cycle + 2));
+      first_clean = env.sent.size();
+      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      env.drain();
+
+      check(first_piece.last_cycle == close_cycle - 1 && second_piece.first_cycle == close_cycle + 1,
+            $sformatf("stimulus: Q taken at t0 + %0d and R at t0 + %0d", first_piece.last_cycle - start,
+                      second_piece.first_cycle - start));
+      check_alone(tag_a, "A");
+      check_alone(tag_b, "A + 1");
+      for (int i = first_clean; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        check(rx_event != null && rx_event.taken_in_slot,
+              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
+      end
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      min_events = 2 + CleanEvents;
+    endtask
+  endclass
+
+  // ==========================================================================
   // ARMING AND ROW MERGE TESTS
   // ==========================================================================
   function automatic wac_test wac_make_arming_test(string name, virtual wac_tb_if vif,
@@ -417,9 +653,18 @@
         wac_test_arming_record_after_late_word test = new(name, vif, seed);
         return test;
       end
-      "row_merge_two_events", "row_merge_two_events_at_close": begin
+      "arming_record_lapse": begin
+        wac_test_arming_record_lapse test = new(name, vif, seed);
+        return test;
+      end
+      "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin
         wac_test_row_merge_two_events test = new(name, vif, seed);
         if (name == "row_merge_two_events_at_close") test.join_offset = 78;
+        if (name == "row_merge_two_events_right") test.merge_link = LinkRight;
+        return test;
+      end
+      "row_merge_pending_at_end": begin
+        wac_test_row_merge_pending_at_end test = new(name, vif, seed);
         return test;
       end
       default: return null;

@@ -236,7 +236,8 @@ verdict.
   and left-neighbor shares, but it still assumes that right-neighbor shares
   (links 7 and 14) reach a store in order (`RightSharesInOrder`). Without
   that assumption its invariant `RightNewerAfterOlder` fails in the base
-  case, and no test sends such traffic on a right-neighbor link.
+  case. `row_merge_two_events_right` sends such traffic on link 7, and both
+  checks fire there in simulation, so the test is a known failure.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
