@@ -324,3 +324,54 @@ test or run that covers the row, and says so where it does not exist yet.
      - ``disk_full_overlap_lists`` and ``disk_links_at_caps``, the
        hit-store unit testbench at both ends' caps, and the assertion that
        no run overruns its region.
+   * - R7-1
+     - A link two events behind at enable sends tags that the other links
+       sent while arming. The four-entry record loses one in the arming
+       cycle and is cleared at the first event, so the stale shares open
+       events, which are released with ``no_tlast`` or dropped as early
+       with the real events after them.
+     - high
+     - The record holds every tag seen while arming, as a set of 256, and
+       no word clears it. It is cleared at disable and lapses 4,096 cycles
+       after the arming TLAST.
+     - ``arming_two_behind``, ``arming_stalled_share`` and
+       ``arming_record_lapse``.
+   * - R7-2
+     - A late word after a re-enable cleared the record, so a recorded tag
+       opened an event and the next real event was early.
+     - high
+     - As R7-1. A late word leaves the record as it is.
+     - ``arming_record_after_late_word``.
+   * - R7-3
+     - With the block disabled, a link's words of a newer event come while
+       its share of the older one is open. The row merge paired the older
+       event's pending cluster with the newer event's first cluster, and
+       the older share's end emitted the newer event's cluster.
+     - high
+     - Clusters pair only within one event, and a share end emits only a
+       pending cluster of its own event.
+     - ``row_merge_two_events``, ``row_merge_two_events_at_close`` and
+       ``row_merge_pending_at_end``. ``row_merge_two_events_right`` fails on
+       the hit store's assertion that right-neighbor shares arrive in
+       order.
+   * - R7-4
+     - An unarmed link or one with a recorded tag takes no step 2 or 4, so
+       its older share that a newer tag would end is ended at the window
+       close without ``no_tlast``, and a word of an ended share is a
+       disabled drop rather than a late word.
+     - low
+     - None. The interface note states the rule.
+     - ``cover_unarmed_join``.
+   * - R7-5
+     - Eight home clusters of the left sector just below the boundary take
+       all eight layer-5 road reads of a P2 road, so the right sector's
+       true hit is never tested and the track is reported by both sectors.
+       The rule also misses a neighbor's curvature point outside the
+       candidate's lanes and a home hit past address 15 that holds one of
+       the eight nearest cluster words after a row merge.
+     - high
+     - Open. A rule over the neighbor's whole list at every grid point
+       reported no track twice but lost up to 9.6 % of the edge tracks,
+       because a P0 candidate yields to any noise cluster of the left list
+       that fits its inner hit anywhere on the grid.
+     - ``no_track_in_two_sectors_crowded_edge`` (a known failure).

@@ -118,19 +118,13 @@ property is checked only in simulation.
 Area and timing
 ---------------
 
-The full design of version 1.0.1, the tree before the endcap disk front
-end and the ownership fit, was synthesized with the committed configuration
-and constraints (``make synth``, 1 h 31 min here with other jobs running, at
-most 8.2 GB). Neither change has been synthesized as part of the whole
-design. Their new and changed parts were synthesized alone with
-``make synth-unit``: the disk front end as the design note gives it
-("Disk front end"), and ``wac_rphi_own``, the ownership fit of one seed slot,
-at 1,751 um2 in 12,709 cells with 222.1 ps of slack. Timing is OpenSTA
-on the synthesized netlist at the slow corner, data pins only, before
-placement (``syn/sta_synth.tcl``), and a path is listed under the unit of its
-end point. Area is the synthesis cell area, macros included. Cells count the
-standard cells and macros of the unit. Every unit meets 1,875 ps, and the
-worst negative slack and total negative slack are both 0.
+Version 1.0.3, with the endcap disk front end and the ownership fit, was
+synthesized as a whole with the committed configuration and constraints
+(``make synth``, 2 h 46 min here with other jobs running, at most 11.1 GB).
+Timing is OpenSTA on the synthesized netlist at the slow corner, data pins
+only, before placement (``syn/sta_synth.tcl``), and a path is listed under
+the unit of its end point. Area is the synthesis cell area, macros included.
+Cells count the standard cells and macros of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -141,95 +135,116 @@ worst negative slack and total negative slack are both 0.
      - Macros
      - Worst slack (ps)
      - Worst path
-   * - ``wac_rphi``
-     - 132,189
-     - 922,217
-     - 12 fakeregfile_64x64
-     - 430.2
-     - cot(theta) pick at entry
    * - ``wac_hit_store``
-     - 84,213
-     - 437,496
-     - 136 fakeregfile_64x64
-     - 248.1
-     - event timer index to the bin index
+     - 173,357
+     - 1,184,106
+     - 144 fakeregfile_64x64
+     - -53.3
+     - disk neighbor former output to the order-error count
+   * - ``wac_rphi``
+     - 136,627
+     - 952,360
+     - 12 fakeregfile_64x64
+     - 380.0
+     - cot(theta) pick at entry
    * - ``wac_config``
-     - 27,430
-     - 173,175
-     - 12 fakeram7_256x32
-     - 512.3
-     - APB write data to the fit row
+     - 92,468
+     - 646,235
+     - 14 fakeram7_256x32
+     - 443.8
+     - APB address to the disk r-phi table
    * - ``wac_seed_gen``
-     - 24,208
-     - 198,503
+     - 24,174
+     - 197,445
      -
-     - 459.7
+     - 471.3
      - engine A item read to the left-drop flags
    * - ``wac_fit``
-     - 11,817
-     - 105,785
+     - 11,877
+     - 106,317
      -
      - 122.9
      - ``token_q`` to the parameter stage
    * - ``wac_rz``
-     - 8,560
-     - 61,510
+     - 8,583
+     - 61,580
      -
-     - 766.1
-     -
-   * - ``wac_dedupe``
-     - 3,526
-     - 16,268
-     - 4 fakeregfile_128x64
-     - 730.7
+     - 706.7
      -
    * - ``wac_ingest``
-     - 2,664
-     - 18,231
+     - 4,356
+     - 29,908
      -
-     - 133.8
-     - input word to the framer's slots
-   * - ``wac_out_sched``
-     - 2,261
-     - 8,584
+     - 83.2
+     - framer slot to the event timer's late flag
+   * - ``wac_dedupe``
+     - 3,711
+     - 17,550
      - 4 fakeregfile_128x64
-     - 608.6
+     - 574.4
      -
-   * - 8 x ``wac_edge_former``
-     - 8,898
-     - 74,457
+   * - ``wac_out_sched``
+     - 2,333
+     - 9,147
+     - 4 fakeregfile_128x64
+     - 594.3
      -
-     - 919.2
+   * - 15 x ``wac_edge_former``
+     - 15,567
+     - 128,165
+     -
+     - 820.3
      -
    * - ``wac_select``
-     - 1,661
-     - 8,816
+     - 1,647
+     - 8,662
      - 2 fakeregfile_64x64
-     - 697.6
+     - 678.8
      -
    * - ``wac_top`` (counter increments)
-     - 404
-     - 2,654
+     - 448
+     - 2,922
      -
-     - 745.7
+     - 770.7
      -
    * - ports
      -
      -
      -
-     - 299.5
+     - 276.2
      - APB address to read data
    * - total
-     - 307,831
-     - 2,027,696
-     - 170
-     - 122.9 (no negative slack)
+     - 475,148
+     - 3,344,397
+     - 172
+     - -53.3 (total negative slack -138.9)
      -
 
-Macros: 150 fakeregfile_64x64 (34,399 um2), 8 fakeregfile_128x64
-(2,202 um2) and 12 fakeram7_256x32 (4,128 um2). Against the run before the
-table-port cut (314,069 um2), the eight edge formers fell from 14,509 to
-8,898 um2, because each former now holds only the geometry rows it reads.
+Macros: 158 fakeregfile_64x64 (36,233 um2), 8 fakeregfile_128x64
+(2,202 um2) and 14 fakeram7_256x32 (4,816 um2). Against version 1.0.1
+(307,831 um2) the hit store grew by 89,144 um2 and the configuration unit by
+65,038 um2, which is the disk front end. Only the hit store missed the
+clock: the order check of a disk neighbor hit and the sum of the 36 drop
+bits of one cycle took one cycle. The count now takes the drop bits from a
+register, a cycle later, and that change has not been synthesized as part
+of the whole design.
+
+The tree after this run changed the arming record, the row merge and the
+drop count. The first two were synthesized only unit by unit
+(``make synth-unit``), and the drop count not at all:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Area (um2)
+     - Worst slack (ps)
+   * - ``wac_ingest``
+     - 5,262
+     - 72.2
+   * - ``wac_edge_former`` (home link)
+     - 948
+     - 825.3
 
 Place and route
 ---------------
@@ -398,14 +413,14 @@ fillers. Runtime is the sum of the flow's steps.
      - 828.1 / 1.8
      - 70 min without synthesis
    * - ``wac_edge_former``
-     - full size, home link, with the cut ports
-     - 8,005
+     - full size, home link, with the row merge within one event
+     - 8,602
      - 0
-     - 8,612 (0 unrouted)
+     - 9,189 (0 unrouted)
      - 0
-     - 693.1 / 18.9
-     - 1,043.0 / 27.2
-     - 41 min
+     - 689.0 / 19.5
+     - 1,040.3 / 29.2
+     - 16 min
    * - ``wac_rz``
      - ``wac_rz_step`` with the cut ports, second attempt, on a 72 um die. The
        first, on the default die, stopped in pin placement

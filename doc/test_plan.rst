@@ -37,6 +37,13 @@ Top-level tests
      - eight overlap clusters per layer on both neighbors, the cut mark
    * - ``enable_disable_mid_event``, ``enable_first_event_whole``
      - enable and disable at event boundaries
+   * - ``no_track_in_two_sectors_crowded_edge``
+     - the block runs as sector 0 and then as sector 1 on the same events,
+       each with one negative track whose layers 0 to 4 lie in sector 0 and
+       whose layer-5 hit lies just past the boundary, beside eight home
+       clusters of sector 0 in layer 5 below the boundary. No track may be
+       reported by both sectors, counted from the block's output. A known
+       failure
    * - ``arming_two_behind``, ``arming_stalled_share``
      - tags seen while the links arm never open an event: one link two
        events behind and another whose TLAST arms the links, or one link

@@ -23,7 +23,7 @@ package wac_tb_tests_pkg;
     return 22'(flags >> (24 - HeaderFlagsLsb));
   endfunction
 
-  localparam bit [31:0] IdValue = 32'h5741_0103;  // block 0x5741, version 1.0.3
+  localparam bit [31:0] IdValue = 32'h5741_0104;  // block 0x5741, version 1.0.4
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
 
@@ -3843,6 +3843,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_cover.svh"
   `include "wac_tb_tests_disk.svh"
   `include "wac_tb_tests_arming.svh"
+  `include "wac_tb_tests_own.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -4023,6 +4024,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_cover_test(name, vif, seed);
         if (test == null) test = wac_make_disk_test(name, vif, seed);
         if (test == null) test = wac_make_arming_test(name, vif, seed);
+        if (test == null) test = wac_make_own_test(name, vif, seed);
         return test;
       end
     endcase

@@ -128,8 +128,8 @@ says so. The results note holds the longer measurements behind the rows.
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.308 mm2 with macros on version 1.0.1, the tree before the ownership fit and the disk front end (see the results note, Area and timing). The disk front end adds about 0.134 mm2 in runs of its units alone (design note, "Disk front end"), so the block with it comes to about 0.44 mm2 before the disk track path | `make synth`, `make synth-unit` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement with 122.9 ps in the worst unit and no negative slack on version 1.0.1. Of the changed units alone, all meet, the ingest with 72.2 ps and the layer store with disks with 93.4 ps (see Known issues) | `make synth`, `make synth-unit` |
+| area | below 0.5 mm2 | 0.475 mm2 with macros on version 1.0.3, with the disk front end and before the disk track path (see the results note, Area and timing). In runs of the changed units alone, this version's arming record adds 918 um2 to the ingest and its row merge 57 um2 to the home edge former | `make synth`, `make synth-unit` |
+| clock | 533 MHz (1,875 ps) at the slow corner | missed before placement on version 1.0.3 by 53.3 ps (total negative slack 138.9 ps), in the hit store's order-error count, and every other unit met, the ingest with 83.2 ps. The count now takes a registered input, which has not been synthesized in the whole design. Of this version's changed units alone, the ingest meets with 72.2 ps and the home edge former with 825.3 ps (see Known issues) | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and the home-link `wac_edge_former` at full size and for the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route) | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, and with that of `wac_config` only on a model compiled by hand. `wac_rphi` fails (out of memory), and `wac_hit_store` has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
@@ -152,15 +152,35 @@ says so. The results note holds the longer measurements behind the rows.
 
 ## Known issues
 
-This is version 1.0.3 of the barrel block, and the `ID` register reads
-0x5741_0103. It differs from release 1.0 in the ownership rule across
-sectors, in the endcap disk front end, which is masked after reset, and in
-the registered write port of the hit stores. Every
-barrel feature is built and passes its tests, and no data corruption or hang
-is known. The misses of release 1.0 stand, each after at least two attempts:
-the gate-level top-level test and reset check on the whole design, and CI
-within half an hour. `bank_tables` has no
-verdict.
+This is version 1.0.4 of the barrel block, and the `ID` register reads
+0x5741_0104. It differs from release 1.0 in the ownership rule across
+sectors, in the endcap disk front end, which is masked after reset, in the
+registered write port of the hit stores, in the record of tags seen while
+the links arm, in the row merge, which pairs clusters of one event only, and
+in the order-error count, which is taken a cycle later. Every barrel feature
+is built and passes its tests except as listed below. A track can still be
+reported by two sectors, which breaks an invariant of the requirements (the
+first item below). The misses of release 1.0 stand, each after at least two
+attempts: the gate-level top-level test and reset check on the whole design,
+and CI within half an hour. `bank_tables` has no verdict.
+
+- The ownership rule across sectors tests only the up to eight layer-5 hits
+  read for the seed's road, at the candidate's live lanes, and takes a home
+  inner hit as received by a neighbor only by its address (below 16, or at
+  or above home_end - 8). `no_track_in_two_sectors_crowded_edge` puts eight
+  home clusters of the left sector just below the boundary in layer 5, so
+  the true hit of the right sector is never among the reads, and 14 of its
+  60 tracks are reported by both sectors (a known failure). The rule also
+  misses a neighbor's compatible curvature point outside the candidate's
+  lanes and a home hit at address 16 or above that holds one of the eight
+  cluster words nearest the boundary after a row merge. A rule over the
+  neighbor's whole list at every grid point, with both hits widened by
+  maxw, was built and run beside this tree but not taken in: it reported no
+  track twice, but it lost 3.7 % of the edge tracks of `efficiency_boundary`
+  (96.3 %) and 9.6 % of `efficiency_boundary_busy` (90.4 %), because a
+  right-sector P0 then yields to any noise cluster of the left sector's
+  list that fits its inner hit anywhere on the grid, while the left sector
+  has no seed for the track.
 
 - The endcap disks are not finished. The front end frames, converts, stores
   and indexes disk clusters as the model does, but no seed engine reads the
@@ -169,15 +189,19 @@ verdict.
   the disk runs and changes nothing at the output. The efficiency, accuracy
   and turn-on of disk-family tracks, and every endcap target, are not
   measured.
-- Area with the disks is at risk. `make synth-unit` gives the disk front end
-  about 130,000 um2 on top of the 0.308 mm2 of version 1.0.1 (design note,
-  "Disk front end"), which leaves about 0.06 mm2 of the 0.5 mm2 target for
-  the disk track path. Most of it is the disk tables of `wac_config` in
-  flops (65,000 um2 more than before) and the ten disk bin indexes
-  (about 37,500 um2).
-- `make synth` ran on version 1.0.1, the tree before the ownership fit and
-  the disk front end, so the area and clock rows are of that tree. Both
-  changes were synthesized only unit by unit with `make synth-unit`.
+- Area with the disks is at risk. `make synth` gives version 1.0.3, with the
+  disk front end, 0.475 mm2 with macros, 0.167 mm2 more than version 1.0.1,
+  which leaves about 0.025 mm2 of the 0.5 mm2 target for the disk track
+  path. Most of the growth is the hit store (89,144 um2, the disk runs and
+  their bin indexes) and the disk tables of `wac_config` in flops
+  (65,038 um2).
+- `make synth` ran on version 1.0.3 and gave 0.475 mm2 with macros and a
+  worst slack of -53.3 ps, in the hit store's order-error count (results
+  note, "Area and timing"). That count now takes the drop bits from a
+  register, and this version's changes (that count, the arming record and
+  the row merge) were synthesized only unit by unit or not at all. The
+  whole design of this version has not been synthesized, so its clock is
+  not shown.
 - The write port of a hit store with disks is now registered:
   `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives 894.9 ps of
   slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
@@ -197,18 +221,10 @@ verdict.
   sector has no layer-5 hit of the track. The z reach from a layer-0 hit
   spans over 1,000 mm of layer 5. Two more are tracks at 3.00 GeV whose fit
   falls below the lowest selector limit, and one took a noise hit in layer 1
-  in r-phi, after which r-z dropped the candidate. No test reports a track
-  in two sectors. Before the fit, `no_track_in_two_sectors_overlap` reported
+  in r-phi, after which r-z dropped the candidate. Before the fit, `no_track_in_two_sectors_overlap` reported
   one track twice once its noisy blocks were added (a P2 candidate with a
   noise layer-4 anchor whose layer-5 window missed the true hit by 2 to 6
   phi units).
-- The ownership fit is not a proven superset of the neighbor's own seed
-  decision. A compatible curvature point outside the candidate's live
-  lanes, a true layer-5 hit that is not among the eight reads, and the rule
-  that a neighbor receives only the eight home hits nearest its boundary
-  are not covered (algorithm note, "Ownership across sectors"). The
-  two-sector tests, counted from the block's output, found no double report
-  with it.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
