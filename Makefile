@@ -136,6 +136,9 @@ PNR_CTS_REPAIR          := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/c
 # The former's inputs went to the same hold repair as the hit copy's in its
 # earlier layouts, and the wider allowance costs nothing where it is not used.
 PNR_FLOW_wac_edge_former := $(PNR_CTS_REPAIR)
+# With the 256-tag arming record, hold repair in clock-tree synthesis stopped
+# at the default limit after 8,608 buffers with 1,286 endpoints left.
+PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR)
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step's 2,720 pins need 261 um of edge at two tracks apart, and its cells

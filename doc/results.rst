@@ -617,6 +617,13 @@ payload, so the Verilator build uses the nonblocking flip-flop models of
 ``dv/gate/wac_gate_flops.sv``, and a netlist with any other sequential cell
 fails the step. Icarus uses the platform's models.
 
+On version 1.0.4, with the arming record and the row merge, ``wac_ingest``
+(39,068 cells) and the home, neighbor and disk edge formers (6,969, 18,311,
+18,204, 5,876, 12,799 and 12,879 cells) were synthesized again with
+``make synth-unit``, and ``make gate GATE_UNITS="wac_ingest
+wac_edge_former"`` passed both steps for both units. The rows of these two
+units below are of the earlier runs.
+
 The unit runs below were made with the machine heavily loaded, so build
 times are long. Synthesis is ``make synth-unit``, with its time and peak
 memory. The netlists of ``wac_edge_former``, ``wac_seed_gen`` and the r-phi
