@@ -828,8 +828,9 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row of its units, and
-``MUTANT_CI_SKIP`` is empty. On version 1.0.3, on eight cores, it ran all
-94 rows in 719 s: 79 killed, 13 proved and 2 waived. On version 1.0.2 it
+``MUTANT_CI_SKIP`` is empty. On version 1.0.4, on eight cores, it ran all
+94 rows in 814 s: 79 killed, 13 proved and 2 waived. On version 1.0.3 the
+same took 719 s. On version 1.0.2 it
 took 851 s and left rows 46 and 75 not killed. Row 46 was killed
 before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes two
 r-z lanes tie since the detector model draws the disk crossings too.
@@ -1047,11 +1048,11 @@ proofs now collect the ``end_*`` outputs into one partition, and both pass. Ever
 five units was killed again at its new line.
 
 
-On version 1.0.3, after ``make test`` (81 unit tests and 86 top-level
-results), ``make coverage`` gives 3,986 of 4,017 lines (99.2 %) and 999 of
-1,020 branches (97.9 %) of ``rtl/``. Every unit stays at 90 % or more, the
-lowest being the r-phi branches at 94.4 %. Of the 54 cover points, 53 are
-hit, and ``LostNoBuffer`` is unreachable with legal input. The forward of a
+On version 1.0.4, after ``make test`` (81 unit tests and 95 top-level
+tests, two of them known failures), ``make coverage`` gives 3,981 of 4,012
+lines (99.2 %) and 1,006 of 1,027 branches (98.0 %) of ``rtl/``. Every unit
+stays at 90 % or more, the lowest being the r-phi branches at 94.4 %. Of the
+56 cover points, 55 are hit (``RecordExpires`` by ``arming_record_lapse``), and ``LostNoBuffer`` is unreachable with legal input. The forward of a
 write to a read of the same word (``WriteForwarded``, in the read copies)
 is hit twice. The three cover
 points of the disk front end are hit by ``link_en_write_rule``

@@ -141,14 +141,14 @@ says so. The results note holds the longer measurements behind the rows.
 | RTL against the reference model | bit-exact | 93 of 95 top-level tests pass, every beat and every counter compared, and `row_merge_two_events_right` and `no_track_in_two_sectors_crowded_edge` are known failures (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
-| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.3 with an empty HOME on eight cores, `.ci/run` passed in 28 min 38 s (`make mutants-ci` 719 s of it: 79 rows killed, 13 proved, 2 waived, none not killed), while other jobs used the machine for its first 20 minutes. The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
+| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.4 with an empty HOME on eight cores, `.ci/run` passed in 33 min 8 s (`make mutants-ci` 814 s of it: 79 rows killed, 13 proved, 2 waived, none not killed). The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (3,981 of 4,012) and 98.0 % of branches (1,006 of 1,027), every unit at 94.4 % or more; 55 of 56 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 2.5 minutes (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
 | unit testbenches | no target | seed generator 13 of 13, r-phi 26 of 26, duplicate removal 14 of 14, fitter 8 of 8, hit store 20 of 20 | `make test-units` |
-| mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.3 by `make mutants-ci` in CI (719 s), with rows 89 to 100 on the ownership fit (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
+| mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.4 by `make mutants-ci` in CI (814 s), with rows 89 to 100 on the ownership fit (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
