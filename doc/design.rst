@@ -161,14 +161,46 @@ grid point, a seed that passed the seed generator always has a live lane
 there. The drop at r-phi entry, which spends the seed step and counts in
 counter 22, is reached only with other tables.
 
-The ownership test (``wac_rphi_own``, one per seed slot) runs beside the
-road reads. The seed's inner hit is tested against the eight layer-5 reads
-as they arrive, and hits A and B of the other inner layer in the cycle after
-their select. The phi test is one add and one compare per read. The z reach
-is a shift for layer 0 and one constant multiply for layer 1, each in its
-own cycle, so the reads' z offsets are held for three cycles. The fits join
-the seed's info four cycles after it leaves entry, long before acceptance,
-so the pipeline latency is unchanged.
+The ownership test (``wac_rphi_own``, one per seed slot) tests three inner
+hits, the seed's inner hit and hits A and B of the other inner layer,
+against both neighbors' layer-5 lists as this sector holds them. An inner
+hit I of layer L takes its sums in one cycle, with the constants of
+fits_phi moved onto it:
+
+.. code-block:: text
+
+   top       = I.lead  + maxw[L] + D[p][31]      h fits in phi when
+   bottom    = I.trail - maxw[L] + D[p][0]       h.lead <= top and h.trail >= bottom
+   far_left  = I.trail - maxw[L]                 left limit of receiving
+   far_right = I.lead  + maxw[L]                 right limit of receiving
+
+in 19-bit signed arithmetic, so no sum wraps, and the z differences of the
+reach. The next cycle scales the z differences, with a shift for layer 0 and
+one constant multiply for layer 1. The seed's inner hit takes these two
+cycles from entry cycle 7 and then waits two cycles, and hits A and B take
+them in cycles 9 and 10, after their select. In cycle 11 the z reach gets
+its z0 and margin added, and each inner hit is compared with the 16 list
+hits (four compares each) and with the two home leads of its layer. The
+results are registered and join the seed's info in cycle 12, as before,
+long before acceptance, so the pipeline latency is unchanged. Every inner
+hit is tested against both lists, so the test does not rest on an inner hit
+being received by one neighbor at most. That does not hold for a layer with
+fewer than eight home hits, whose home hits every neighbor can receive.
+
+Both seeds of a cycle belong to one event, and ``RphiOneEventPerStep``
+checks that they share the buffer, so ``wac_rphi`` keeps one copy of the
+event's lists and home leads (976 bits) for both slots. It reads them from
+the hit store in entry cycle 7, the last cycle of the seeds' hit-store reads
+(s + 175 for the last seed of an event), and carries them four cycles to the
+tests, in 3,904 flops. A read in cycle 0 would need eleven stages, and a
+read after cycle 7 could meet the next event of the buffer.
+
+At acceptance the chosen hypothesis names its inner hits: the seed's inner
+hit and, in the other inner layer, the hit A or B whose address it holds. A
+neighbor can report the track when its list was cut and it can have
+received one of them, or when one of them is received and fitted. P2 is
+dropped when either neighbor can report it, and P0 and P1 when the left one
+can.
 
 Both minmax views update a lane with the same module, ``wac_minmax_lane``.
 It compares the hit's edges with the lane bounds and picks the new width
@@ -359,6 +391,35 @@ stream, because the first hit of each end is always kept. A disk neighbor
 list covers both ends of its disk, so a word with ``cut`` sets the cut bit
 of both end runs of its disk and buffer.
 
+Ownership copies
+~~~~~~~~~~~~~~~~
+
+The ownership rule reads two things of an event that no read copy can give
+to two seeds in one cycle, so ``wac_hit_own`` keeps them in flops beside the
+macros:
+
+- store 5 keeps its two neighbor regions, left run addresses start to 7
+  and right addresses home_end to stop - 1, with the edges, z extents and a
+  valid bit of each hit;
+- stores 0 and 1 keep the leads of their home hits at run addresses 15 and
+  home_end - 8.
+
+The copies take the store's bank writes, so they follow the write stage and
+land with the macros. The macro word of a write gives its buffer and row
+(buffer x D + row), and rows 0 to 9 hold the barrel run. A write to row 0 is
+a left hit. A barrel write at or above home_end is a right hit, because
+right hits wait for the end of the home share, so home_end is final when
+they are written. Each takes the slot of its bank, which is unique because
+either region spans at most eight consecutive addresses. The valid bits are
+cleared when the buffer opens. Every barrel home write is also kept by bank,
+and the lead at home_end - 8 is the entry of bank home_end mod 8, the last
+home write of that bank, since home hits are written in address order. The
+two leads are meaningful only when home_end >= 16, which is the only case
+in which the rule reads them.
+
+Once a buffer is ready, ``ListLeftMatchesRun`` and ``ListRightMatchesRun``
+check that the valid bits mark exactly the run's two neighbor regions.
+
 Reads
 ~~~~~
 
@@ -430,6 +491,17 @@ six barrel indexes alone, and an 8-bit entry would have added another
      - in, out
      - [5]
      - four-hit reads of stores 0, 0, 1, 4 and 5, response two cycles later
+   * - ``nbr_list_o``
+     - out
+     - ``nbr_list_t`` [3]
+     - layer-5 neighbor regions per buffer, left and right, each hit in the
+       slot of its bank, valid from the buffer's index ready until it opens
+       again
+   * - ``home_lead_o``
+     - out
+     - ``home_lead_t`` [3][2]
+     - leads of the home hits at run addresses 15 and home_end - 8 of
+       layers 0 and 1 per buffer, meaningful when home_end >= 16
    * - ``flag_o``, ``cnt_inc_o``
      - out
      -
@@ -615,6 +687,10 @@ Memories
    * - reciprocal seeds (table 15, words 128 to 383)
      - 2 banks x 256 words of 18 bits, one single-port RAM per bank
      - fakeram7_256x32, one per bank
+   * - ownership copies (store 5 neighbor regions, store 0 and 1 home leads)
+     - 3 buffers x 16 hits of 57 bits, and 3 buffers x 2 layers x 9 leads of
+       16 bits, 3,600 flops
+     - none, flops (see below)
    * - disk boundary constants (tables 10 and 11)
      - 2 tables x 2 banks x 928 words of 16 bits, 59,392 flops
      - none, flops (see below)
@@ -639,6 +715,10 @@ of 14 bits, 2,688 flops) are derived from table 4 and follow it one cycle
 later. The kept list's compare fields are flops too, because every candidate
 is compared with all 32 kept tracks in one pass. ``make synth`` reports the
 area of every unit and the macro count.
+
+The ownership copies are flops because both seed slots test a whole list
+of an event in every cycle, 16 hits at once, which no banked read copy gives,
+and they take fewer than 4,096 bits.
 
 The disk tables follow the same rule. Tables 10 and 11 stay in flops because
 every r-phi and r-z stage of the disk track path will read many boundary
@@ -676,9 +756,10 @@ of its rows.
    * - ``wac_seed_cot``
      - the r-z rows of its pair's inner layer and of the anchor layer
    * - ``wac_rphi_own``
-     - the z0 limits and the seed windows of P0 and P1 from the parameters,
-       and no table rows, because the ownership z reach scales by the fixed
-       radii of layers 0, 1 and 5
+     - the z0 limits and maxw[0] and maxw[1] from the parameters, and the
+       seed-pair constants (table 3) of P0 and P1 at grid points 0 and 31.
+       The z reach scales by the fixed radii of layers 0, 1 and 5 and reads
+       no r-z rows
    * - ``wac_edge_former``, home link
      - the geometry (table 1) of the link's layer, with that layer's phi and
        z tolerances

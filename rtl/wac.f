@@ -16,6 +16,7 @@ ${WAC_ROOT}/rtl/wac_bin_index.sv
 ${WAC_ROOT}/rtl/wac_hit_ends.sv
 ${WAC_ROOT}/rtl/wac_hit_layer.sv
 ${WAC_ROOT}/rtl/wac_hit_copy.sv
+${WAC_ROOT}/rtl/wac_hit_own.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
 ${WAC_ROOT}/rtl/wac_seed_bound.sv
 ${WAC_ROOT}/rtl/wac_seed_cot.sv

@@ -30,6 +30,8 @@ module wac_hit_store
     output range_rsp_t   [   NumRanges-1:0]                             range_rsp_o,
     input  quad_req_t    [  NumSgQuads-1:0]                             quad_req_i,
     output quad_t        [  NumSgQuads-1:0]                             quad_rsp_o,
+    output nbr_list_t    [     NumBufs-1:0]                             nbr_list_o,
+    output home_lead_t   [     NumBufs-1:0][          1:0]              home_lead_o,
     output flag_report_t                                                flag_o,
     output cnt_inc_t                                                    cnt_inc_o
 );
@@ -164,6 +166,46 @@ module wac_hit_store
       if (HasDisk) begin : gen_disk_run
         assign disk_run_o[buffer][NumLayers-1-layer][0] = layer_disk_run[layer][buffer][1];
         assign disk_run_o[buffer][NumLayers-1-layer][1] = layer_disk_run[layer][buffer][0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OWNERSHIP COPIES
+  // ==========================================================================
+  // Store 5 keeps its neighbor regions and stores 0 and 1 the leads of the
+  // home hits nearest each boundary, all written beside the macros.
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_own
+    if (layer <= 1 || layer == OwnLayer) begin : gen_copy
+      // A store keeps either the lists or the leads.
+      /* verilator lint_off UNUSEDSIGNAL */
+      nbr_list_t  [NumBufs-1:0] list;
+      home_lead_t [NumBufs-1:0] lead;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wac_hit_own #(
+          .Layer   (layer_t'(layer)),
+          .RamAddrW(RamAddrW),
+          .BufDepth((layer == 0) ? BankDepth : BankDepthDisk)
+      ) u_own (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .open_i   (evt_open_i),
+          .wr_data_i(wr_data[layer]),
+          .run_i    (layer_run[layer]),
+          .ready_i  (ready[layer]),
+          .wr_en_i  (wr_en[layer]),
+          .wr_addr_i(wr_addr[layer]),
+          .list_o   (list),
+          .lead_o   (lead)
+      );
+
+      if (layer == OwnLayer) begin : gen_list
+        assign nbr_list_o = list;
+      end else begin : gen_lead
+        for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
+          assign home_lead_o[buffer][layer] = lead[buffer];
+        end
       end
     end
   end

@@ -153,6 +153,25 @@ package wac_pkg;
     logic      cut_right;
   } run_t;
 
+  // layer-5 hit of a neighbor's list as the ownership rule reads it
+  typedef struct packed {
+    logic valid;
+    phi_t lead;
+    phi_t trail;
+    z_t   z_lo;
+    z_t   z_hi;
+  } nbr_hit_t;
+
+  // The left list takes run addresses 0 to 7 and the right list the
+  // addresses from home_end on, each hit in the slot of its bank.
+  typedef nbr_hit_t [1:0][NumBanks-1:0] nbr_list_t;  // [0] left neighbor, [1] right
+
+  // leads of the home hits nearest each boundary that decide what a neighbor receives
+  typedef struct packed {
+    phi_t left;   // home hit at run address 15
+    phi_t right;  // home hit at run address home_end - 8
+  } home_lead_t;
+
   // four consecutive hits from one seed-generator read
   typedef struct packed {
     logic [QuadReads-1:0] valid;

@@ -11,12 +11,18 @@ module wac_rphi
     input logic clk_i,
     input logic rst_ni,
 
-    input logic    [            1:0]                             seed_valid_i,
-    input seed_t   [            1:0]                             seed_i,
-    input params_t [NumBanksCfg-1:0]                             params_i,
-    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
-    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    input run_t    [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input logic       [            1:0]                             seed_valid_i,
+    input seed_t      [            1:0]                             seed_i,
+    input params_t    [NumBanksCfg-1:0]                             params_i,
+    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+    // Only grid points 0 and 31 of P0 and P1 are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input const_t     [NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input run_t       [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input nbr_list_t  [    NumBufs-1:0]                             nbr_list_i,
+    input home_lead_t [    NumBufs-1:0][          1:0]              home_lead_i,   // layers 0 and 1
 
     output road_req_t [1:0][NumLayers-1:0] road_req_o,
     input  road_rsp_t [1:0][NumLayers-1:0] road_rsp_i,
@@ -33,6 +39,46 @@ module wac_rphi
   localparam int unsigned CountW = $clog2(MaxCands + 1);
   localparam int unsigned GapMax = SeedBudget - 1;
   localparam int unsigned GapW = $clog2(GapMax + 1);
+
+  // ==========================================================================
+  // NEIGHBOR LISTS
+  // ==========================================================================
+  // Both seeds of a cycle belong to one event, so one copy of its lists
+  // serves both slots. The lists are read in the last cycle of the seeds'
+  // hit-store reads, because the buffer can be reopened after that, and they
+  // travel beside the seeds to the list tests.
+  localparam int unsigned ViewDepth = OwnViewStage - OwnViewRead;
+
+  buf_t      [OwnViewRead:1] view_buf_q;
+  own_view_t [  ViewDepth:1] view_q;
+  own_view_t                 view_d;
+
+  always_ff @(posedge clk_i) begin
+    view_buf_q[1] <= seed_valid_i[0] ? seed_i[0].buffer : seed_i[1].buffer;
+    for (int d = 2; d <= OwnViewRead; d++) begin
+      view_buf_q[d] <= view_buf_q[d-1];
+    end
+  end
+
+  assign view_d.list = nbr_list_i[view_buf_q[OwnViewRead]];
+  assign view_d.lead = home_lead_i[view_buf_q[OwnViewRead]];
+
+  always_ff @(posedge clk_i) begin
+    view_q[1] <= view_d;
+    for (int d = 2; d <= ViewDepth; d++) begin
+      view_q[d] <= view_q[d-1];
+    end
+  end
+
+  // SEED-PAIR SPANS
+  pair_span_t [NumBanksCfg-1:0][1:0] span;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      span[bank][0] = '{lo: seedc_i[bank][PairP0][0], hi: seedc_i[bank][PairP0][NumGrid-1]};
+      span[bank][1] = '{lo: seedc_i[bank][PairP1][0], hi: seedc_i[bank][PairP1][NumGrid-1]};
+    end
+  end
 
   // ==========================================================================
   // SEED SLOTS
@@ -61,6 +107,8 @@ module wac_rphi
         .rphi_i      (rphi_i),
         .rz_i        (rz_i),
         .run_i       (run_i),
+        .span_i      (span),
+        .view_i      (view_q[ViewDepth]),
         .road_req_o  (road_req_o[slot]),
         .road_rsp_i  (road_rsp_i[slot]),
         .valid_o     (entry_valid),
@@ -352,7 +400,9 @@ module wac_rphi
 
   assign best_offset = cand_o.lane - cand_o.base;
 
-  `WAC_ASSERT(RphiOneEventPerStep, (&seed_valid_i) |-> (seed_i[0].seq == seed_i[1].seq))
+  `WAC_ASSERT(
+      RphiOneEventPerStep,
+      (&seed_valid_i) |-> (seed_i[0].seq == seed_i[1].seq) && (seed_i[0].buffer == seed_i[1].buffer))
   `WAC_ASSERT(RphiCandHold, cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(cand_o))
   `WAC_ASSERT(RphiCandLaneLive,
               cand_valid_o |-> (best_offset < grid_t'(NumLanes)) && cand_o.live[best_offset[$clog2

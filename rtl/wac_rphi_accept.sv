@@ -17,19 +17,16 @@ module wac_rphi_accept
     output logic                    xsec_drop_o
 );
 
-  localparam hit_addr_t LeftNearEnd = hit_addr_t'(HomeBase + 8);  // eight home hits nearest the left edge
   localparam int unsigned HypW = (NumHyp > 1) ? $clog2(NumHyp) : 1;
 
-  // Whether a hit of the candidate can have been sent to a neighbor.
-  function automatic logic can_reach(logic present, hit_addr_t addr, src_e src, hit_addr_t home_end,
-                                     src_e side);
-    logic near_edge;
-    if (side == SrcLeft) begin
-      near_edge = addr < LeftNearEnd;
-    end else begin
-      near_edge = ({1'b0, addr} + (HitAddrW + 1)'(8)) >= {1'b0, home_end};
-    end
-    return present && ((src == side) || ((src == SrcHome) && near_edge));
+  // Whether a neighbor can report the track of this hypothesis.
+  function automatic logic can_report(side_fit_t side, logic cut, logic inner_present,
+                                      logic [NumRoadHits-1:0] took);
+    logic recv;
+    logic fit;
+    recv = (inner_present && side.seed_recv) || |(took & side.road_recv);
+    fit  = (inner_present && side.seed_fit) || |(took & side.road_fit);
+    return (cut && recv) || fit;
   endfunction
 
   // ==========================================================================
@@ -38,26 +35,21 @@ module wac_rphi_accept
   lanes_t [NumHyp-1:0]               width_d;
   logic   [NumHyp-1:0][NumLanes-1:0] live_d;
   logic   [NumHyp-1:0][NumLanes-1:0] qual_d;
-  logic   [NumHyp-1:0]               cut_left_d;  // the list was cut and an inner hit went there
-  logic   [NumHyp-1:0]               cut_right_d;
-  logic   [NumHyp-1:0]               fit_left_d;  // a read from there fits a received inner hit
-  logic   [NumHyp-1:0]               fit_right_d;
+  logic   [NumHyp-1:0]               foreign_d;  // a neighbor can report the track
   logic   [NumHyp-1:0]               home5_d;
 
   always_comb begin
-    logic   inner_one;  // the seed's inner hit is in layer 1
+    layer_t inner;
     layer_t other;
 
-    inner_one = (inner_layer(info_i.pair) == layer_t'(1));
-    other     = other_inner_layer(info_i.pair);
+    inner = inner_layer(info_i.pair);
+    other = other_inner_layer(info_i.pair);
 
     for (int hyp = 0; hyp < NumHyp; hyp++) begin
       hit_count_t                   hits;
-      logic       [            1:0] left_inner;  // by layer
-      logic       [            1:0] right_inner;
       logic       [NumRoadHits-1:0] took;
-      logic                         left_fit;
-      logic                         right_fit;
+      logic                         left;
+      logic                         right;
 
       hits = count_hits(hyp_i[hyp].mask);
 
@@ -69,29 +61,15 @@ module wac_rphi_accept
         qual_d[hyp][k]  = hyp_valid_i[hyp] && live_d[hyp][k] && (hits >= hit_count_t'(threshold));
       end
 
-      left_inner[0] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
-                                info_i.home_end0, SrcLeft);
-      left_inner[1] = can_reach(hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1],
-                                info_i.home_end1, SrcLeft);
-      right_inner[0] = can_reach(hyp_i[hyp].mask[0], hyp_i[hyp].addr[0], hyp_i[hyp].src[0],
-                                 info_i.home_end0, SrcRight);
-      right_inner[1] = can_reach(hyp_i[hyp].mask[1], hyp_i[hyp].addr[1], hyp_i[hyp].src[1],
-                                 info_i.home_end1, SrcRight);
-
       // The other inner layer's hit, if any, is hit A or B of its road.
       for (int hit = 0; hit < NumRoadHits; hit++) begin
         took[hit] = hyp_i[hyp].mask[other] && (hyp_i[hyp].addr[other] == info_i.own.road_addr[hit]);
       end
 
-      left_fit = (left_inner[inner_one] && info_i.own.left.seed) ||
-          (left_inner[!inner_one] && |(took & info_i.own.left.road));
-      right_fit = (right_inner[inner_one] && info_i.own.right.seed) ||
-          (right_inner[!inner_one] && |(took & info_i.own.right.road));
-
-      cut_left_d[hyp] = info_i.cut_left && |left_inner;
-      cut_right_d[hyp] = info_i.cut_right && |right_inner;
-      fit_left_d[hyp] = left_fit;
-      fit_right_d[hyp] = right_fit && (info_i.pair == PairP2);
+      // P2 yields to either neighbor, P0 and P1 only to the left one.
+      left = can_report(info_i.own.left, info_i.cut_left, hyp_i[hyp].mask[inner], took);
+      right = can_report(info_i.own.right, info_i.cut_right, hyp_i[hyp].mask[inner], took);
+      foreign_d[hyp] = left || (right && (info_i.pair == PairP2));
       home5_d[hyp]       = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= hit_addr_t'(HomeBase))
                          && (hyp_i[hyp].addr[5] < info_i.home_end5);
     end
@@ -102,22 +80,16 @@ module wac_rphi_accept
   lanes_t     [NumHyp-1:0]               width_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] live_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] qual_q1;
-  logic       [NumHyp-1:0]               cut_left_q1;
-  logic       [NumHyp-1:0]               cut_right_q1;
-  logic       [NumHyp-1:0]               fit_left_q1;
-  logic       [NumHyp-1:0]               fit_right_q1;
+  logic       [NumHyp-1:0]               foreign_q1;
   logic       [NumHyp-1:0]               home5_q1;
 
   always_ff @(posedge clk_i) begin
-    info_q1      <= info_i;
-    hyp_q1       <= hyp_i;
-    width_q1     <= width_d;
-    live_q1      <= live_d;
-    cut_left_q1  <= cut_left_d;
-    cut_right_q1 <= cut_right_d;
-    fit_left_q1  <= fit_left_d;
-    fit_right_q1 <= fit_right_d;
-    home5_q1     <= home5_d;
+    info_q1    <= info_i;
+    hyp_q1     <= hyp_i;
+    width_q1   <= width_d;
+    live_q1    <= live_d;
+    foreign_q1 <= foreign_d;
+    home5_q1   <= home5_d;
   end
 
   // ==========================================================================
@@ -148,22 +120,16 @@ module wac_rphi_accept
   // verilator lint_on UNUSEDSIGNAL
   logic       [NumLanes-1:0] live_q2;
   pick_t      [         1:0] pick_q2;
-  logic                      cut_left_q2;
-  logic                      cut_right_q2;
-  logic                      fit_left_q2;
-  logic                      fit_right_q2;
+  logic                      foreign_q2;
   logic                      home5_q2;
 
   always_ff @(posedge clk_i) begin
-    info_q2      <= info_q1;
-    hyp_q2       <= hyp_q1[chosen];
-    live_q2      <= live_q1[chosen];
-    pick_q2      <= pick_d;
-    cut_left_q2  <= cut_left_q1[chosen];
-    cut_right_q2 <= cut_right_q1[chosen];
-    fit_left_q2  <= fit_left_q1[chosen];
-    fit_right_q2 <= fit_right_q1[chosen];
-    home5_q2     <= home5_q1[chosen];
+    info_q2    <= info_q1;
+    hyp_q2     <= hyp_q1[chosen];
+    live_q2    <= live_q1[chosen];
+    pick_q2    <= pick_d;
+    foreign_q2 <= foreign_q1[chosen];
+    home5_q2   <= home5_q1[chosen];
   end
 
   // ==========================================================================
@@ -171,7 +137,6 @@ module wac_rphi_accept
   // ==========================================================================
   cand_t cand_d;
   logic  redundant;
-  logic  foreign;
 
   always_comb begin
     lane_t lane;
@@ -197,10 +162,6 @@ module wac_rphi_accept
     redundant = info_q2.p0_enable
               && (((info_q2.pair == PairP1) && hyp_q2.mask[0])
                   || ((info_q2.pair == PairP2) && home5_q2));
-
-    // A fitting read reaches its side by itself. Only P2 yields to the right.
-    foreign = (info_q2.reach_left && cut_left_q2) || (info_q2.reach_right && cut_right_q2) ||
-        fit_left_q2 || fit_right_q2;
   end
 
   always_ff @(posedge clk_i) begin
@@ -221,8 +182,8 @@ module wac_rphi_accept
     end else begin
       qual_q1      <= qual_d;
       found_q2     <= found_d;
-      cand_valid_o <= found_q2 && !redundant && !foreign;
-      xsec_drop_o  <= found_q2 && !redundant && foreign;
+      cand_valid_o <= found_q2 && !redundant && !foreign_q2;
+      xsec_drop_o  <= found_q2 && !redundant && foreign_q2;
     end
   end
 

@@ -8,15 +8,17 @@ module wac_rphi_entry
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                                  seed_valid_i,
+    input logic seed_valid_i,
     // The seed's own live mask and wide bit are not used by this pipeline.
     // verilator lint_off UNUSEDSIGNAL
-    input seed_t                                                 seed_i,
+    input seed_t seed_i,
     // verilator lint_on UNUSEDSIGNAL
-    input params_t [NumBanksCfg-1:0]                             params_i,
-    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
-    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    input run_t    [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input params_t [NumBanksCfg-1:0] params_i,
+    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+    input run_t [NumBufs-1:0][NumLayers-1:0] run_i,
+    input pair_span_t [NumBanksCfg-1:0][1:0] span_i,  // pairs P0 and P1
+    input own_view_t view_i,  // at OwnViewStage
 
     output road_req_t [NumLayers-1:0] road_req_o,
     input  road_rsp_t [NumLayers-1:0] road_rsp_i,
@@ -326,13 +328,11 @@ module wac_rphi_entry
   end
 
   // ==========================================================================
-  // CYCLE 5: ROAD REQUESTS AND HOME EDGES
+  // CYCLE 5: ROAD REQUESTS
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   seed_ctx_t ctx5;
   // verilator lint_on UNUSEDSIGNAL
-  logic      reach_left_d;
-  logic      reach_right_d;
 
   assign ctx5 = ctx_q[5];
 
@@ -346,37 +346,14 @@ module wac_rphi_entry
     end
   end
 
-  // P2 yields to either neighbor, P0 and P1 only to the left one.
-  assign reach_left_d = (window_q[5][4].lo < edge_phi0(params_i[ctx5.bank].home_lo));
-  assign reach_right_d = (ctx5.pair == PairP2) && (window_q[5][4].hi >= edge_phi0(
-      params_i[ctx5.bank].home_hi
-  ));
-
-  logic [CtxDepth:6] reach_left_q;
-  logic [CtxDepth:6] reach_right_q;
-
-  always_ff @(posedge clk_i) begin
-    reach_left_q[6]  <= reach_left_d;
-    reach_right_q[6] <= reach_right_d;
-    for (int stage = 7; stage <= CtxDepth; stage++) begin
-      reach_left_q[stage]  <= reach_left_q[stage-1];
-      reach_right_q[stage] <= reach_right_q[stage-1];
-    end
-  end
-
   // ==========================================================================
   // CYCLE 8: ROAD RESPONSES
   // ==========================================================================
-  // Neighbor sources are needed for layer 5 only, and the buffer is done
-  // with once the lookups are issued.
+  // The buffer is done with once the lookups are issued.
   // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t                               ctx8;
-  logic      [NumLayers-1:0]               from_left;
-  logic      [NumLayers-1:0]               from_right;
-  logic      [NumLayers-1:0][NumReads-1:0] left_reads;
-  logic      [NumLayers-1:0][NumReads-1:0] right_reads;
+  seed_ctx_t                 ctx8;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NumLayers-1:0]               third;
+  logic      [NumLayers-1:0] third;
 
   assign ctx8 = ctx_q[CtxDepth];
 
@@ -389,19 +366,15 @@ module wac_rphi_entry
     );
 
     wac_rphi_select u_select (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .enable_i     (road_enable),
-        .window_i     (window_q[CtxDepth][layer_unit(layer)]),
-        .zwin_i       (zwin[layer_unit(layer)]),
-        .stop_i       (ctx8.stop[layer]),
-        .road_i       (road_rsp_i[layer]),
-        .hit_o        (road_o[layer]),
-        .third_o      (third[layer]),
-        .from_left_o  (from_left[layer]),
-        .from_right_o (from_right[layer]),
-        .left_reads_o (left_reads[layer]),
-        .right_reads_o(right_reads[layer])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(road_enable),
+        .window_i(window_q[CtxDepth][layer_unit(layer)]),
+        .zwin_i  (zwin[layer_unit(layer)]),
+        .stop_i  (ctx8.stop[layer]),
+        .road_i  (road_rsp_i[layer]),
+        .hit_o   (road_o[layer]),
+        .third_o (third[layer])
     );
   end
 
@@ -430,8 +403,6 @@ module wac_rphi_entry
     info_d.home_end5           = ctx8.home_end5;
     info_d.cut_left            = ctx8.cut_left;
     info_d.cut_right           = ctx8.cut_right;
-    info_d.reach_left          = reach_left_q[CtxDepth];
-    info_d.reach_right         = reach_right_q[CtxDepth];
     info_d.no_cot              = !cot_any_q[CtxDepth];
 
     inner                      = inner_layer(ctx8.pair);
@@ -462,44 +433,49 @@ module wac_rphi_entry
   end
 
   // ==========================================================================
-  // CYCLES 7 TO 12: OWNERSHIP Z TEST
+  // CYCLES 7 TO 12: OWNERSHIP TEST
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t ctx_own;
+  seed_ctx_t                                  ctx_own;
   // verilator lint_on UNUSEDSIGNAL
+  logic      [NumBanksCfg-1:0][1:0][TolW-1:0] own_max_width;
+  hit_addr_t [            1:0]                seed_home_end;
+  hit_addr_t [            1:0]                road_home_end;
+
   assign ctx_own = ctx_q[OwnSeedStage];
+  assign seed_home_end = {ctx_own.home_end1, ctx_own.home_end0};
+  assign road_home_end = {info_q.home_end1, info_q.home_end0};
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      own_max_width[bank] = params_i[bank].max_width[1:0];
+    end
+  end
 
   wac_rphi_own u_own (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .z0_min_i     (cot_z0_min),
-      .z0_max_i     (cot_z0_max),
-      .seed_bank_i  (ctx_own.bank),
-      .seed_pair_i  (ctx_own.pair),
-      .seed_inner_i (ctx_own.inner),
-      .seed_window_i(window_q[OwnSeedStage][4]),
-      .read_bank_i  (ctx8.bank),
-      .reads_i      (road_rsp_i[5].hits),
-      .road_window_i(window_q[CtxDepth][4]),
-      .road_bank_i  (info_q.bank),
-      .road_pair_i  (info_q.pair),
-      .left_reads_i (left_reads[5]),
-      .right_reads_i(right_reads[5]),
-      .inner_road_i (road_o[1:0]),
-      .own_o        (own_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .z0_min_i       (cot_z0_min),
+      .z0_max_i       (cot_z0_max),
+      .max_width_i    (own_max_width),
+      .span_i         (span_i),
+      .seed_bank_i    (ctx_own.bank),
+      .seed_pair_i    (ctx_own.pair),
+      .seed_inner_i   (ctx_own.inner),
+      .seed_home_end_i(seed_home_end),
+      .road_bank_i    (info_q.bank),
+      .road_pair_i    (info_q.pair),
+      .road_home_end_i(road_home_end),
+      .inner_road_i   (road_o[1:0]),
+      .view_i         (view_i),
+      .own_o          (own_o)
   );
 
-  // Neighbor sources and third hits come straight from the layer selects,
-  // which register them in the same cycle. The modules of two sectors overlap
-  // at the boundary, so an overlapping layer-5 read of a neighbor's hit
-  // reaches that neighbor even when the window stays inside the home range.
+  // Third hits come straight from the layer selects, which register them in
+  // the same cycle.
   always_comb begin
-    info_o             = info_q;
-    info_o.nbr_left    = from_left[5];
-    info_o.nbr_right   = from_right[5];
-    info_o.reach_left  = info_q.reach_left || from_left[5];
-    info_o.reach_right = info_q.reach_right || ((info_q.pair == PairP2) && from_right[5]);
-    info_o.third_hit   = third;
+    info_o           = info_q;
+    info_o.third_hit = third;
   end
 
   assign hyp_o = hyp_q;
@@ -547,8 +523,8 @@ module wac_rphi_entry
   `WAC_ASSERT(EntryNoRoadWithoutCot, road_any |-> cot_any)
   `WAC_ASSERT(EntryHypHasCot, hyp_valid_o |-> valid_o && !info_o.no_cot)
 
-  if ((OwnSeedStage + 1 != CtxDepth) || (OwnLatency != 3)) begin : gen_own_timing
-    $error("ownership z test out of step with the layer-5 reads");
+  if ((OwnSeedStage + 2 != RoadReady) || (OwnViewStage + 1 != RoadReady + OwnLatency)) begin : gen_own_timing
+    $error("ownership test out of step with the road selection");
   end
 
   if ((CotLive != EntryLatency) || (CotWindow != CtxDepth)) begin : gen_cot_timing

@@ -1,4 +1,4 @@
-// Ownership test of a seed's neighbor layer-5 reads against its inner hits.
+// Ownership test of a seed's inner hits against both neighbors' layer-5 lists.
 `include "wac_assert.svh"
 
 module wac_rphi_own
@@ -8,44 +8,44 @@ module wac_rphi_own
     input logic clk_i,
     input logic rst_ni,
 
-    input z_t [NumBanksCfg-1:0] z0_min_i,
-    input z_t [NumBanksCfg-1:0] z0_max_i,
+    input z_t         [NumBanksCfg-1:0]                z0_min_i,
+    input z_t         [NumBanksCfg-1:0]                z0_max_i,
+    input logic       [NumBanksCfg-1:0][1:0][TolW-1:0] max_width_i,  // layers 0 and 1
+    input pair_span_t [NumBanksCfg-1:0][1:0]           span_i,       // pairs P0 and P1
 
-    // Only the edges and z extents of the hits are used.
+    // Only the edges, z extents and source of a hit are used.
     // verilator lint_off UNUSEDSIGNAL
     // entry cycle OwnSeedStage
-    input logic    seed_bank_i,
-    input pair_e   seed_pair_i,
-    input hit_t    seed_inner_i,
-    input window_t seed_window_i,  // layer 5
-
-    // entry cycle OwnSeedStage + 1, the layer-5 road response
-    input logic                   read_bank_i,
-    input hit_t    [NumReads-1:0] reads_i,
-    input window_t                road_window_i, // layer 5
+    input logic            seed_bank_i,
+    input pair_e           seed_pair_i,
+    input hit_t            seed_inner_i,
+    input hit_addr_t [1:0] seed_home_end_i, // layers 0 and 1
     // verilator lint_on UNUSEDSIGNAL
 
     // entry cycle OwnSeedStage + 2, the registered road selection
-    input logic                                      road_bank_i,
-    input pair_e                                     road_pair_i,
-    input logic      [NumReads-1:0]                  left_reads_i,   // in the run, from the left
-    input logic      [NumReads-1:0]                  right_reads_i,
-    input road_hit_t [         1:0][NumRoadHits-1:0] inner_road_i,   // layers 0 and 1
+    input logic                             road_bank_i,
+    input pair_e                            road_pair_i,
+    input hit_addr_t [1:0]                  road_home_end_i,
+    input road_hit_t [1:0][NumRoadHits-1:0] inner_road_i,     // layers 0 and 1
+
+    // entry cycle OwnViewStage
+    input own_view_t view_i,
 
     output own_fit_t own_o
 );
 
   localparam int unsigned DiffW = ZW + 1;
-  localparam int unsigned ReadW = ZW + 2;
   localparam int unsigned KShift = 12;
   localparam int unsigned ProductW = DiffW + KShift + 2;
   localparam int unsigned PointW = ProductW - KShift;
-  localparam int unsigned CmpW = PointW + 1;
-  localparam int unsigned EdgeW = Phi0W + 1;
+  localparam int unsigned CmpW = PointW + 2;
+  localparam int unsigned EdgeW = PhiW + 3;
   localparam int unsigned Margin = 4;  // mm, table rounding, K[1] error and the shift
+  localparam int unsigned FullHome = HomeBase + 8;  // home_end with eight home hits
+  localparam int unsigned NumInner = 1 + NumRoadHits;  // the seed's inner hit, hits A and B
+  localparam int unsigned SeedWait = OwnViewStage - OwnSeedStage - 2;
 
   typedef logic signed [DiffW-1:0] diff_t;
-  typedef logic signed [ReadW-1:0] read_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [PointW-1:0] point_t;
   typedef logic signed [CmpW-1:0] cmp_t;
@@ -54,34 +54,73 @@ module wac_rphi_own
   // round(2^12 * 1000 / 370); layer 0 is an exact factor of 4
   localparam product_t KLayer1 = product_t'(11070);
 
+  // one inner hit after its adds
   typedef struct packed {
-    diff_t lo;  // I.z_lo - z0_max
-    diff_t hi;  // I.z_hi - z0_min
-    logic layer_one;
-  } diff_pair_t;
+    logic  present;
+    src_e  src;
+    logic  layer_one;
+    logic  full;       // eight home hits in the hit's layer
+    edge_t top;        // I.lead + maxw + D[p][31]
+    edge_t bottom;     // I.trail - maxw + D[p][0]
+    edge_t far_left;   // I.trail - maxw
+    edge_t far_right;  // I.lead + maxw
+    diff_t d_lo;       // I.z_lo - z0_max
+    diff_t d_hi;       // I.z_hi - z0_min
+    diff_t base_lo;    // z0_max - margin
+    diff_t base_hi;    // z0_min + margin
+  } inner_sum_t;
+
+  // the same after the scaling
+  typedef struct packed {
+    logic   present;
+    src_e   src;
+    logic   layer_one;
+    logic   full;
+    edge_t  top;
+    edge_t  bottom;
+    edge_t  far_left;
+    edge_t  far_right;
+    point_t p_lo;       // (K[L] * d_lo) >>> 12
+    point_t p_hi;
+    diff_t  base_lo;
+    diff_t  base_hi;
+  } inner_bound_t;
 
   typedef struct packed {
-    point_t lo;
-    point_t hi;
-  } point_pair_t;
-
-  typedef struct packed {
-    edge_t top;     // win_hi + I.trail - I.lead
-    edge_t bottom;  // win_lo - I.trail + I.lead
-  } phi_reach_t;
+    logic [NumSides-1:0] recv;
+    logic [NumSides-1:0] fit;
+  } inner_result_t;
 
   // ==========================================================================
   // ARITHMETIC
   // ==========================================================================
   // The sign bits are repeated by hand, as in the cot(theta) test.
-  function automatic diff_t diff_z(z_t a, z_t b);
-    return {a[ZW-1], a} - {b[ZW-1], b};
+  function automatic diff_t diff_of(z_t value);
+    return {value[ZW-1], value};
   endfunction
 
-  function automatic read_t read_offset(z_t a, z_t b, logic add_margin);
-    read_t sum;
-    sum = {{2{a[ZW-1]}}, a} - {{2{b[ZW-1]}}, b};
-    return add_margin ? sum + read_t'(Margin) : sum - read_t'(Margin);
+  function automatic edge_t edge_of(phi_t value);
+    return {3'b000, value};
+  endfunction
+
+  function automatic edge_t edge_of_width(logic [TolW-1:0] value);
+    return {{(EdgeW - TolW) {1'b0}}, value};
+  endfunction
+
+  function automatic edge_t edge_of_const(const_t value);
+    return {{(EdgeW - ConstW) {value[ConstW-1]}}, value};
+  endfunction
+
+  function automatic cmp_t cmp_of_z(z_t value);
+    return {{(CmpW - ZW) {value[ZW-1]}}, value};
+  endfunction
+
+  function automatic cmp_t cmp_of_diff(diff_t value);
+    return {{(CmpW - DiffW) {value[DiffW-1]}}, value};
+  endfunction
+
+  function automatic cmp_t cmp_of_point(point_t value);
+    return {{(CmpW - PointW) {value[PointW-1]}}, value};
   endfunction
 
   // The low bits of the product are dropped by the shift.
@@ -98,206 +137,183 @@ module wac_rphi_own
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic cmp_t cmp_read(read_t value);
-    return {{(CmpW - ReadW) {value[ReadW-1]}}, value};
+  // Both edge bounds of fits_phi with the constants moved onto the inner hit,
+  // the z differences and the receiving limits of one inner hit of layer L.
+  function automatic inner_sum_t inner_sum(
+      logic present, src_e src, phi_t lead, phi_t trail, z_t z_lo, z_t z_hi, logic layer_one,
+      hit_addr_t home_end, logic [TolW-1:0] max_width, pair_span_t span, z_t z0_min, z_t z0_max);
+    inner_sum_t sum;
+    sum.present   = present;
+    sum.src       = src;
+    sum.layer_one = layer_one;
+    sum.full      = home_end >= hit_addr_t'(FullHome);
+    sum.top       = edge_of(lead) + edge_of_width(max_width) + edge_of_const(span.hi);
+    sum.bottom    = edge_of(trail) - edge_of_width(max_width) + edge_of_const(span.lo);
+    sum.far_left  = edge_of(trail) - edge_of_width(max_width);
+    sum.far_right = edge_of(lead) + edge_of_width(max_width);
+    sum.d_lo      = diff_of(z_lo) - diff_of(z0_max);
+    sum.d_hi      = diff_of(z_hi) - diff_of(z0_min);
+    sum.base_lo   = diff_of(z0_max) - diff_t'(Margin);
+    sum.base_hi   = diff_of(z0_min) + diff_t'(Margin);
+    return sum;
   endfunction
 
-  function automatic cmp_t cmp_point(point_t value);
-    return {value[PointW-1], value};
+  function automatic inner_bound_t inner_bound(inner_sum_t sum);
+    inner_bound_t bound;
+    bound.present   = sum.present;
+    bound.src       = sum.src;
+    bound.layer_one = sum.layer_one;
+    bound.full      = sum.full;
+    bound.top       = sum.top;
+    bound.bottom    = sum.bottom;
+    bound.far_left  = sum.far_left;
+    bound.far_right = sum.far_right;
+    bound.p_lo      = scale(sum.d_lo, sum.layer_one);
+    bound.p_hi      = scale(sum.d_hi, sum.layer_one);
+    bound.base_lo   = sum.base_lo;
+    bound.base_hi   = sum.base_hi;
+    return bound;
   endfunction
 
-  function automatic edge_t edge_of(phi_t value);
-    return {3'b000, value};
-  endfunction
+  // Whether each neighbor can have received the hit, and whether a hit of
+  // that neighbor's list fits it in phi and z.
+  function automatic inner_result_t inner_test(inner_bound_t bound, own_view_t view);
+    inner_result_t result;
+    home_lead_t    lead;
+    cmp_t          reach_lo;
+    cmp_t          reach_hi;
+    logic          home;
 
-  function automatic edge_t edge_of_phi0(phi0_t value);
-    return {value[Phi0W-1], value};
-  endfunction
+    lead = view.lead[bound.layer_one];
+    home = bound.src == SrcHome;
+    reach_lo = cmp_of_point(bound.p_lo) + cmp_of_diff(bound.base_lo);
+    reach_hi = cmp_of_point(bound.p_hi) + cmp_of_diff(bound.base_hi);
 
-  function automatic diff_pair_t diffs(z_t lo, z_t hi, logic bank, logic layer_one,
-                                       z_t [NumBanksCfg-1:0] z0_min, z_t [NumBanksCfg-1:0] z0_max);
-    diff_pair_t pair;
-    pair.lo = diff_z(lo, z0_max[bank]);
-    pair.hi = diff_z(hi, z0_min[bank]);
-    pair.layer_one = layer_one;
-    return pair;
-  endfunction
+    result.recv[0] = bound.present && (
+        (bound.src == SrcLeft) || (home && !(bound.full && (edge_of(lead.left) < bound.far_left))));
+    result.recv[1] = bound.present &&
+        ((bound.src == SrcRight) ||
+         (home && !(bound.full && (edge_of(lead.right) > bound.far_right))));
 
-  function automatic point_pair_t points(diff_pair_t pair);
-    point_pair_t reach;
-    reach.lo = scale(pair.lo, pair.layer_one);
-    reach.hi = scale(pair.hi, pair.layer_one);
-    return reach;
-  endfunction
-
-  // The layer-5 window widened on both sides by the width of the inner hit.
-  function automatic phi_reach_t phi_reach(phi_t lead, phi_t trail, window_t window);
-    edge_t      width;
-    phi_reach_t reach;
-    width        = edge_of(trail) - edge_of(lead);
-    reach.top    = edge_of_phi0(window.hi) + width;
-    reach.bottom = edge_of_phi0(window.lo) - width;
-    return reach;
-  endfunction
-
-  function automatic logic [NumReads-1:0] phi_fits(phi_reach_t reach, phi_t [NumReads-1:0] lead,
-                                                   phi_t [NumReads-1:0] trail);
-    logic [NumReads-1:0] fit;
-    for (int read = 0; read < NumReads; read++) begin
-      fit[read] = (edge_of(lead[read]) <= reach.top) && (edge_of(trail[read]) >= reach.bottom);
+    for (int side = 0; side < NumSides; side++) begin
+      logic any;
+      any = 1'b0;
+      for (int slot = 0; slot < NumBanks; slot++) begin
+        nbr_hit_t hit;
+        hit = view.list[side][slot];
+        any |= hit.valid && (edge_of(
+            hit.lead
+        ) <= bound.top) && (edge_of(
+            hit.trail
+        ) >= bound.bottom) && (cmp_of_z(
+            hit.z_hi
+        ) >= reach_lo) && (cmp_of_z(
+            hit.z_lo
+        ) <= reach_hi);
+      end
+      result.fit[side] = result.recv[side] && any;
     end
-    return fit;
-  endfunction
-
-  // A read fits in z when top >= reach_lo and bottom <= reach_hi, with the
-  // window and the margin moved onto the read.
-  function automatic logic [NumReads-1:0] z_fits(point_pair_t reach, read_t [NumReads-1:0] top,
-                                                 read_t [NumReads-1:0] bottom);
-    logic [NumReads-1:0] fit;
-    for (int read = 0; read < NumReads; read++) begin
-      fit[read] = (cmp_read(top[read]) >= cmp_point(reach.lo)) &&
-          (cmp_read(bottom[read]) <= cmp_point(reach.hi));
-    end
-    return fit;
+    return result;
   endfunction
 
   // ==========================================================================
-  // CYCLE 7: SEED INNER HIT
+  // CYCLES 7 TO 10: SEED INNER HIT
   // ==========================================================================
-  logic       seed_one;  // the seed's inner hit is in layer 1
-  diff_pair_t seed_diff_d;
-  phi_reach_t seed_phi_d;
+  logic         seed_one;  // the seed's inner hit is in layer 1
+  inner_sum_t   seed_sum_d;
+  inner_sum_t   seed_sum_q;
+  inner_bound_t seed_bound_q                                    [SeedWait+1];
 
   assign seed_one = (inner_layer(seed_pair_i) == layer_t'(1));
-  assign seed_diff_d = diffs(
-      seed_inner_i.z_lo, seed_inner_i.z_hi, seed_bank_i, seed_one, z0_min_i, z0_max_i
+  assign seed_sum_d = inner_sum(
+      1'b1,
+      seed_inner_i.src,
+      seed_inner_i.lead,
+      seed_inner_i.trail,
+      seed_inner_i.z_lo,
+      seed_inner_i.z_hi,
+      seed_one,
+      seed_home_end_i[seed_one],
+      max_width_i[seed_bank_i][seed_one],
+      span_i[seed_bank_i][seed_one],
+      z0_min_i[seed_bank_i],
+      z0_max_i[seed_bank_i]
   );
-  assign seed_phi_d = phi_reach(seed_inner_i.lead, seed_inner_i.trail, seed_window_i);
-
-  diff_pair_t seed_diff_q;
-  phi_reach_t seed_phi_q;
 
   always_ff @(posedge clk_i) begin
-    seed_diff_q <= seed_diff_d;
-    seed_phi_q  <= seed_phi_d;
-  end
-
-  // ==========================================================================
-  // CYCLE 8: READS, SEED PRODUCTS AND PHI TEST
-  // ==========================================================================
-  phi_t  [NumReads-1:0] read_lead;
-  phi_t  [NumReads-1:0] read_trail;
-  read_t [NumReads-1:0] top_d;
-  read_t [NumReads-1:0] bottom_d;
-
-  always_comb begin
-    for (int read = 0; read < NumReads; read++) begin
-      read_lead[read]  = reads_i[read].lead;
-      read_trail[read] = reads_i[read].trail;
-      top_d[read]      = read_offset(reads_i[read].z_hi, z0_max_i[read_bank_i], 1'b1);
-      bottom_d[read]   = read_offset(reads_i[read].z_lo, z0_min_i[read_bank_i], 1'b0);
-    end
-  end
-
-  window_t                                  road_window_q;
-  phi_t        [NumReads-1:0]               read_lead_q;
-  phi_t        [NumReads-1:0]               read_trail_q;
-  read_t       [         3:1][NumReads-1:0] top_q;
-  read_t       [         3:1][NumReads-1:0] bottom_q;
-  point_pair_t                              seed_point_q;
-  logic        [NumReads-1:0]               seed_phi_fit_q;
-
-  always_ff @(posedge clk_i) begin
-    road_window_q  <= road_window_i;
-    read_lead_q    <= read_lead;
-    read_trail_q   <= read_trail;
-    top_q[1]       <= top_d;
-    bottom_q[1]    <= bottom_d;
-    seed_point_q   <= points(seed_diff_q);
-    seed_phi_fit_q <= phi_fits(seed_phi_q, read_lead, read_trail);
-    for (int stage = 2; stage <= 3; stage++) begin
-      top_q[stage]    <= top_q[stage-1];
-      bottom_q[stage] <= bottom_q[stage-1];
+    seed_sum_q      <= seed_sum_d;
+    seed_bound_q[0] <= inner_bound(seed_sum_q);
+    for (int stage = 1; stage <= SeedWait; stage++) begin
+      seed_bound_q[stage] <= seed_bound_q[stage-1];
     end
   end
 
   // ==========================================================================
-  // CYCLE 9: SEED FITS, HITS A AND B OF THE OTHER INNER LAYER
+  // CYCLES 9 AND 10: HITS A AND B OF THE OTHER INNER LAYER
   // ==========================================================================
-  logic [NumReads-1:0] seed_fit;
-  logic [         3:2] seed_left_q;
-  logic [         3:2] seed_right_q;
-
-  assign seed_fit = seed_phi_fit_q & z_fits(seed_point_q, top_q[1], bottom_q[1]);
-
-  always_ff @(posedge clk_i) begin
-    seed_left_q[2]  <= |(seed_fit & left_reads_i);
-    seed_right_q[2] <= |(seed_fit & right_reads_i);
-    seed_left_q[3]  <= seed_left_q[2];
-    seed_right_q[3] <= seed_right_q[2];
-  end
-
-  logic                                       road_one;  // hits A and B are of layer 1
-  road_hit_t  [NumRoadHits-1:0]               road_hits;
-  diff_pair_t [NumRoadHits-1:0]               road_diff_d;
-  logic       [NumRoadHits-1:0][NumReads-1:0] road_phi_fit_d;
+  logic                                            road_one;  // hits A and B are of layer 1
+  road_hit_t    [NumRoadHits-1:0]                  road_hits;
+  inner_sum_t   [NumRoadHits-1:0]                  road_sum_d;
+  inner_sum_t   [NumRoadHits-1:0]                  road_sum_q;
+  inner_bound_t [NumRoadHits-1:0]                  road_bound_q;
+  hit_addr_t    [            2:1][NumRoadHits-1:0] road_addr_q;
 
   assign road_one  = (other_inner_layer(road_pair_i) == layer_t'(1));
   assign road_hits = inner_road_i[road_one];
 
   always_comb begin
     for (int hit = 0; hit < NumRoadHits; hit++) begin
-      phi_reach_t reach;
-      road_diff_d[hit] = diffs(road_hits[hit].z_lo, road_hits[hit].z_hi, road_bank_i, road_one,
-                               z0_min_i, z0_max_i);
-      reach = phi_reach(road_hits[hit].lead, road_hits[hit].trail, road_window_q);
-      road_phi_fit_d[hit] = phi_fits(reach, read_lead_q, read_trail_q);
+      road_sum_d[hit] = inner_sum(
+        road_hits[hit].valid,
+        road_hits[hit].src,
+        road_hits[hit].lead,
+        road_hits[hit].trail,
+        road_hits[hit].z_lo,
+        road_hits[hit].z_hi,
+        road_one,
+        road_home_end_i[road_one],
+        max_width_i[road_bank_i][road_one],
+        span_i[road_bank_i][road_one],
+        z0_min_i[road_bank_i],
+        z0_max_i[road_bank_i]
+      );
     end
   end
-
-  // ==========================================================================
-  // CYCLES 10 AND 11: PRODUCTS OF HITS A AND B
-  // ==========================================================================
-  diff_pair_t  [NumRoadHits-1:0]                                road_diff_q;
-  point_pair_t [NumRoadHits-1:0]                                road_point_q;
-  logic        [            3:2][NumRoadHits-1:0]               road_valid_q;
-  hit_addr_t   [            3:2][NumRoadHits-1:0]               road_addr_q;
-  logic        [            3:2][NumRoadHits-1:0][NumReads-1:0] road_phi_fit_q;
-  logic        [            3:2][   NumReads-1:0]               left_q;
-  logic        [            3:2][   NumReads-1:0]               right_q;
 
   always_ff @(posedge clk_i) begin
-    road_diff_q       <= road_diff_d;
-    road_phi_fit_q[2] <= road_phi_fit_d;
-    road_phi_fit_q[3] <= road_phi_fit_q[2];
-    left_q[2]         <= left_reads_i;
-    right_q[2]        <= right_reads_i;
-    left_q[3]         <= left_q[2];
-    right_q[3]        <= right_q[2];
+    road_sum_q     <= road_sum_d;
+    road_addr_q[2] <= road_addr_q[1];
     for (int hit = 0; hit < NumRoadHits; hit++) begin
-      road_valid_q[2][hit] <= road_hits[hit].valid;
-      road_addr_q[2][hit]  <= road_hits[hit].addr;
-      road_point_q[hit]    <= points(road_diff_q[hit]);
+      road_bound_q[hit]   <= inner_bound(road_sum_q[hit]);
+      road_addr_q[1][hit] <= road_hits[hit].addr;
     end
-    road_valid_q[3] <= road_valid_q[2];
-    road_addr_q[3]  <= road_addr_q[2];
   end
 
   // ==========================================================================
-  // CYCLE 11: ROAD FITS AND OUTPUT
+  // CYCLE 11: LIST TESTS AND OUTPUT
   // ==========================================================================
-  own_fit_t own_d;
+  inner_bound_t  [NumInner-1:0] bound;
+  inner_result_t [NumInner-1:0] result;
+  own_fit_t                     own_d;
+
+  assign bound = {road_bound_q, seed_bound_q[SeedWait]};
 
   always_comb begin
-    own_d            = '0;
-    own_d.left.seed  = seed_left_q[3];
-    own_d.right.seed = seed_right_q[3];
-    own_d.road_addr  = road_addr_q[3];
+    for (int inner = 0; inner < NumInner; inner++) begin
+      result[inner] = inner_test(bound[inner], view_i);
+    end
+
+    own_d                 = '0;
+    own_d.road_addr       = road_addr_q[2];
+    own_d.left.seed_recv  = result[0].recv[0];
+    own_d.left.seed_fit   = result[0].fit[0];
+    own_d.right.seed_recv = result[0].recv[1];
+    own_d.right.seed_fit  = result[0].fit[1];
     for (int hit = 0; hit < NumRoadHits; hit++) begin
-      logic [NumReads-1:0] fit;
-      fit = road_phi_fit_q[3][hit] & z_fits(road_point_q[hit], top_q[3], bottom_q[3]);
-      own_d.left.road[hit] = road_valid_q[3][hit] && |(fit & left_q[3]);
-      own_d.right.road[hit] = road_valid_q[3][hit] && |(fit & right_q[3]);
+      own_d.left.road_recv[hit]  = result[1+hit].recv[0];
+      own_d.left.road_fit[hit]   = result[1+hit].fit[0];
+      own_d.right.road_recv[hit] = result[1+hit].recv[1];
+      own_d.right.road_fit[hit]  = result[1+hit].fit[1];
     end
   end
 
@@ -312,10 +328,28 @@ module wac_rphi_own
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
+  logic [NumSides-1:0] list_any;
+
+  always_comb begin
+    for (int side = 0; side < NumSides; side++) begin
+      list_any[side] = 1'b0;
+      for (int slot = 0; slot < NumBanks; slot++) begin
+        list_any[side] |= view_i.list[side][slot].valid;
+      end
+    end
+  end
+
   // Both scalings keep the order of an ordered extent.
-  `WAC_ASSERT(OwnSeedReachOrdered,
-              (seed_diff_q.lo <= seed_diff_q.hi) |=> (seed_point_q.lo <= seed_point_q.hi))
-  `WAC_ASSERT_NEVER(OwnLeftWithoutRead, (|own_d.left.road) && !(|left_q[3]))
-  `WAC_ASSERT_NEVER(OwnRightWithoutRead, (|own_d.right.road) && !(|right_q[3]))
+  `WAC_ASSERT(
+      OwnSeedReachOrdered,
+      (seed_sum_q.d_lo <= seed_sum_q.d_hi) |=> (seed_bound_q[0].p_lo <= seed_bound_q[0].p_hi))
+  `WAC_ASSERT_NEVER(OwnLeftFitWithoutList,
+                    (own_d.left.seed_fit || (|own_d.left.road_fit)) && !list_any[0])
+  `WAC_ASSERT_NEVER(OwnRightFitWithoutList,
+                    (own_d.right.seed_fit || (|own_d.right.road_fit)) && !list_any[1])
+
+  if (SeedWait < 1) begin : gen_own_timing
+    $error("seed ownership bounds are later than the list test");
+  end
 
 endmodule

@@ -16,8 +16,10 @@ package wac_rphi_pkg;
   localparam int unsigned SelectLatency = 1;  // road response to hits A and B
   localparam int unsigned StageLatency = 3;  // hypotheses in to out, per layer
   localparam int unsigned AcceptLatency = 3;
-  localparam int unsigned OwnSeedStage = 7;  // entry cycle that hands the seed's inner z on
+  localparam int unsigned OwnSeedStage = 7;  // entry cycle that hands the seed's inner hit on
   localparam int unsigned OwnLatency = 3;  // seed info to ownership fits
+  localparam int unsigned OwnViewRead = 7;  // entry cycle that reads the neighbor lists
+  localparam int unsigned OwnViewStage = 11;  // entry cycle that tests them
 
   localparam int unsigned RoadReady = EntryLatency + RoadLatency + SelectLatency;
   localparam int unsigned HypStart = RoadReady + 1;
@@ -79,10 +81,13 @@ package wac_rphi_pkg;
     src_e [NumLayers-1:0]        src;
   } hyp_t;
 
-  // layer-5 reads of one neighbor that fit in z with an inner hit
+  // what one neighbor can have received of the inner hits, and which of
+  // them a hit of its layer-5 list fits
   typedef struct packed {
-    logic                   seed;  // with the seed's inner hit
-    logic [NumRoadHits-1:0] road;  // with hit A or B of the other inner layer
+    logic                   seed_recv;  // the seed's inner hit
+    logic                   seed_fit;
+    logic [NumRoadHits-1:0] road_recv;  // hits A and B of the other inner layer
+    logic [NumRoadHits-1:0] road_fit;
   } side_fit_t;
 
   typedef struct packed {
@@ -91,6 +96,18 @@ package wac_rphi_pkg;
     hit_addr_t [NumRoadHits-1:0] road_addr;  // hits A and B of the other inner layer
   } own_fit_t;
 
+  // the store fields of one event that the ownership test reads
+  typedef struct packed {
+    nbr_list_t        list;  // layer 5
+    home_lead_t [1:0] lead;  // layers 0 and 1
+  } own_view_t;
+
+  // seed-pair constants at grid points 0 and 31
+  typedef struct packed {
+    const_t lo;
+    const_t hi;
+  } pair_span_t;
+
   // facts of one seed that travel beside its hypotheses
   typedef struct packed {
     seq_t                 seq;
@@ -98,22 +115,18 @@ package wac_rphi_pkg;
     logic                 bank;
     pair_e                pair;
     grid_t                base;
-    logic [NumLanes-1:0]  high_pt;      // lane is in the high-pT class
+    logic [NumLanes-1:0]  high_pt;    // lane is in the high-pT class
     logic [2:0]           nhit_high;
     logic [2:0]           nhit_low;
     logic                 p0_enable;
     hit_addr_t            home_end0;
     hit_addr_t            home_end1;
     hit_addr_t            home_end5;
-    logic                 cut_left;     // layer-5 overlap lists
+    logic                 cut_left;   // layer-5 overlap lists
     logic                 cut_right;
-    logic                 reach_left;   // layer 5 reaches that neighbor (window or read)
-    logic                 reach_right;
-    logic                 nbr_left;     // an overlapping layer-5 hit came from that side
-    logic                 nbr_right;
-    own_fit_t             own;          // set OwnLatency + 1 cycles after entry
+    own_fit_t             own;        // set OwnLatency + 1 cycles after entry
     logic [NumLayers-1:0] third_hit;
-    logic                 no_cot;       // no live cot(theta) lane
+    logic                 no_cot;     // no live cot(theta) lane
   } seed_info_t;
 
   // best of a group of lanes
@@ -150,14 +163,14 @@ package wac_rphi_pkg;
     return (layer == inner_layer(pair)) || (layer == anchor_layer(pair));
   endfunction
 
-  // Layers with a road read. The anchor layer is read when it is layer 5, for
-  // the ownership rule only.
+  // Layers with a road read. The anchor layer is read when it is layer 5,
+  // and that read only counts third hits.
   function automatic logic is_read_layer(pair_e pair, layer_t layer);
     return (layer != inner_layer(pair)) && ((layer != anchor_layer(pair)) || (layer == 3'd5));
   endfunction
 
   // Window unit 0 serves layer 0 or 1, whichever is not the inner layer. Unit
-  // 4 serves layer 5, which P0 and P1 read only for the ownership rule.
+  // 4 serves layer 5, which P0 and P1 read only for the third-hit count.
   function automatic layer_t unit_layer(int unsigned unit, pair_e pair);
     case (unit)
       0:       return (pair == PairP1) ? layer_t'(0) : layer_t'(1);

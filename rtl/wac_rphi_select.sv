@@ -7,17 +7,13 @@ module wac_rphi_select
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic                        enable_i,      // this layer's road was read
+    input  logic                        enable_i,  // this layer's road was read
     input  window_t                     window_i,
     input  zwin_t                       zwin_i,
     input  hit_addr_t                   stop_i,
     input  road_rsp_t                   road_i,
     output road_hit_t [NumRoadHits-1:0] hit_o,
-    output logic                        third_o,
-    output logic                        from_left_o,
-    output logic                        from_right_o,
-    output logic      [   NumReads-1:0] left_reads_o,  // overlapping reads from the left
-    output logic      [   NumReads-1:0] right_reads_o
+    output logic                        third_o
 );
 
   function automatic logic meets_z(zwin_t limits, z_t z_lo, z_t z_hi);
@@ -48,22 +44,14 @@ module wac_rphi_select
   end
 
   // FIRST TWO USABLE IN ADDRESS ORDER
-  // A hit that overlaps in phi still marks its side for the ownership rule
-  // when it misses the z window.
   road_hit_t [NumRoadHits-1:0] hit_d;
   logic                        third_d;
-  logic                        from_left_d;
-  logic                        from_right_d;
-  logic      [   NumReads-1:0] left_reads_d;
-  logic      [   NumReads-1:0] right_reads_d;
 
   always_comb begin
     int unsigned found;
 
-    hit_d        = '0;
-    found        = 0;
-    from_left_d  = 1'b0;
-    from_right_d = 1'b0;
+    hit_d = '0;
+    found = 0;
 
     for (int read = 0; read < NumReads; read++) begin
       if (usable[read]) begin
@@ -78,12 +66,6 @@ module wac_rphi_select
         end
         found++;
       end
-      left_reads_d[read]  = present[read] && (road_i.hits[read].src == SrcLeft);
-      right_reads_d[read] = present[read] && (road_i.hits[read].src == SrcRight);
-      if (overlap[read]) begin
-        from_left_d |= (road_i.hits[read].src == SrcLeft);
-        from_right_d |= (road_i.hits[read].src == SrcRight);
-      end
     end
 
     third_d = (found > NumRoadHits);
@@ -92,26 +74,16 @@ module wac_rphi_select
   // OUTPUT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_o         <= '0;
-      third_o       <= 1'b0;
-      from_left_o   <= 1'b0;
-      from_right_o  <= 1'b0;
-      left_reads_o  <= '0;
-      right_reads_o <= '0;
+      hit_o   <= '0;
+      third_o <= 1'b0;
     end else begin
-      hit_o         <= hit_d;
-      third_o       <= third_d;
-      from_left_o   <= from_left_d;
-      from_right_o  <= from_right_d;
-      left_reads_o  <= left_reads_d;
-      right_reads_o <= right_reads_d;
+      hit_o   <= hit_d;
+      third_o <= third_d;
     end
   end
 
   // ASSERTIONS
   `WAC_ASSERT_NEVER(SelectSecondWithoutFirst, hit_o[1].valid && !hit_o[0].valid)
-  `WAC_ASSERT(SelectLeftReads, from_left_o |-> (|left_reads_o))
-  `WAC_ASSERT(SelectRightReads, from_right_o |-> (|right_reads_o))
   `WAC_ASSERT_NEVER(SelectThirdWithoutTwo, third_o && !hit_o[1].valid)
   `WAC_ASSERT(SelectFirstUsable, hit_d[0].valid |-> meets_z(zwin_i, hit_d[0].z_lo, hit_d[0].z_hi))
   `WAC_ASSERT(SelectSecondUsable, hit_d[1].valid |-> meets_z(zwin_i, hit_d[1].z_lo, hit_d[1].z_hi))

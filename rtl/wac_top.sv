@@ -280,6 +280,9 @@ module wac_top
 
   assign own_road_req = '0;
 
+  nbr_list_t  [NumBufs-1:0]      nbr_list;
+  home_lead_t [NumBufs-1:0][1:0] home_lead;
+
   wac_hit_store u_hit_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -297,6 +300,8 @@ module wac_top
       .range_rsp_o   (range_rsp),
       .quad_req_i    (quad_req),
       .quad_rsp_o    (quad_rsp),
+      .nbr_list_o    (nbr_list),
+      .home_lead_o   (home_lead),
       .flag_o        (store_flag),
       .cnt_inc_o     (store_cnt)
   );
@@ -342,7 +347,10 @@ module wac_top
       .params_i    (params),
       .rphi_i      (rphi_const),
       .rz_i        (rz_const),
+      .seedc_i     (seed_const),
       .run_i       (run),
+      .nbr_list_i  (nbr_list),
+      .home_lead_i (home_lead),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),

@@ -19,6 +19,9 @@ module tb_rphi;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_port;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_port;
   run_t         [    NumBufs-1:0][NumLayers-1:0]              run_port;
+  const_t       [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_port;
+  nbr_list_t    [    NumBufs-1:0]                               nbr_list_port;
+  home_lead_t   [    NumBufs-1:0][          1:0]                home_lead_port;
   road_req_t    [            1:0][NumLayers-1:0]              road_req;
   road_rsp_t    [            1:0][NumLayers-1:0]              road_rsp;
   logic                                                       cand_valid;
@@ -35,7 +38,10 @@ module tb_rphi;
       .params_i    (params_port),
       .rphi_i      (rphi_port),
       .rz_i        (rz_port),
+      .seedc_i     (seedc_port),
       .run_i       (run_port),
+      .nbr_list_i  (nbr_list_port),
+      .home_lead_i (home_lead_port),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),
@@ -59,6 +65,37 @@ module tb_rphi;
     for (int buffer = 0; buffer < NumBufs; buffer++) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
         run_port[buffer][layer] = run[buffer][layer];
+      end
+    end
+    // The seed-pair constants are the anchor layer's lane constants less
+    // the inner layer's, as the table generator writes them.
+    for (int bank = 0; bank < NumBanksCfg; bank++) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        for (int grid = 0; grid < NumGrid; grid++) begin
+          seedc_port[bank][pair][grid] = rphi[bank][(pair == 2) ? 4 : 5][grid]
+              - rphi[bank][(pair == 1) ? 1 : 0][grid];
+        end
+      end
+    end
+    // The neighbor lists and home leads as the hit store holds them.
+    for (int buffer = 0; buffer < NumBufs; buffer++) begin
+      int home_end;
+      int stop;
+      nbr_list_port[buffer] = '0;
+      home_end = int'(run[buffer][5].home_end);
+      stop     = int'(run[buffer][5].stop);
+      for (int addr = int'(run[buffer][5].start); addr < HomeBase; addr++) begin
+        nbr_list_port[buffer][0][addr%NumBanks] = '{1'b1, store[buffer][5][addr].lead,
+            store[buffer][5][addr].trail, store[buffer][5][addr].z_lo, store[buffer][5][addr].z_hi};
+      end
+      for (int addr = home_end; addr < stop; addr++) begin
+        nbr_list_port[buffer][1][addr%NumBanks] = '{1'b1, store[buffer][5][addr].lead,
+            store[buffer][5][addr].trail, store[buffer][5][addr].z_lo, store[buffer][5][addr].z_hi};
+      end
+      for (int layer = 0; layer < 2; layer++) begin
+        home_end = int'(run[buffer][layer].home_end);
+        home_lead_port[buffer][layer].left  = store[buffer][layer][HomeBase+7].lead;
+        home_lead_port[buffer][layer].right = store[buffer][layer][(home_end>=HomeBase+8)?home_end-8:0].lead;
       end
     end
   endfunction
