@@ -183,33 +183,32 @@ module wac_rphi_own
     cmp_t          reach_lo;
     cmp_t          reach_hi;
     logic          home;
+    logic          left_near;
+    logic          right_near;
 
     lead = view.lead[bound.layer_one];
     home = bound.src == SrcHome;
     reach_lo = cmp_of_point(bound.p_lo) + cmp_of_diff(bound.base_lo);
     reach_hi = cmp_of_point(bound.p_hi) + cmp_of_diff(bound.base_hi);
 
-    result.recv[0] = bound.present && (
-        (bound.src == SrcLeft) || (home && !(bound.full && (edge_of(lead.left) < bound.far_left))));
-    result.recv[1] = bound.present &&
-        ((bound.src == SrcRight) ||
-         (home && !(bound.full && (edge_of(lead.right) > bound.far_right))));
+    // fewer than eight home hits lie past the widened hit on that side
+    left_near = !(bound.full && (edge_of(lead.left) < bound.far_left));
+    right_near = !(bound.full && (edge_of(lead.right) > bound.far_right));
+
+    result.recv[0] = bound.present && ((bound.src == SrcLeft) || (home && left_near));
+    result.recv[1] = bound.present && ((bound.src == SrcRight) || (home && right_near));
 
     for (int side = 0; side < NumSides; side++) begin
       logic any;
       any = 1'b0;
       for (int slot = 0; slot < NumBanks; slot++) begin
         nbr_hit_t hit;
-        hit = view.list[side][slot];
-        any |= hit.valid && (edge_of(
-            hit.lead
-        ) <= bound.top) && (edge_of(
-            hit.trail
-        ) >= bound.bottom) && (cmp_of_z(
-            hit.z_hi
-        ) >= reach_lo) && (cmp_of_z(
-            hit.z_lo
-        ) <= reach_hi);
+        logic     in_phi;
+        logic     in_z;
+        hit    = view.list[side][slot];
+        in_phi = (edge_of(hit.lead) <= bound.top) && (edge_of(hit.trail) >= bound.bottom);
+        in_z   = (cmp_of_z(hit.z_hi) >= reach_lo) && (cmp_of_z(hit.z_lo) <= reach_hi);
+        any |= hit.valid && in_phi && in_z;
       end
       result.fit[side] = result.recv[side] && any;
     end
