@@ -202,6 +202,13 @@ received one of them, or when one of them is received and fitted. P2 is
 dropped when either neighbor can report it, and P0 and P1 when the left one
 can.
 
+``make synth-unit UNIT=wac_rphi_own`` gives 1,871 um2 in 14,477 cells, and
+the worst path before placement has 325.7 ps of slack, from ``road_bank_i``
+through the sums of hits A and B. ``wac_hit_own`` with ``PARAMS='Layer 5'``
+gives 1,596 um2 in 9,547 cells with 916.8 ps of slack. The list stages of
+``wac_rphi`` and the lead copies of stores 0 and 1 were not synthesized
+alone.
+
 Both minmax views update a lane with the same module, ``wac_minmax_lane``.
 It compares the hit's edges with the lane bounds and picks the new width
 mn - mx from four differences formed beside the compares. r-phi keeps that
