@@ -218,10 +218,10 @@ module wac_rphi_own
   // ==========================================================================
   // CYCLES 7 TO 10: SEED INNER HIT
   // ==========================================================================
-  logic         seed_one;  // the seed's inner hit is in layer 1
-  inner_sum_t   seed_sum_d;
-  inner_sum_t   seed_sum_q;
-  inner_bound_t seed_bound_q                                    [SeedWait+1];
+  logic                      seed_one;  // the seed's inner hit is in layer 1
+  inner_sum_t                seed_sum_d;
+  inner_sum_t                seed_sum_q;
+  inner_bound_t [SeedWait:0] seed_bound_q;
 
   assign seed_one = (inner_layer(seed_pair_i) == layer_t'(1));
   assign seed_sum_d = inner_sum(
