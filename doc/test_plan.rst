@@ -137,14 +137,24 @@ Top-level tests
        overlap the left neighbor's last layer-5 strip is reported once, by
        the left sector, and by this sector when that strip is absent. The
        noisy events follow as in ``boundary_layer5_both_sides``
+   * - ``no_track_in_two_sectors_crowded_edge``
+     - 60 negative tracks of 4 to 15 GeV with \|cot(theta)\| below 0.15,
+       layers 0 to 4 in sector 0 and layer 5 from 0.3 to 4 mrad past home_hi,
+       each with eight one-strip clusters of sector 0 in layer 5, module 7,
+       within one z segment of the track, 200 to 900 phi units below the
+       boundary and 12 to 20 units apart. The block runs the events as sector
+       0, is reset and loaded with the tables of sector 1, and runs the same
+       crossings as sector 1. Both runs are compared with the model, and both
+       sectors are counted from the output. A track reported by both fails,
+       and the tracks that neither reports are printed
    * - ``ownership_z_incompatible_left``
      - a track whose hits lie in the sector right of an edge, and a cluster
        on the left sector's last layer-5 strip that overlaps every layer-5
        window of the right sector in phi and lies outside the layer-5 z
-       reach of the track's inner hits. The right sector reaches the left
-       one through the cluster, but the left one cannot report the track, so
-       the right sector reports it with ``xsec_drop`` clear and the left one
-       does not. The events put this sector on either side of the edge in
+       reach of the track's inner hits. The cluster is in the right sector's
+       copy of the left list, but the left sector cannot report the track,
+       so the right sector reports it with ``xsec_drop`` clear and the left
+       one does not. The events put this sector on either side of the edge in
        turn, with layer-5 windows across the edge and inside the right
        sector
    * - ``ownership_z_compatible_left``
@@ -373,20 +383,31 @@ redundant:
 
 - ``ownership`` puts a P2, P0 or P1 track near a home bound, with the
   neighbor's layer-5 list complete or cut, its inner hits among the eight
-  nearest the bound or beyond them, and a neighbor read that fits or lies
-  outside the z reach. In four of its cases the layer-5 window stays inside
-  the home range, the neighbor's list is cut, and the neighbor read
+  nearest the bound or beyond them, and a neighbor layer-5 hit that fits or
+  lies outside the z reach. In four of its cases the layer-5 window stays
+  inside the home range, the neighbor's list is cut, and the neighbor hit
   overlaps the window in phi and lies above the z reach of both inner hits.
-  Only that read makes the track reach the neighbor. The track is dropped
-  with ``xsec_drop`` when its inner hits are among the eight nearest the
-  bound and kept when they are beyond them, on the left and on the right.
+  The track is dropped with ``xsec_drop`` when its inner hits are among the
+  eight nearest the bound and kept when they are beyond them, on the left
+  and on the right.
 - ``ownership_edges`` keeps the window inside the home range, cuts no list
-  and places one neighbor read either on the edge of the fit or one step
-  past it. In phi the read lies outside the window, at the window widened
-  by the inner hit's width, on the left and on the right. In z it overlaps
-  the window and lies on the lower end of the layer-0 reach, or on the
-  upper end of the layer-1 reach with the layer-0 hit beyond the eight
-  nearest. The track is dropped on the edge and kept past it.
+  and places one neighbor layer-5 hit either on the edge of the fit or one
+  step past it. In phi the hit lies outside the window, on the limit that
+  the pair constant at grid point 0 (left) or 31 (right) gives with the
+  inner hit widened by maxw. In z it overlaps the window and lies on the
+  lower end of the layer-0 reach, or on the upper end of the layer-1 reach
+  with the layer-0 hit beyond the eight nearest. The track is dropped on
+  the edge and kept past it.
+- ``ownership_outside_lanes`` places a neighbor layer-5 hit that is
+  compatible with the candidate's layer-0 hit at one grid point only, far
+  outside the candidate's lanes and its widened layer-5 window, for a P2
+  track at the right bound and a P0 track at the left one. Both are
+  dropped.
+- ``ownership_inner_reach`` puts eight home hits between the layer-0 hit of
+  a P2 track and the bound, so that the hit sits at address 16 on the left
+  or at home_end - 9 on the right, with a fitting neighbor layer-5 hit. The
+  nearest of the eight lies exactly maxw from the far edge of the inner
+  hit, where the track is dropped, or one unit further, where it is kept.
 
 Coverage
 --------

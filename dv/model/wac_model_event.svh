@@ -575,7 +575,7 @@ class wac_event_proc;
       road.zwin_lo[layer] = 0;
       road.zwin_hi[layer] = 0;
       road.first_addr[layer] = 0;
-      // The anchor layer is read only when it is layer 5, for the ownership rule.
+      // The anchor layer is read only when it is layer 5, for its third-hit count.
       if (layer == seed.inner_layer || (layer == seed.anchor_layer && layer != 5)) continue;
       road.read[layer] = 1'b1;
 
@@ -821,66 +821,59 @@ class wac_event_proc;
     return keep;
   endfunction
 
-  // A neighbor's layer-5 hit can lie inside the home range, so a read from
-  // that side reaches it even when the window stays inside.
-  function bit reaches(wac_cand cand, src_e side);
-    if (side == SrcLeft && cand.road.win_lo[5] < tables.home_lo()) return 1'b1;
-    if (side == SrcRight && cand.road.win_hi[5] >= tables.home_hi()) return 1'b1;
-    return read_from(cand, side);
-  endfunction
-
-  // Every layer-5 hit read for the seed that overlaps in phi counts, usable in
-  // z or not.
-  function bit read_from(wac_cand cand, src_e side);
-    foreach (cand.road.overlap[5][i])
-      if (store[5][cand.road.overlap[5][i]].src == side) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // A read that fits an inner hit counts without the reach and whether or not
-  // it overlaps the window, because a window made from a noise anchor can miss
-  // the hit that the neighbor seeds from.
+  // The neighbor's layer-5 list as this sector holds it, at most eight hits,
+  // is tested whole, whatever the candidate read on the road.
   function bit can_report(wac_cand cand, src_e side);
-    int first = cand.road.first_addr[5];
+    int first = (side == SrcLeft) ? run_start[5] : home_end[5];
+    int last = (side == SrcLeft) ? HomeBase : run_stop[5];
     bit [1:0] received;
 
     for (int layer = 0; layer < 2; layer++)
-      received[layer] = cand.mask[layer] && reached(cand, layer, side);
+      received[layer] = cand.mask[layer] && received_by(cand, layer, side);
     if (received == '0) return 1'b0;
-    if (cut[5][side] && reaches(cand, side)) return 1'b1;
+    if (cut[5][side]) return 1'b1;
 
-    for (int addr = first; addr < first + RoadReads && addr < run_stop[5]; addr++) begin
+    for (int addr = first; addr < last; addr++) begin
       wac_hit hit = store[5][addr];
-      if (hit.src != side) continue;
-      for (int layer = 0; layer < 2; layer++)
-        if (received[layer] && fits(cand, store[layer][cand.addr[layer]], layer, hit)) return 1'b1;
+      for (int layer = 0; layer < 2; layer++) begin
+        wac_hit inner = store[layer][cand.addr[layer]];
+        if (received[layer] && fits_phi(inner, layer, hit) && fits_z(inner, layer, hit)) return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
 
-  // In phi the layer-5 window, widened on both sides by the inner hit's width
-  function bit fits(wac_cand cand, wac_hit inner, int layer, wac_hit hit);
-    int width = inner.trail - inner.lead;
-    if (hit.lead > cand.road.win_hi[5] + width || hit.trail < cand.road.win_lo[5] - width)
-      return 1'b0;
-    return z_reachable(inner, layer, hit);
+  // Compatible with the widened copy of the inner hit at some point of the
+  // neighbor's pair, over the whole grid. The constants rise with the grid
+  // point, so the two ends bound them all.
+  function bit fits_phi(wac_hit inner, int layer, wac_hit hit);
+    int pair = (layer == 0) ? int'(PairP0) : int'(PairP1);
+    int width = tables.max_width(layer);
+    int lead_trail = hit.lead - inner.lead - width;
+    int trail_lead = hit.trail - inner.trail + width;
+    return lead_trail <= tables.seed_const(pair, NumGrid - 1) && trail_lead >= tables.seed_const(pair, 0);
   endfunction
 
   // Layer-5 z range of every straight line through the inner hit and the
   // luminous window, widened by 4 mm. Scale is r5 / r in units of 2^-12.
-  function bit z_reachable(wac_hit inner, int layer, wac_hit hit);
+  function bit fits_z(wac_hit inner, int layer, wac_hit hit);
     int scale = (layer == 0) ? 16384 : 11070;
     int low = tables.z0_max() + ((scale * (inner.z_lo - tables.z0_max())) >>> 12) - 4;
     int high = tables.z0_min() + ((scale * (inner.z_hi - tables.z0_min())) >>> 12) + 4;
     return hit.z_hi >= low && hit.z_lo <= high;
   endfunction
 
-  function bit reached(wac_cand cand, int layer, src_e side);
-    int addr = cand.addr[layer];
-    wac_hit hit = store[layer][addr];
+  // A home hit reaches the neighbor unless eight home hits of its layer lie
+  // nearer that boundary than every cluster word it can come from. Edges are
+  // compared as plain integers, without wrap.
+  function bit received_by(wac_cand cand, int layer, src_e side);
+    wac_hit hit = store[layer][cand.addr[layer]];
+    int width = tables.max_width(layer);
     if (hit.src == side) return 1'b1;
     if (hit.src != SrcHome) return 1'b0;
-    return (side == SrcLeft) ? (addr < HomeBase + 8) : (addr >= home_end[layer] - 8);
+    if (home_end[layer] < HomeBase + 8) return 1'b1;
+    if (side == SrcLeft) return store[layer][HomeBase+7].lead >= hit.trail - width;
+    return store[layer][home_end[layer]-8].lead <= hit.lead + width;
   endfunction
 
   // ==========================================================================

@@ -3635,17 +3635,20 @@ package wac_tb_tests_pkg;
     endfunction
 
     // The ownership fit of a neighbor's layer-5 hit to an inner hit: in phi
-    // the layer-5 window widened by the inner hit's width, and in z the
-    // layer-5 range of every straight line through the inner hit and the
-    // luminous window, with a 4 mm margin.
+    // the inner hit widened by maxw against the constants of the pair P0 or
+    // P1 at both ends of the grid, and in z the layer-5 range of every
+    // straight line through the inner hit and the luminous window, with a
+    // 4 mm margin.
     function bit inner_fit(wac_table_set set, int layer, int lead[6], int trail[6], int z_lo[6],
-                           int z_hi[6], int win_lo, int win_hi, int hit_lead, int hit_trail,
-                           int hit_lo, int hit_hi);
-      int width = trail[layer] - lead[layer];
+                           int z_hi[6], int hit_lead, int hit_trail, int hit_lo, int hit_hi);
+      int width = set.param_field(ParMaxW0 + layer, 11, 0);
+      int lowest = int'($signed(set.words[TblSeed][32*layer][15:0]));
+      int highest = int'($signed(set.words[TblSeed][32*layer+NumGrid-1][15:0]));
       int scale = (layer == 0) ? 16384 : 11070;
       int low = set.z0_max() + ((scale * (z_lo[layer] - set.z0_max())) >>> 12) - 4;
       int high = set.z0_min() + ((scale * (z_hi[layer] - set.z0_min())) >>> 12) + 4;
-      if (hit_lead > win_hi + width || hit_trail < win_lo - width) return 0;
+      if (hit_lead - lead[layer] - width > highest || hit_trail - trail[layer] + width < lowest)
+        return 0;
       return hit_hi >= low && hit_lo <= high;
     endfunction
 
@@ -3663,7 +3666,6 @@ package wac_tb_tests_pkg;
       bit [5:0]     kept;
       bit [7:0]     live;
       bit           seeded = 0;
-      int           p0_lo, p0_hi;  // layer-5 window of the P0 seed
       if (home_right) begin
         right_words = ev.words;
         left_words  = ev.left_words;
@@ -3692,10 +3694,6 @@ package wac_tb_tests_pkg;
         if (!z_window(right_set, inner, anchor, z_lo, z_hi, 5, zwin_lo, zwin_hi)) continue;
         seeded |= (pair == 0);
         road_window(right_set, base, mx, mn, live, 5, win_lo, win_hi);
-        if (pair == 0) begin
-          p0_lo = win_lo;
-          p0_hi = win_hi;
-        end
         if ((win_lo >= home_lo) != window_inside) return 0;
         if (x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
         if ((x_hi[5] >= zwin_lo && x_lo[5] <= zwin_hi) != z_fits) return 0;
@@ -3707,10 +3705,10 @@ package wac_tb_tests_pkg;
         return 0;
       placement = $sformatf("%s cluster %0d to %0d z %0d to %0d (phi from home_lo)", placement,
                             x_lead[5] - home_lo, x_trail[5] - home_lo, x_lo[5], x_hi[5]);
-      if ((inner_fit(right_set, 0, lead, trail, z_lo, z_hi, p0_lo, p0_hi, x_lead[5], x_trail[5],
-                     x_lo[5], x_hi[5]) ||
-           inner_fit(right_set, 1, lead, trail, z_lo, z_hi, p0_lo, p0_hi, x_lead[5], x_trail[5],
-                     x_lo[5], x_hi[5])) != z_fits)
+      if ((inner_fit(right_set, 0, lead, trail, z_lo, z_hi, x_lead[5], x_trail[5], x_lo[5],
+                     x_hi[5]) ||
+           inner_fit(right_set, 1, lead, trail, z_lo, z_hi, x_lead[5], x_trail[5], x_lo[5],
+                     x_hi[5])) != z_fits)
         return 0;
 
       // left sector: the cluster and the track's hits 0 to 4 make the track
@@ -3842,6 +3840,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_efficiency.svh"
   `include "wac_tb_tests_cover.svh"
   `include "wac_tb_tests_disk.svh"
+  `include "wac_tb_tests_own.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -4021,6 +4020,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_efficiency_test(name, vif, seed);
         if (test == null) test = wac_make_cover_test(name, vif, seed);
         if (test == null) test = wac_make_disk_test(name, vif, seed);
+        if (test == null) test = wac_make_own_test(name, vif, seed);
         return test;
       end
     endcase

@@ -9,6 +9,7 @@ package rphi_ref_pkg;
   params_t params[NumBanksCfg];
   const_t rphi[NumBanksCfg][NumLayers][NumGrid];
   const_t rz[NumBanksCfg][NumLayers][NumGrid];
+  const_t seed_tab[NumBanksCfg][NumPairs][NumGrid];  // D[p][c], anchor minus inner lane constant
   hit_t store[NumBufs][NumLayers][RunMax];
   run_t run[NumBufs][NumLayers];
 
@@ -278,11 +279,19 @@ package rphi_ref_pkg;
     return a.parent < b.parent;
   endfunction
 
-  // layer-5 window widened on both sides by the inner hit's width
-  function automatic bit phi_fit(int win_lo, int win_hi, hit_t inner, hit_t hit);
+  // compatible with the inner hit widened by maxw at some point of the
+  // neighbor's pair, bounded by the pair's constants at both grid ends
+  function automatic bit phi_fit(int bank, int layer, hit_t inner, hit_t hit);
+    int pair;
     int width;
-    width = int'(inner.trail) - int'(inner.lead);
-    return int'(hit.lead) <= win_hi + width && int'(hit.trail) >= win_lo - width;
+    int lead_trail;
+    int trail_lead;
+    pair       = (layer == 0) ? int'(PairP0) : int'(PairP1);
+    width      = int'(params[bank].max_width[layer]);
+    lead_trail = int'(hit.lead) - int'(inner.lead) - width;
+    trail_lead = int'(hit.trail) - int'(inner.trail) + width;
+    return lead_trail <= int'(seed_tab[bank][pair][NumGrid-1])
+        && trail_lead >= int'(seed_tab[bank][pair][0]);
   endfunction
 
   // layer-5 z reach of every line through an inner hit and the luminous
@@ -297,10 +306,18 @@ package rphi_ref_pkg;
     return z_of(hit.z_hi) >= low && z_of(hit.z_lo) <= high;
   endfunction
 
-  function automatic bit hit_reaches(int addr, src_e src, int home_end, src_e side);
-    if (src == side) return 1;
-    if (src != SrcHome) return 0;
-    return (side == SrcLeft) ? (addr < HomeBase + 8) : (addr >= home_end - 8);
+  // A home inner hit reaches the neighbor unless eight home hits of its
+  // layer lie more than maxw nearer that boundary.
+  function automatic bit hit_reaches(int buffer, int bank, int layer, hit_t inner, src_e side);
+    int home_end;
+    int width;
+    if (inner.src == side) return 1;
+    if (inner.src != SrcHome) return 0;
+    home_end = int'(run[buffer][layer].home_end);
+    width    = int'(params[bank].max_width[layer]);
+    if (home_end < HomeBase + 8) return 1;
+    if (side == SrcLeft) return int'(store[buffer][layer][HomeBase+7].lead) >= int'(inner.trail) - width;
+    return int'(store[buffer][layer][home_end-8].lead) <= int'(inner.lead) + width;
   endfunction
 
   function automatic int max(int a, int b);
@@ -325,6 +342,15 @@ package rphi_ref_pkg;
             rphi[bank][layer][grid] = const_t'(track_bend(layer, real'(grid)));
             rz[bank][layer][grid]   = const_t'(rz_const(layer, grid));
           end
+        end
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          int inner;
+          int anchor;
+          inner  = (pair == int'(PairP1)) ? 1 : 0;
+          anchor = (pair == int'(PairP2)) ? 4 : 5;
+          for (int grid = 0; grid < NumGrid; grid++)
+            seed_tab[bank][pair][grid] = const_t'(track_bend(anchor, real'(grid))
+                                                - track_bend(inner, real'(grid)));
         end
       end
     endfunction
@@ -458,9 +484,6 @@ package rphi_ref_pkg;
       int         win_hi     [NumLayers];
       int         cot_lo     [NumLanes];
       int         cot_hi     [NumLanes];
-      bit         from_left;
-      bit         from_right;
-      hit_t       nbr5       [$];  // neighbor layer-5 reads, overlapping or not
       bit         any_live;
 
       out        = '{default: 0};
@@ -470,8 +493,6 @@ package rphi_ref_pkg;
       inner      = (seed.pair == PairP1) ? 1 : 0;
       anchor     = (seed.pair == PairP2) ? 4 : 5;
       any_live   = 0;
-      from_left  = 0;
-      from_right = 0;
       foreach (out.hit_a[layer]) begin
         out.hit_a[layer] = -1;
         out.hit_b[layer] = -1;
@@ -505,7 +526,7 @@ package rphi_ref_pkg;
       for (int layer = 0; layer < NumLayers; layer++) begin
         hit_a[layer] = -1;
         hit_b[layer] = -1;
-        // the anchor layer is read only when it is layer 5, for ownership
+        // the anchor layer is read only when it is layer 5, for its third hit
         if (layer == inner || (layer == anchor && layer != 5)) continue;
 
         win_lo[layer] = 1 << 30;
@@ -542,11 +563,8 @@ package rphi_ref_pkg;
           bit   in_z;
           if (addr >= int'(run[buffer][layer].stop)) continue;
           hit = store[buffer][layer][addr];
-          if (layer == 5 && hit.src != SrcHome) nbr5.push_back(hit);
           if (int'(hit.lead) > win_hi[layer] || int'(hit.trail) < win_lo[layer]) continue;
           out.overlap[layer]++;
-          if (layer == 5 && hit.src == SrcLeft) from_left = 1;
-          if (layer == 5 && hit.src == SrcRight) from_right = 1;
           in_z = z_of(hit.z_hi) >= out.zwin_lo[layer] && z_of(hit.z_lo) <= out.zwin_hi[layer];
           if (z_windows && !in_z) continue;
           if (out.usable[layer] == 0) hit_a[layer] = addr;
@@ -687,17 +705,21 @@ package rphi_ref_pkg;
         end
       end
 
-      // ownership: P2 yields to either neighbor, P0 and P1 to the left one
+      // ownership: P2 yields to either neighbor, P0 and P1 to the left one,
+      // over the neighbor's whole layer-5 list
       begin
-        bit   reach[2];
         bit   cut  [2];
         src_e side [2];
+        int   first[2];
+        int   last [2];
         side[0]  = SrcLeft;
         side[1]  = SrcRight;
-        reach[0] = win_lo[5] < int'(p.home_lo) || from_left;
-        reach[1] = win_hi[5] >= int'(p.home_hi) || from_right;
         cut[0]   = run[buffer][5].cut_left;
         cut[1]   = run[buffer][5].cut_right;
+        first[0] = int'(run[buffer][5].start);
+        last[0]  = HomeBase;
+        first[1] = int'(run[buffer][5].home_end);
+        last[1]  = int'(run[buffer][5].stop);
         for (int s = 0; s < 2; s++) begin
           bit   received[2];
           bit   can_report;
@@ -707,16 +729,15 @@ package rphi_ref_pkg;
             received[layer] = 0;
             if (!hyp.mask[layer]) continue;
             inner_hit[layer] = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
-            received[layer] = hit_reaches(
-                hyp.addr[layer], inner_hit[layer].src, int'(run[buffer][layer].home_end), side[s]
-            );
+            received[layer] = hit_reaches(buffer, bank, layer, inner_hit[layer], side[s]);
           end
-          can_report = reach[s] && cut[s] && (received[0] || received[1]);
-          foreach (nbr5[i]) begin
-            if (nbr5[i].src != side[s]) continue;
+          can_report = cut[s] && (received[0] || received[1]);
+          for (int addr = first[s]; addr < last[s]; addr++) begin
+            hit_t nbr;
+            nbr = store[buffer][5][addr];
             for (int layer = 0; layer < 2; layer++)
-              if (received[layer] && phi_fit(win_lo[5], win_hi[5], inner_hit[layer], nbr5[i]) &&
-                  z_reach(p, layer, inner_hit[layer], nbr5[i]))
+              if (received[layer] && phi_fit(bank, layer, inner_hit[layer], nbr) &&
+                  z_reach(p, layer, inner_hit[layer], nbr))
                 can_report = 1;
           end
           if (can_report) begin

@@ -783,6 +783,17 @@ task automatic test_ownership();
   end_test("ownership");
 endtask
 
+// Outermost neighbor layer-5 edge that still fits an inner hit of layer 0 or
+// 1 in phi, in bank 0: the highest lead above it or the lowest trail below.
+function automatic int phi_limit(int layer, hit_t inner, bit upper);
+  int pair;
+  int width;
+  pair  = (layer == 0) ? int'(PairP0) : int'(PairP1);
+  width = int'(params[0].max_width[layer]);
+  if (upper) return int'(inner.lead) + width + int'(seed_tab[0][pair][NumGrid-1]);
+  return int'(inner.trail) - width + int'(seed_tab[0][pair][0]);
+endfunction
+
 // Layer-5 z reach of an inner hit of layer 0 or 1, on its lower or upper end.
 function automatic int z_reach_end(int layer, hit_t inner, bit upper);
   params_t p;
@@ -794,15 +805,15 @@ function automatic int z_reach_end(int layer, hit_t inner, bit upper);
 endfunction
 
 // P2 tracks whose layer-5 window stays inside the home range, with one
-// neighbor read placed on the edge of the fit or one step past it, in phi
-// outside the window or in z inside it. No list is cut, so only the fit
-// can drop the track.
+// neighbor layer-5 hit placed on the edge of the fit or one step past it, in
+// phi on the pair constant at the far end of the grid or in z inside the
+// window. No list is cut, so only the fit can drop the track.
 task automatic test_ownership_edges();
   reach_case_t cases[8] = '{
-    '{0, 0, 0, 0, 0, "left read on the window widened by the inner width"},
-    '{0, 0, 1, 0, 1, "left read one past the widened window"},
-    '{1, 0, 0, 0, 0, "right read on the window widened by the inner width"},
-    '{1, 0, 1, 0, 1, "right read one past the widened window"},
+    '{0, 0, 0, 0, 0, "left hit on the fit at grid point 0"},
+    '{0, 0, 1, 0, 1, "left hit one past the fit at grid point 0"},
+    '{1, 0, 0, 0, 0, "right hit on the fit at grid point 31"},
+    '{1, 0, 1, 0, 1, "right hit one past the fit at grid point 31"},
     '{0, 1, 0, 0, 0, "left read on the lower end of the layer-0 z reach"},
     '{0, 1, 1, 0, 1, "left read below the layer-0 z reach"},
     '{0, 1, 0, 1, 0, "left read on the upper end of the layer-1 z reach"},
@@ -820,7 +831,6 @@ task automatic test_ownership_edges();
     int          base;
     int          win_lo;
     int          win_hi;
-    int          width;
     int          lead;
     int          trail;
     int          z_lo;
@@ -830,6 +840,7 @@ task automatic test_ownership_edges();
     real         grid;
     src_e        side;
     hit_t        inner;
+    hit_t        inner_one;
     seed_t       s;
     test_track_t t;
     outcome_t    out;
@@ -849,17 +860,17 @@ task automatic test_ownership_edges();
     store_event(buffer);
     s = track_seed(seq, buffer, 0, PairP2, t, base);
     window_of(s, 5, win_lo, win_hi);
-    inner = cases[i].layer_one ? store[buffer][1][find_hit(buffer, 1, t.lead[1])] : s.inner;
-    width = int'(inner.trail) - int'(inner.lead);
+    inner_one = store[buffer][1][find_hit(buffer, 1, t.lead[1])];
+    inner = cases[i].layer_one ? inner_one : s.inner;
 
-    // neighbor read
+    // neighbor hit, in phi on the outer of the two inner hits' limits
     if (!cases[i].in_phi) begin
       segment_z(5, 0.0, z_lo, z_hi);
       if (cases[i].right) begin
-        lead  = win_hi + width + cases[i].past;
+        lead  = max(phi_limit(0, s.inner, 1), phi_limit(1, inner_one, 1)) + cases[i].past;
         trail = lead + 40;
       end else begin
-        trail = win_lo - width - cases[i].past;
+        trail = min(phi_limit(0, s.inner, 0), phi_limit(1, inner_one, 0)) - cases[i].past;
         lead  = trail - 40;
       end
     end else begin
@@ -891,15 +902,170 @@ task automatic test_ownership_edges();
     check(win_lo >= HomeLo && win_hi < HomeHi,
           $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
                     win_hi));
-    addr  = find_hit(buffer, 5, lead);
-    first = idx(buffer, 5, out.lookup[5] >> BinShift);
-    check(addr >= first && addr < first + RoadReads,
-          $sformatf("%s: neighbor hit %0d among the reads from %0d", cases[i].what, addr, first));
-    check(out.overlap[5] == (cases[i].in_phi ? 2 : 1),
-          $sformatf("%s: %0d reads overlap the window", cases[i].what, out.overlap[5]));
     check(out.usable[5] == 1, $sformatf("%s: neighbor hit not usable", cases[i].what));
+    if (cases[i].in_phi) begin
+      addr  = find_hit(buffer, 5, lead);
+      first = idx(buffer, 5, out.lookup[5] >> BinShift);
+      check(addr >= first && addr < first + RoadReads,
+            $sformatf("%s: neighbor hit %0d among the reads from %0d", cases[i].what, addr, first));
+      check(out.overlap[5] == 2,
+            $sformatf("%s: %0d reads overlap the window", cases[i].what, out.overlap[5]));
+    end else begin
+      check(lead > win_hi || trail < win_lo,
+            $sformatf("%s: neighbor hit %0d to %0d outside the window %0d to %0d", cases[i].what,
+                      lead, trail, win_lo, win_hi));
+    end
   end
   end_test("ownership_edges");
+endtask
+
+// A neighbor layer-5 hit compatible with the candidate's layer-0 hit at one
+// grid point far outside the candidate's lanes, and far outside its layer-5
+// window widened by the inner hit's width. The neighbor's P0 could seed
+// there, so the track is dropped: a P2 track at the right bound and a P0
+// track at the left one.
+task automatic test_ownership_outside_lanes();
+  pair_e pairs   [2] = '{PairP2, PairP0};
+  bit    rights  [2] = '{1, 0};
+  real   grids   [2] = '{8.0, 23.0};
+  int    bases   [2] = '{4, 20};
+  int    far_grid[2] = '{30, 1};
+
+  begin_test("ownership_outside_lanes");
+  params[0].pair_enable = 3'b110;
+  push_config();
+  foreach (pairs[i]) begin
+    int          seq;
+    int          buffer;
+    int          bank;
+    int          inner_centre;
+    int          centre;
+    int          win_lo;
+    int          win_hi;
+    int          width;
+    int          lead;
+    int          trail;
+    int          points;
+    int          point;
+    src_e        side;
+    seed_t       s;
+    test_track_t t;
+    outcome_t    out;
+
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    bank   = (pairs[i] == PairP0) ? 1 : 0;
+    side   = rights[i] ? SrcRight : SrcLeft;
+
+    // neighbor hit 100 units past the bound, the inner hit one pair constant away
+    centre       = rights[i] ? HomeHi + 100 : HomeLo - 100;
+    inner_centre = centre - int'(seed_tab[bank][PairP0][far_grid[i]]);
+    lead         = centre - 40;
+    trail        = centre + 40;
+
+    flush_steps();
+    clear_pending();
+    t = track(inner_centre - track_bend(0, grids[i]), grids[i], 60,
+              (pairs[i] == PairP2) ? 6'b011111 : 6'b111111);
+    add_hit(5, lead, trail, side);
+    store_event(buffer);
+
+    s   = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
+    out = add_one(s);
+    check(out.xsec_drop && !out.has_cand,
+          $sformatf("%s: compatible only at grid point %0d, lanes %0d to %0d, not dropped",
+                    pairs[i].name(), far_grid[i], bases[i], bases[i] + 7));
+
+    // the stimulus: one compatible point of the inner hit itself, outside
+    // the lanes and outside the widened window
+    points = 0;
+    point  = -1;
+    for (int c = 0; c < NumGrid; c++) begin
+      int bound;
+      bound = int'(seed_tab[bank][PairP0][c]);
+      if (lead - int'(s.inner.trail) <= bound && bound <= trail - int'(s.inner.lead)) begin
+        points++;
+        point = c;
+      end
+    end
+    check(points == 1 && point == far_grid[i],
+          $sformatf("%s: %0d compatible points, the last at %0d", pairs[i].name(), points, point));
+    window_of(s, 5, win_lo, win_hi);
+    width = int'(s.inner.trail) - int'(s.inner.lead);
+    check(lead > win_hi + width || trail < win_lo - width,
+          $sformatf("%s: neighbor hit %0d to %0d inside the window %0d to %0d widened by %0d",
+                    pairs[i].name(), lead, trail, win_lo, win_hi, width));
+  end
+  end_test("ownership_outside_lanes");
+endtask
+
+// P2 tracks whose layer-0 hit lies behind eight home hits on the side of a
+// neighbor, so that it sits at address 16 or at home_end - 9, with a fitting
+// layer-5 hit of that neighbor. The eight hits end exactly maxw from the
+// inner hit's far edge or one unit further. A cluster word of a merged inner
+// hit can be wider than the hit, so on the limit the neighbor can have
+// received it and the track is dropped, and one unit further it is kept.
+// The layer-1 hit is kept far behind eight hits of its own.
+task automatic test_ownership_inner_reach();
+  bit    rights[4] = '{0, 0, 1, 1};
+  int    past  [4] = '{0, 1, 0, 1};
+
+  begin_test("ownership_inner_reach");
+  params[0].pair_enable = 3'b110;
+  push_config();
+  foreach (rights[i]) begin
+    int          seq;
+    int          buffer;
+    int          phi0;
+    int          width;
+    int          nearest;
+    int          addr;
+    real         grid;
+    src_e        side;
+    seed_t       s;
+    test_track_t t;
+    outcome_t    out;
+    hit_t        inner;
+
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    grid   = rights[i] ? 31.0 : 0.0;
+    side   = rights[i] ? SrcRight : SrcLeft;
+    phi0   = rights[i] ? HomeHi - 6600 : HomeLo + 6600;
+    width  = int'(params[0].max_width[0]);
+
+    // lead of the home hit nearest the inner one on the neighbor's side
+    flush_steps();
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    store_event(buffer);
+    inner   = store[buffer][0][find_hit(buffer, 0, t.lead[0])];
+    nearest = rights[i] ? int'(inner.lead) + width + past[i] : int'(inner.trail) - width - past[i];
+
+    // event
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    for (int n = 0; n < 8; n++) begin
+      int lead;
+      lead = rights[i] ? nearest + 50 * n : nearest - 50 * n;
+      add_hit(0, lead, lead + 10);
+      lead = rights[i] ? HomeHi - 500 + 50 * n : HomeLo + 100 + 50 * n;
+      add_hit(1, lead, lead + 10);
+    end
+    if (rights[i]) add_hit(5, HomeHi + 5, HomeHi + 20, SrcRight);
+    else add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
+    store_event(buffer);
+
+    s    = track_seed(seq, buffer, 0, PairP2, t, rights[i] ? 24 : 0);
+    out  = add_one(s);
+    addr = int'(s.inner_addr);
+    check(out.has_cand == past[i] && out.xsec_drop == !past[i],
+          $sformatf("%s inner hit at address %0d, nearest hit %0d past the limit: kept %0d",
+                    rights[i] ? "right" : "left", addr, past[i], out.has_cand));
+    check(addr == (rights[i] ? int'(run[buffer][0].home_end) - 9 : HomeBase + 8),
+          $sformatf("inner hit at address %0d, home_end %0d", addr, run[buffer][0].home_end));
+  end
+  end_test("ownership_inner_reach");
 endtask
 
 // Windows at the ends of the phi range, where the lookup point saturates.
@@ -1173,6 +1339,8 @@ task automatic run_tests(string only);
   if (only == "" || only == "redundancy") test_redundancy();
   if (only == "" || only == "ownership") test_ownership();
   if (only == "" || only == "ownership_edges") test_ownership_edges();
+  if (only == "" || only == "ownership_outside_lanes") test_ownership_outside_lanes();
+  if (only == "" || only == "ownership_inner_reach") test_ownership_inner_reach();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();
   if (only == "" || only == "back_to_back") test_back_to_back();
