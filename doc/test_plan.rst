@@ -47,9 +47,7 @@ Top-level tests
    * - ``lowest_pt_crosses_neighbor``, ``no_track_in_two_sectors``
      - ownership across sectors. A track reported by more than one sector
        fails, and so does a crossing track of ``lowest_pt_crosses_neighbor``
-       that no sector reports in its noise-free events. Under noise a home
-       layer-5 cluster that fits the track's layer-0 hit makes both sectors
-       yield, so lost crossing tracks are printed there. This sector's reports are taken from the
+       that no sector reports. This sector's reports are taken from the
        output and matched to the truth by phi0, charge, cot(theta) and z0,
        and the neighbor sectors run through the reference model. Each test
        sends 16 events at the noise its seed was chosen at (none for the

@@ -1569,19 +1569,11 @@ package wac_tb_tests_pkg;
           end
           if (crossing) begin
             crossing_tracks++;
-            // A home layer-5 noise cluster that fits the track's layer-0 hit
-            // makes the neighbor's P0 yield while this sector's P2 yields to
-            // the neighbor, so under noise a lost track is counted, not failed.
             if (sectors == 0) begin
               reported_never++;
               block_lost[block]++;
-              show_reports(ev, result, t);
-              $display("INFO %s: tag 0x%02h lost, xsec_drop %0b on the left, %0b here, %0b on the right",
-                       name, ev.tag, result[0].flags[FlagXsecDrop], result[1].flags[FlagXsecDrop],
-                       result[2].flags[FlagXsecDrop]);
-              if (noise_levels[block] == 0.0)
-                fail($sformatf("tag 0x%02h: crossing track (pT %0.2f) reported by no sector", ev.tag,
-                               ev.truth[t].pt_gev));
+              fail($sformatf("tag 0x%02h: crossing track (pT %0.2f) reported by no sector", ev.tag,
+                             ev.truth[t].pt_gev));
             end
           end
         end
