@@ -234,8 +234,9 @@ two seeds, and tracks that only P2 can seed would be lost under load.
 The seeds taken in a step enter the r-phi pipeline in that step, the first
 in slot 0. Seed order, and therefore candidate order, is step order and then
 slot order. At most 128 seeds are taken. When the 64 steps end, every anchor
-of an engine whose items are not all finished counts as not examined, and the
-event gets ``seed_cut``. Every wide seed taken sets ``seed_wide`` and counts.
+whose items are not all finished (the current one and those after it in its
+engine's walk) counts as not examined, and the event gets ``seed_cut``. Every
+wide seed taken sets ``seed_wide`` and counts.
 
 Road windows
 ------------
@@ -250,7 +251,8 @@ S[L][c] the r-phi lane constant:
    live[k] = mn[k] - mx[k] >= 0
 
 The seed's live mask from the seed generator is not used here. A seed with
-no live lane makes no candidate. For every other layer L the road window is
+no live lane makes no candidate, reads no road and counts nothing. For every
+other layer L the road window is
 
 .. code-block:: text
 
@@ -371,7 +373,8 @@ Redundant fallback candidates
 When P0 is enabled, a P1 candidate with a layer-0 hit and a P2 candidate with
 a home layer-5 hit (address 8 to home_end - 1) are dropped without a flag,
 because P0 finds those tracks. This keeps the candidate cap for distinct
-tracks.
+tracks. These drops come before the ownership rule, so such a candidate sets
+no ``xsec_drop`` and does not count in counter 13.
 
 Ownership across sectors
 ------------------------
@@ -469,29 +472,35 @@ above its z_hi fails X's test and can pass this one, which only adds drops.
 The bound assumes that X loads the same r-z table and luminous window as
 this sector.
 
-In phi, fits_phi holds for I of layer L when h is compatible with the widened copy of I
-at some point of X's pair p (P0 for layer 0, P1 for layer 1), over the whole
-grid:
+In phi, fits_phi holds for I of layer L when the widened copies of h and I
+are compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1),
+over the whole grid:
 
 .. code-block:: text
 
-   lt = h.lead  - I.lead  - maxw[L]                          (19-bit signed)
-   tl = h.trail - I.trail + maxw[L]
+   lt = (h.trail - maxw[5]) - (I.lead  + maxw[L])            (19-bit signed)
+   tl = (h.lead  + maxw[5]) - (I.trail - maxw[L])
    fits_phi = (lt <= D[p][31]) and (tl >= D[p][0])
 
-X's seed needs a point c with h.lead - I'.trail <= D[p][c] <= h.trail -
-I'.lead for its copy I' of I. I' lies inside [I.trail - maxw[L], I.lead +
-maxw[L]], so lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
+X's anchor A' for the track is its own layer-5 hit formed from cluster words
+of its list, and for the same reason as for I it lies inside [h.trail -
+maxw[5], h.lead + maxw[5]] for the hit h that holds such a word here. So X's
+seed needs a point c with A'.lead - I'.trail <= D[p][c] <= A'.trail -
+I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
 D[p][31] because the table generator writes the constants rising with the
 grid point. The test therefore covers every point of X, inside the
-candidate's lanes or not, and whatever anchor X takes. The interval [lt, tl]
-is at least maxw[L] wide, more than the step between two grid points (about
-160 units for P0 and 135 for P1), so the test is no wider than X's own test
-of the widened copy at the 32 points. X's pair window adds nothing, because
-it holds every compatible pair. Both edges are converted in both sectors
-from the same words with the same origins, and the frame offset cancels in a
-difference. The bound assumes that X loads the same seed-pair constants as
-this sector.
+candidate's lanes or not. The width of [lt, tl] is at least maxw[5] +
+maxw[L] (484 units for layer 1), more than the step between two grid points
+(316 to 319 units for P0, 266 to 268 for P1), so the test is no wider than
+X's own test of the widened copies at the 32 points. X's pair window adds
+nothing, because it holds every compatible pair. Both edges are converted
+in both sectors from the same words with the same origins, and the frame
+offset cancels in a difference. The argument assumes that X loads the same
+seed-pair constants as this sector, and that X anchors the track on its own
+layer-5 cluster of the track. That cluster lies within margin[5] of the
+boundary when this sector holds the track's hits in layers 0 to 4, so it is
+in X's list unless the list was cut, which the first case covers. A noise
+anchor far inside X is not covered.
 
 Candidate cap
 -------------
@@ -652,6 +661,9 @@ solution of the linear model u[L] = dphi0 + (r_L / 16) drho (r_L in metres)
 and v[L] = dz0 / 32 + 2 r_L 2^-16 dcot (r_L in mm), with the weights
 1 / sigma^2 of the chi-square, scaled by 2^shift and rounded. Each shift is
 the largest one that keeps every coefficient of that parameter in 16 bits.
+The accuracy target is measured against a double-precision least-squares
+solution of the same linearised model, with the residuals u and v, the lever
+arms and the weights of the event's bank.
 
 Selection
 ---------
