@@ -843,14 +843,16 @@ class wac_event_proc;
     return 1'b0;
   endfunction
 
-  // Compatible with the widened copy of the inner hit at some point of the
-  // neighbor's pair, over the whole grid. The constants rise with the grid
-  // point, so the two ends bound them all.
+  // The widened copies of the layer-5 hit and the inner hit are compatible at
+  // some point of the neighbor's pair, over the whole grid. Both are widened
+  // because the neighbor can form its own hits from other row merges. The
+  // constants rise with the grid point, so the two ends bound them all.
   function bit fits_phi(wac_hit inner, int layer, wac_hit hit);
     int pair = (layer == 0) ? int'(PairP0) : int'(PairP1);
     int width = tables.max_width(layer);
-    int lead_trail = hit.lead - inner.lead - width;
-    int trail_lead = hit.trail - inner.trail + width;
+    int anchor_width = tables.max_width(5);
+    int lead_trail = (hit.trail - anchor_width) - (inner.lead + width);
+    int trail_lead = (hit.lead + anchor_width) - (inner.trail - width);
     return lead_trail <= tables.seed_const(pair, NumGrid - 1) && trail_lead >= tables.seed_const(pair, 0);
   endfunction
 

@@ -3635,19 +3635,21 @@ package wac_tb_tests_pkg;
     endfunction
 
     // The ownership fit of a neighbor's layer-5 hit to an inner hit: in phi
-    // the inner hit widened by maxw against the constants of the pair P0 or
-    // P1 at both ends of the grid, and in z the layer-5 range of every
+    // both hits widened by their maxw against the constants of the pair P0
+    // or P1 at both ends of the grid, and in z the layer-5 range of every
     // straight line through the inner hit and the luminous window, with a
     // 4 mm margin.
     function bit inner_fit(wac_table_set set, int layer, int lead[6], int trail[6], int z_lo[6],
                            int z_hi[6], int hit_lead, int hit_trail, int hit_lo, int hit_hi);
       int width = set.param_field(ParMaxW0 + layer, 11, 0);
+      int anchor_width = set.param_field(ParMaxW0 + 5, 11, 0);
       int lowest = int'($signed(set.words[TblSeed][32*layer][15:0]));
       int highest = int'($signed(set.words[TblSeed][32*layer+NumGrid-1][15:0]));
       int scale = (layer == 0) ? 16384 : 11070;
       int low = set.z0_max() + ((scale * (z_lo[layer] - set.z0_max())) >>> 12) - 4;
       int high = set.z0_min() + ((scale * (z_hi[layer] - set.z0_min())) >>> 12) + 4;
-      if (hit_lead - lead[layer] - width > highest || hit_trail - trail[layer] + width < lowest)
+      if ((hit_trail - anchor_width) - (lead[layer] + width) > highest ||
+          (hit_lead + anchor_width) - (trail[layer] - width) < lowest)
         return 0;
       return hit_hi >= low && hit_lo <= high;
     endfunction

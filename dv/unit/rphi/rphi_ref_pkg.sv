@@ -279,17 +279,20 @@ package rphi_ref_pkg;
     return a.parent < b.parent;
   endfunction
 
-  // compatible with the inner hit widened by maxw at some point of the
-  // neighbor's pair, bounded by the pair's constants at both grid ends
+  // the layer-5 hit and the inner hit, both widened by their maxw, are
+  // compatible at some point of the neighbor's pair, bounded by the pair's
+  // constants at both grid ends
   function automatic bit phi_fit(int bank, int layer, hit_t inner, hit_t hit);
     int pair;
     int width;
+    int anchor_width;
     int lead_trail;
     int trail_lead;
-    pair       = (layer == 0) ? int'(PairP0) : int'(PairP1);
-    width      = int'(params[bank].max_width[layer]);
-    lead_trail = int'(hit.lead) - int'(inner.lead) - width;
-    trail_lead = int'(hit.trail) - int'(inner.trail) + width;
+    pair         = (layer == 0) ? int'(PairP0) : int'(PairP1);
+    width        = int'(params[bank].max_width[layer]);
+    anchor_width = int'(params[bank].max_width[5]);
+    lead_trail   = (int'(hit.trail) - anchor_width) - (int'(inner.lead) + width);
+    trail_lead   = (int'(hit.lead) + anchor_width) - (int'(inner.trail) - width);
     return lead_trail <= int'(seed_tab[bank][pair][NumGrid-1])
         && trail_lead >= int'(seed_tab[bank][pair][0]);
   endfunction

@@ -784,12 +784,13 @@ task automatic test_ownership();
 endtask
 
 // Outermost neighbor layer-5 edge that still fits an inner hit of layer 0 or
-// 1 in phi, in bank 0: the highest lead above it or the lowest trail below.
+// 1 in phi, in bank 0: the highest trail above it or the lowest lead below.
+// Both hits are widened by their maxw.
 function automatic int phi_limit(int layer, hit_t inner, bit upper);
   int pair;
   int width;
   pair  = (layer == 0) ? int'(PairP0) : int'(PairP1);
-  width = int'(params[0].max_width[layer]);
+  width = int'(params[0].max_width[layer]) + int'(params[0].max_width[5]);
   if (upper) return int'(inner.lead) + width + int'(seed_tab[0][pair][NumGrid-1]);
   return int'(inner.trail) - width + int'(seed_tab[0][pair][0]);
 endfunction
@@ -867,11 +868,11 @@ task automatic test_ownership_edges();
     if (!cases[i].in_phi) begin
       segment_z(5, 0.0, z_lo, z_hi);
       if (cases[i].right) begin
-        lead  = max(phi_limit(0, s.inner, 1), phi_limit(1, inner_one, 1)) + cases[i].past;
-        trail = lead + 40;
-      end else begin
-        trail = min(phi_limit(0, s.inner, 0), phi_limit(1, inner_one, 0)) - cases[i].past;
+        trail = max(phi_limit(0, s.inner, 1), phi_limit(1, inner_one, 1)) + cases[i].past;
         lead  = trail - 40;
+      end else begin
+        lead  = min(phi_limit(0, s.inner, 0), phi_limit(1, inner_one, 0)) - cases[i].past;
+        trail = lead + 40;
       end
     end else begin
       lead  = centre - 40;
