@@ -392,9 +392,10 @@ redundant:
   and on the right.
 - ``ownership_edges`` keeps the window inside the home range, cuts no list
   and places one neighbor layer-5 hit either on the edge of the fit or one
-  step past it. In phi the hit lies outside the window, on the limit that
-  the pair constant at grid point 0 (left) or 31 (right) gives with the
-  inner hit widened by maxw. In z it overlaps the window and lies on the
+  step past it. In phi the hit lies outside the window. Its lead on the
+  left, or its trail on the right, is on the limit that the pair constant
+  at grid point 0 or 31 gives when the inner hit is widened by its maxw and
+  the layer-5 hit by maxw[5]. In z it overlaps the window and lies on the
   lower end of the layer-0 reach, or on the upper end of the layer-1 reach
   with the layer-0 hit beyond the eight nearest. The track is dropped on
   the edge and kept past it.
