@@ -67,13 +67,11 @@ module tb_rphi;
         run_port[buffer][layer] = run[buffer][layer];
       end
     end
-    // The seed-pair constants are the anchor layer's lane constants less
-    // the inner layer's, as the table generator writes them.
+    // seed-pair constants of the reference
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
       for (int pair = 0; pair < NumPairs; pair++) begin
         for (int grid = 0; grid < NumGrid; grid++) begin
-          seedc_port[bank][pair][grid] = rphi[bank][(pair == 2) ? 4 : 5][grid]
-              - rphi[bank][(pair == 1) ? 1 : 0][grid];
+          seedc_port[bank][pair][grid] = seed_tab[bank][pair][grid];
         end
       end
     end
