@@ -381,44 +381,53 @@ Ownership across sectors
 ------------------------
 
 A track belongs to the sector of its anchor hit, and two sectors must never
-report the same track. Every candidate is checked against each neighbor X
-that it reaches in layer 5. It reaches the left neighbor when
-win_lo[5] < home_lo, or when one of the layer-5 hits read for the seed (up
-to eight) that overlap its window in phi came from the left neighbor, usable
-in z or not. It reaches the right neighbor in the same way, with
-win_hi[5] >= home_hi or such a hit from the right neighbor. The modules of
-two sectors overlap at their boundary, so a neighbor's layer-5 hit can lie
-inside home_lo to home_hi, and a window that stays inside can still hold a
-hit that the neighbor reports as its own. For P0 and P1 candidates, whose
-anchor is the layer-5 hit itself, the layer-5 window and its eight reads are
-made at entry in the same way as for the other layers, and they serve only
-this rule.
+report the same track. The rule in this sector decides whether a neighbor X
+will report the track, so it must hold whenever X's own seed generator would
+accept the track, and it may use only what X receives and tests. X seeds the
+track with its P0 from the track's layer-0 hit, or with its P1 from its
+layer-1 hit, and a layer-5 hit of its own as the anchor.
 
-The rule in this sector decides whether X will report the track, so it must
-hold whenever X's own seed generator would accept the track, and it may use
-only what X receives and tests. X seeds the track with its P0 from the
-track's layer-0 hit, or with its P1 from its layer-1 hit, and a layer-5 hit
-of its own as the anchor. An inner hit I of the candidate (its layer-0 hit
-and its layer-1 hit, where the mask has them) can have been received by X
-when it came from X, or when it is a home hit among the eight nearest X's
-boundary (address below 16 for the left neighbor, address at or above
-home_end - 8 for the right one, with home_end of the hit's layer).
+The rule tests X's layer-5 list as this sector holds it: every hit of layer
+5 in the run's region of X (run addresses start to 7 for the left neighbor,
+home_end to stop - 1 for the right one), at most eight. These are X's home
+clusters nearest the shared boundary. The candidate's inner hits I are its
+layer-0 hit and its layer-1 hit, where the mask has them. For P0 and P1
+candidates the layer-5 window and its eight road reads are still made at
+entry as for the other layers, but they only count ``third_hit``.
+
+X holds its own copy of I. A hit that X forms from a cluster word of I lies
+inside that word's widened hit, which contains I and is at most maxw[L]
+wide, so it lies inside [I.trail - maxw[L], I.lead + maxw[L]], with L the
+layer of I. X can have received I in these cases:
+
+- I came from X;
+- I is a home hit, and for the left neighbor the layer does not have 8 home
+  hits with lead below I.trail - maxw[L], that is, home_end < 16 or the
+  hit at address 15 has lead >= I.trail - maxw[L];
+- I is a home hit, and for the right neighbor the layer does not have 8
+  home hits with lead above I.lead + maxw[L], that is, home_end < 16 or the
+  hit at address home_end - 8 has lead <= I.lead + maxw[L].
+
+Every cluster word of such a home hit J lies within maxw[L] of J, so when
+the second or third condition fails, at least eight cluster words lie
+strictly nearer X's boundary than every word of I, and X's list, which holds
+the eight nearest, has none of them. An I that came from the other neighbor
+is never received by X.
 
 Neighbor X can report the track when either of these holds:
 
-- the candidate reaches X, X's layer-5 list in this event was cut, and X can
-  have received the candidate's layer-0 hit or its layer-1 hit;
-- one of the layer-5 hits h read for the seed (up to eight, valid and below
-  stop, whether or not they overlap the window) came from X and fits an
-  inner hit I of the candidate that X can have received, in phi and in z
-  (below). Such a read also makes the candidate reach X.
+- X's layer-5 list in this event was cut, and X can have received the
+  candidate's layer-0 hit or its layer-1 hit. X can then hold an anchor
+  that this sector does not see;
+- a hit h of X's layer-5 list fits an inner hit I of the candidate that X
+  can have received, that is, both fits_z and fits_phi below hold.
 
-A P2 candidate is dropped when some neighbor it reaches can report the
-track, because that neighbor's P0 owns it. A P0 or P1 candidate is dropped
-when its left neighbor can report the track, so that of two sectors that
-both see a fitting layer-5 hit, the one on the left keeps the track. A
-dropped candidate sets ``xsec_drop`` and counts. The rule errs towards
-dropping, because a track reported twice is worse than one lost.
+A P2 candidate is dropped when either neighbor can report the track, because
+that neighbor's P0 owns it. A P0 or P1 candidate is dropped when its left
+neighbor can report the track, so that of two sectors that both see a
+fitting layer-5 hit, the one on the left keeps the track. A dropped
+candidate sets ``xsec_drop`` and counts. The rule errs towards dropping,
+because a track reported twice is worse than one lost.
 
 The z test does not use the candidate's layer-5 z window, which comes from
 its anchor. A P2 candidate whose layer-4 anchor is a noise hit a few z
@@ -435,7 +444,7 @@ luminous window of the event's bank:
    d_hi     = I.z_hi - z0_min
    reach_lo = z0_max + ((K[L] * d_lo) >>> 12) - 4            (17-bit signed)
    reach_hi = z0_min + ((K[L] * d_hi) >>> 12) + 4
-   fits     = (h.z_hi >= reach_lo) and (h.z_lo <= reach_hi)
+   fits_z   = (h.z_hi >= reach_lo) and (h.z_lo <= reach_hi)
 
 with K[0] = 16384 (r_5 / r_0 = 4 in units of 2^-12) and K[1] = 11070
 (round(2^12 r_5 / r_1) with r_1 = 370 mm, r_5 = 1000 mm). ``>>>`` is an
@@ -464,28 +473,56 @@ above its z_hi fails X's test and can pass this one, which only adds drops.
 The bound assumes that X loads the same r-z table and luminous window as
 this sector.
 
-In phi, h fits I when it overlaps the candidate's layer-5 window widened on
-both sides by the width of I:
+In phi, fits_phi holds for I of layer L when the widened copies of h and I
+are compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1)
+between the candidate's test points g_lo and g_hi:
 
 .. code-block:: text
 
-   w = I.trail - I.lead                                     (19-bit signed)
-   h.lead  <= win_hi[5] + w
-   h.trail >= win_lo[5] - w
+   lt = (h.trail - maxw[5]) - (I.lead  + maxw[L])            (19-bit signed)
+   tl = (h.lead  + maxw[5]) - (I.trail - maxw[L])
+   fits_phi = (lt <= D[p][g_hi]) and (tl >= D[p][g_lo])
 
-X's P0 or P1 seed needs a point c with h.lead - I.trail <= D[p][c] <=
-h.trail - I.lead, with D[p][c] = S[5][c] - S[i][c] as the table generator
-writes it, so h overlaps I's interval projected to layer 5 at c. Let c be a
-lane at which the candidate is live. There I overlaps the seed's interval
-[mx, mn] (the seed's own inner hit at every live lane, a road hit at the
-lanes it was taken at), and [mx + S[5][c], mn + S[5][c]] lies inside the
-window, so h lies within w of the window. The test is therefore never
-narrower than X's curvature bound at the candidate's live lanes, and it
-does not depend on how far a noise anchor narrows the window inside them.
-A point of X outside those lanes is not covered. X's pair window adds
-nothing, because it holds every compatible pair. Both edges are converted
-in both sectors from the same words with the same origins, and the frame
-offset cancels in a difference.
+A P2 candidate, and a candidate whose seed has the wide bit, tests the whole
+grid, g_lo = 0 and g_hi = 31. Any other P0 or P1 candidate tests the live
+lanes of its seed at entry (Road windows), widened by two points on each
+side: with f and l its first and last live lane, g_lo = max(base + f - 2, 0)
+and g_hi = min(base + l + 2, 31). Both inner hits of the candidate use the
+same two points, each with the constants of its own pair.
+
+X's anchor A' for the track is its own layer-5 hit formed from cluster words
+of its list, and for the same reason as for I it lies inside [h.trail -
+maxw[5], h.lead + maxw[5]] for the hit h that holds such a word here. So X's
+seed needs a point c with A'.lead - I'.trail <= D[p][c] <= A'.trail -
+I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][g_lo] and
+D[p][g_hi] when c does, because the table generator writes the constants
+rising with the grid point. The test therefore covers every point of X
+between g_lo and g_hi. The width of [lt, tl] is at least maxw[5] + maxw[L]
+(484 units for layer 1), more than the step between two grid points (316 to
+319 units for P0, 266 to 268 for P1), so the test is no wider than X's own
+test of the widened copies at those points. X's pair window adds nothing,
+because it holds every compatible pair. Both edges are converted in both
+sectors from the same words with the same origins, and the frame offset
+cancels in a difference. The argument assumes that X loads the same
+seed-pair constants as this sector, and that X anchors the track on its own
+layer-5 cluster of the track. That cluster lies within margin[5] of the
+boundary when this sector holds the track's hits in layers 0 to 4, so it is
+in X's list unless the list was cut, which the first case covers. A noise
+anchor far inside X is not covered.
+
+For a P2 candidate the test covers every point of X. For a P0 or P1
+candidate it covers X's seeds of the track whose point lies within two
+points of the candidate's live lanes. When both sectors see the track's
+crossing in layer 5, the phi difference of the track lies in this seed's
+interval [A.lead - I.trail, A.trail - I.lead] and in X's, so X's point lies
+within one step of the live lanes; the second point is margin for hits whose
+edges do not hold the crossing. A seed of X at a point further from the
+lanes, which pairs I with a layer-5 hit that does not continue this
+candidate's track, is not covered, and both sectors can then report tracks
+that share I. The whole grid is not tested for P0 and P1, because a P0 or
+P1 of the right sector would then yield to every noise cluster of the left
+list that fits its inner hit at some point of the grid, while the left
+sector has no seed for the track.
 
 Candidate cap
 -------------
