@@ -436,13 +436,80 @@ redundant:
 - ``ownership_outside_lanes`` places a neighbor layer-5 hit that is
   compatible with the candidate's layer-0 hit at one grid point only, far
   outside the candidate's lanes and its widened layer-5 window, for a P2
-  track at the right bound and a P0 track at the left one. Both are
-  dropped.
+  track at the right bound and a P0 track at the left one. The P2 track is
+  dropped, because P2 tests the whole grid, and the P0 track is kept.
+- ``ownership_points`` tests the grid points g_lo and g_hi of the phi fit.
+  Each case has one track inside the home range and one left layer-5 hit
+  whose edge lies on the limit that the outer inner hit gives at one grid
+  point, where the hit fits only at that point of the candidate's range, or
+  one unit past it, where it fits only at the next point out. The cases are
+  listed below.
 - ``ownership_inner_reach`` puts eight home hits between the layer-0 hit of
   a P2 track and the bound, so that the hit sits at address 16 on the left
   or at home_end - 9 on the right, with a fitting neighbor layer-5 hit. The
   nearest of the eight lies exactly maxw from the far edge of the inner
   hit, where the track is dropped, or one unit further, where it is kept.
+
+The cases of ``ownership_points`` use tracks on a grid point with seed hits
+340 units wide, which gives live lanes 11 to 13 at grid point 12, 0 to 2 at
+point 1 and 29 to 31 at point 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Test points
+     - Left hit
+     - Verdict
+   * - P0 at grid point 12, base 8
+     - 9 to 15
+     - on the limit at 15, or at 9
+     - dropped
+   * - the same
+     - 9 to 15
+     - one unit past the limit at 15, or at 9
+     - kept
+   * - P0 at grid point 1, base 0
+     - 0 to 4, clipped at 0
+     - on the limit at 0, or one unit below it
+     - dropped, kept
+   * - P0 at grid point 30, base 24
+     - 27 to 31, clipped at 31
+     - on the limit at 31, or one unit above it
+     - dropped, kept
+   * - P1 at grid point 12, base 8, P0 disabled
+     - 9 to 15
+     - on the limit of the layer-0 road hit at 15 or 9, where the layer-1
+       seed hit does not fit
+     - dropped
+   * - the same
+     - 9 to 15
+     - one unit past those limits
+     - kept
+   * - P2 at grid point 12, base 8
+     - 0 to 31
+     - on the limit at 24
+     - dropped
+   * - P0 at grid point 12 with seed hits 660 units wide and road hits 120
+       wide, entry lanes 10 to 14
+     - 8 to 16
+     - on the limit at 16, which the candidate's final lanes alone would not
+       reach
+     - dropped
+   * - P0 at grid point 12 with hits 1,800 units wide, 11 compatible points,
+       base 8 and the wide bit
+     - 0 to 31
+     - one unit past the limit at 17
+     - dropped
+   * - the same seed without the wide bit
+     - 6 to 17
+     - one unit past the limit at 17
+     - kept
+
+The cases with hits wider than 400 units run with maxw raised to the width
+of their widest hit. A case is checked on its verdict, its ``xsec_drop``
+flag, its test points and its mask, which holds both inner hits, and the
+stimulus is checked against the limits it is meant to meet.
 
 Coverage
 --------

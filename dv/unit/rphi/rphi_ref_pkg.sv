@@ -222,6 +222,8 @@ package rphi_ref_pkg;
     int    hit_b[NumLayers];
     int    zwin_lo[NumLayers];
     int    zwin_hi[NumLayers];
+    int    point_lo;             // grid points of the ownership test in phi
+    int    point_hi;
   } outcome_t;
 
   typedef struct {
@@ -280,9 +282,10 @@ package rphi_ref_pkg;
   endfunction
 
   // the layer-5 hit and the inner hit, both widened by their maxw, are
-  // compatible at some point of the neighbor's pair, bounded by the pair's
-  // constants at both grid ends
-  function automatic bit phi_fit(int bank, int layer, hit_t inner, hit_t hit);
+  // compatible at some point of the neighbor's pair from point_lo to
+  // point_hi, bounded by the pair's constants at those two points
+  function automatic bit phi_fit(int bank, int layer, hit_t inner, hit_t hit, int point_lo,
+                                 int point_hi);
     int pair;
     int width;
     int anchor_width;
@@ -293,8 +296,8 @@ package rphi_ref_pkg;
     anchor_width = int'(params[bank].max_width[5]);
     lead_trail   = (int'(hit.trail) - anchor_width) - (int'(inner.lead) + width);
     trail_lead   = (int'(hit.lead) + anchor_width) - (int'(inner.trail) - width);
-    return lead_trail <= int'(seed_tab[bank][pair][NumGrid-1])
-        && trail_lead >= int'(seed_tab[bank][pair][0]);
+    return lead_trail <= int'(seed_tab[bank][pair][point_hi])
+        && trail_lead >= int'(seed_tab[bank][pair][point_lo]);
   endfunction
 
   // layer-5 z reach of every line through an inner hit and the luminous
@@ -513,6 +516,23 @@ package rphi_ref_pkg;
         hyp.mn[k]   = min(int'(seed.inner.trail) - si, int'(seed.anchor.trail) - sa);
         hyp.live[k] = (hyp.mn[k] - hyp.mx[k]) >= 0;
         any_live |= hyp.live[k];
+      end
+
+      // ownership test points, the whole grid for P2 and wide seeds
+      out.point_lo = 0;
+      out.point_hi = NumGrid - 1;
+      if (seed.pair != PairP2 && !seed.wide && any_live) begin
+        int first_lane;
+        int last_lane;
+        first_lane = -1;
+        last_lane  = -1;
+        for (int k = 0; k < NumLanes; k++) begin
+          if (!hyp.live[k]) continue;
+          if (first_lane < 0) first_lane = k;
+          last_lane = k;
+        end
+        out.point_lo = max(int'(seed.base) + first_lane - 2, 0);
+        out.point_hi = min(int'(seed.base) + last_lane + 2, NumGrid - 1);
       end
 
       // cot(theta) lanes
@@ -739,7 +759,8 @@ package rphi_ref_pkg;
             hit_t nbr;
             nbr = store[buffer][5][addr];
             for (int layer = 0; layer < 2; layer++)
-              if (received[layer] && phi_fit(bank, layer, inner_hit[layer], nbr) &&
+              if (received[layer] && phi_fit(bank, layer, inner_hit[layer], nbr, out.point_lo,
+                                             out.point_hi) &&
                   z_reach(p, layer, inner_hit[layer], nbr))
                 can_report = 1;
           end

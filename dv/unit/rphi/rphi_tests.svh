@@ -32,6 +32,22 @@ typedef struct {
 } edge_case_t;
 
 typedef struct {
+  pair_e pair;
+  real   grid;
+  int    half_width;    // seed hits
+  int    road_width;    // half width of the road hits, 0 for the seed's
+  int    base;
+  bit    wide;
+  int    point_lo;      // test points the rule gives the candidate
+  int    point_hi;
+  bit    upper;         // limit above the inner hit, else below it
+  int    point;         // grid point whose constant sets the limit
+  int    past;          // units past the limit
+  bit    kept;
+  string what;
+} point_case_t;
+
+typedef struct {
   bit    right;
   bit    in_phi;        // the read overlaps the window, so z decides
   int    past;          // steps past the edge of the fit
@@ -784,15 +800,20 @@ task automatic test_ownership();
 endtask
 
 // Outermost neighbor layer-5 edge that still fits an inner hit of layer 0 or
-// 1 in phi, in bank 0: the highest trail above it or the lowest lead below.
-// Both hits are widened by their maxw.
-function automatic int phi_limit(int layer, hit_t inner, bit upper);
+// 1 in phi at one grid point: the highest trail above it or the lowest lead
+// below. Both hits are widened by their maxw.
+function automatic int point_limit(int bank, int layer, hit_t inner, int grid, bit upper);
   int pair;
   int width;
   pair  = (layer == 0) ? int'(PairP0) : int'(PairP1);
-  width = int'(params[0].max_width[layer]) + int'(params[0].max_width[5]);
-  if (upper) return int'(inner.lead) + width + int'(seed_tab[0][pair][NumGrid-1]);
-  return int'(inner.trail) - width + int'(seed_tab[0][pair][0]);
+  width = int'(params[bank].max_width[layer]) + int'(params[bank].max_width[5]);
+  if (upper) return int'(inner.lead) + width + int'(seed_tab[bank][pair][grid]);
+  return int'(inner.trail) - width + int'(seed_tab[bank][pair][grid]);
+endfunction
+
+// the same at the far end of the grid, in bank 0
+function automatic int phi_limit(int layer, hit_t inner, bit upper);
+  return point_limit(0, layer, inner, upper ? NumGrid - 1 : 0, upper);
 endfunction
 
 // Layer-5 z reach of an inner hit of layer 0 or 1, on its lower or upper end.
@@ -922,15 +943,16 @@ endtask
 
 // A neighbor layer-5 hit compatible with the candidate's layer-0 hit at one
 // grid point far outside the candidate's lanes, and far outside its layer-5
-// window widened by the inner hit's width. The neighbor's P0 could seed
-// there, so the track is dropped: a P2 track at the right bound and a P0
-// track at the left one.
+// window widened by the inner hit's width. A P2 track at the right bound
+// tests the whole grid and is dropped. A P0 track at the left one tests only
+// two points beyond its live lanes and is kept.
 task automatic test_ownership_outside_lanes();
   pair_e pairs   [2] = '{PairP2, PairP0};
   bit    rights  [2] = '{1, 0};
   real   grids   [2] = '{8.0, 23.0};
   int    bases   [2] = '{4, 20};
   int    far_grid[2] = '{30, 1};
+  bit    kept    [2] = '{0, 1};
 
   begin_test("ownership_outside_lanes");
   params[0].pair_enable = 3'b110;
@@ -973,9 +995,9 @@ task automatic test_ownership_outside_lanes();
 
     s   = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
     out = add_one(s);
-    check(out.xsec_drop && !out.has_cand,
-          $sformatf("%s: compatible only at grid point %0d, lanes %0d to %0d, not dropped",
-                    pairs[i].name(), far_grid[i], bases[i], bases[i] + 7));
+    check(out.xsec_drop != kept[i] && out.has_cand == kept[i],
+          $sformatf("%s: compatible only at grid point %0d, lanes %0d to %0d, kept %0d",
+                    pairs[i].name(), far_grid[i], bases[i], bases[i] + 7, out.has_cand));
 
     // the stimulus: one compatible point of the inner hit itself, outside
     // the lanes and outside the widened window
@@ -998,6 +1020,168 @@ task automatic test_ownership_outside_lanes();
                     pairs[i].name(), lead, trail, win_lo, win_hi, width));
   end
   end_test("ownership_outside_lanes");
+endtask
+
+// P0, P1 and P2 tracks inside the home range with one left layer-5 hit on
+// the phi limit that an inner hit gives at one grid point, or one unit past
+// it. P0 and P1 test their entry lanes and two points beyond them, clipped to
+// the grid, while P2 and wide seeds test the whole grid. In the P1 cases the
+// layer-1 seed hit never fits, so the layer-0 road hit decides. P0 seeds run
+// in bank 1 and the others in bank 0, where P0 is disabled. The last cases
+// have hits wider than the default maxw, so maxw is raised for them.
+task automatic test_ownership_points();
+  point_case_t cases[16] = '{
+    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 0, 0, "P0, left hit fits only at g_hi"},
+    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 1, 1, "P0, left hit fits only from g_hi + 1"},
+    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 0, 0, "P0, left hit fits only at g_lo"},
+    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 1, 1, "P0, left hit fits only up to g_lo - 1"},
+    '{PairP0, 1.0, 170, 0, 0, 0, 0, 4, 0, 0, 0, 0, "P0, g_lo clipped to 0, left hit fits only at 0"},
+    '{PairP0, 1.0, 170, 0, 0, 0, 0, 4, 0, 0, 1, 1, "P0, g_lo clipped to 0, left hit below every point"},
+    '{PairP0, 30.0, 170, 0, 24, 0, 27, 31, 1, 31, 0, 0, "P0, g_hi clipped to 31, left hit fits only at 31"},
+    '{PairP0, 30.0, 170, 0, 24, 0, 27, 31, 1, 31, 1, 1, "P0, g_hi clipped to 31, left hit above every point"},
+    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 0, 0, "P1, left hit fits the layer-0 road hit only at g_hi"},
+    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 1, 1,
+      "P1, left hit fits the layer-0 road hit only from g_hi + 1"},
+    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 0, 0, "P1, left hit fits the layer-0 road hit only at g_lo"},
+    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 1, 1,
+      "P1, left hit fits the layer-0 road hit only up to g_lo - 1"},
+    '{PairP2, 12.0, 170, 0, 8, 0, 0, 31, 1, 24, 0, 0, "P2, left hit fits only from grid point 24"},
+    '{PairP0, 12.0, 330, 60, 8, 0, 8, 16, 1, 16, 0, 0,
+      "P0, road hits narrow the lanes, left hit fits only at g_hi of the entry lanes"},
+    '{PairP0, 12.0, 900, 0, 8, 1, 0, 31, 1, 17, 1, 0, "P0 wide seed, left hit fits only from grid point 18"},
+    '{PairP0, 12.0, 900, 0, 8, 0, 6, 17, 1, 17, 1, 1, "the same seed without the wide bit"}
+  };
+
+  begin_test("ownership_points");
+  params[0].pair_enable = 3'b110;
+  push_config();
+  foreach (cases[i]) begin
+    int                 seq;
+    int                 buffer;
+    int                 bank;
+    int                 phi0;
+    int                 lowest;
+    int                 limit;
+    int                 lead;
+    int                 trail;
+    int                 road_width;
+    int                 next;
+    bit [NumLayers-1:0] seed_layers;
+    hit_t               inner    [2];
+    hit_t               nbr;
+    seed_t              s;
+    test_track_t        t;
+    test_track_t        road;
+    outcome_t           out;
+
+    seq         = new_seq();
+    buffer      = seq % NumBufs;
+    bank        = (cases[i].pair == PairP0) ? 1 : 0;
+    road_width  = (cases[i].road_width > 0) ? cases[i].road_width : cases[i].half_width;
+    seed_layers = (cases[i].pair == PairP1) ? 6'b100010 : (cases[i].pair == PairP2) ? 6'b010001
+                : 6'b100001;
+
+    // maxw must hold the widest hit
+    if (2 * cases[i].half_width > int'(params[bank].max_width[0])) begin
+      drain();
+      for (int layer = 0; layer < NumLayers; layer++)
+        params[bank].max_width[layer] = 12'(2 * cases[i].half_width);
+      push_config();
+    end
+
+    // every hit of the track in the home range
+    lowest = 1 << 30;
+    for (int layer = 0; layer < NumLayers; layer++)
+      lowest = min(lowest, track_bend(layer, cases[i].grid) - max(cases[i].half_width, road_width));
+    phi0 = HomeLo + 100 - lowest;
+
+    // inner hits of the track alone
+    flush_steps();
+    clear_pending();
+    t    = track(phi0, cases[i].grid, cases[i].half_width, seed_layers);
+    road = track(phi0, cases[i].grid, road_width, ~seed_layers);
+    store_event(buffer);
+    foreach (t.lead[layer]) if (!seed_layers[layer]) t.lead[layer] = road.lead[layer];
+    for (int layer = 0; layer < 2; layer++)
+      inner[layer] = store[buffer][layer][find_hit(buffer, layer, t.lead[layer])];
+
+    // left hit on the outer of the two inner hits' limits
+    if (cases[i].upper) begin
+      limit = max(point_limit(bank, 0, inner[0], cases[i].point, 1),
+                  point_limit(bank, 1, inner[1], cases[i].point, 1));
+      trail = limit + cases[i].past;
+      lead  = trail - 40;
+    end else begin
+      limit = min(point_limit(bank, 0, inner[0], cases[i].point, 0),
+                  point_limit(bank, 1, inner[1], cases[i].point, 0));
+      lead  = limit - cases[i].past;
+      trail = lead + 40;
+    end
+
+    // event
+    clear_pending();
+    void'(track(phi0, cases[i].grid, cases[i].half_width, seed_layers));
+    void'(track(phi0, cases[i].grid, road_width, ~seed_layers));
+    add_hit(5, lead, trail, SrcLeft);
+    store_event(buffer);
+    nbr = store[buffer][5][find_hit(buffer, 5, lead)];
+
+    // seed and verdict
+    s      = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].base);
+    s.wide = cases[i].wide;
+    out    = add_one(s);
+    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
+    check(out.point_lo == cases[i].point_lo && out.point_hi == cases[i].point_hi,
+          $sformatf("%s: test points %0d to %0d", cases[i].what, out.point_lo, out.point_hi));
+    check(out.cand.mask[0] && out.cand.mask[1],
+          $sformatf("%s: mask %b holds both inner hits", cases[i].what, out.cand.mask));
+
+    // the stimulus: the hit fits at the point on the limit, and one unit
+    // past it only at the next point out
+    if (cases[i].past == 0) begin
+      check(phi_fit(bank, 0, inner[0], nbr, cases[i].point, cases[i].point) ||
+            phi_fit(bank, 1, inner[1], nbr, cases[i].point, cases[i].point),
+            $sformatf("%s: fits at grid point %0d", cases[i].what, cases[i].point));
+    end else begin
+      next = cases[i].upper ? cases[i].point + 1 : cases[i].point - 1;
+      check(!phi_fit(bank, 0, inner[0], nbr, cases[i].point, cases[i].point) &&
+            !phi_fit(bank, 1, inner[1], nbr, cases[i].point, cases[i].point),
+            $sformatf("%s: fits at grid point %0d", cases[i].what, cases[i].point));
+      if (next >= 0 && next < NumGrid) begin
+        check(phi_fit(bank, 0, inner[0], nbr, next, next),
+              $sformatf("%s: does not fit at grid point %0d", cases[i].what, next));
+      end
+    end
+    if (cases[i].pair == PairP1) begin
+      check(!phi_fit(bank, 1, inner[1], nbr, cases[i].point_lo, cases[i].point_hi),
+            $sformatf("%s: the layer-1 seed hit fits too", cases[i].what));
+    end
+    if (cases[i].road_width > 0) begin
+      check(!out.cand.live[cases[i].point_hi - 2 - cases[i].base],
+            $sformatf("%s: road hits leave lanes %b live", cases[i].what, out.cand.live));
+    end
+
+    // a wide seed as the seed generator makes it: more than eight
+    // compatible points, lanes centred on them
+    if (cases[i].half_width > 400) begin
+      int first;
+      int last;
+      first = -1;
+      last  = -1;
+      for (int c = 0; c < NumGrid; c++) begin
+        int bound;
+        bound = int'(seed_tab[bank][PairP0][c]);
+        if (int'(s.anchor.lead) - int'(s.inner.trail) <= bound &&
+            bound <= int'(s.anchor.trail) - int'(s.inner.lead)) begin
+          if (first < 0) first = c;
+          last = c;
+        end
+      end
+      check(last - first + 1 > NumLanes && first + ((last - first + 1 - NumLanes) >> 1) == cases[i].base,
+            $sformatf("%s: compatible points %0d to %0d", cases[i].what, first, last));
+    end
+  end
+  end_test("ownership_points");
 endtask
 
 // P2 tracks whose layer-0 hit lies behind eight home hits on the side of a
@@ -1341,6 +1525,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "ownership") test_ownership();
   if (only == "" || only == "ownership_edges") test_ownership_edges();
   if (only == "" || only == "ownership_outside_lanes") test_ownership_outside_lanes();
+  if (only == "" || only == "ownership_points") test_ownership_points();
   if (only == "" || only == "ownership_inner_reach") test_ownership_inner_reach();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();
