@@ -9,7 +9,7 @@ module wac_rphi_entry
     input logic rst_ni,
 
     input logic seed_valid_i,
-    // The seed's own live mask and wide bit are not used by this pipeline.
+    // The seed generator's live mask is not used by this pipeline.
     // verilator lint_off UNUSEDSIGNAL
     input seed_t seed_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -17,7 +17,7 @@ module wac_rphi_entry
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t [NumBufs-1:0][NumLayers-1:0] run_i,
-    input pair_span_t [NumBanksCfg-1:0][1:0] span_i,  // pairs P0 and P1
+    input const_t [NumBanksCfg-1:0][1:0][NumGrid-1:0] seedc_i,  // pairs P0 and P1
     input own_view_t view_i,  // at OwnViewStage
 
     output road_req_t [NumLayers-1:0] road_req_o,
@@ -39,6 +39,7 @@ module wac_rphi_entry
     logic                      bank;
     pair_e                     pair;
     grid_t                     base;
+    logic                      wide;
     hit_addr_t                 inner_addr;
     hit_addr_t                 anchor_addr;
     hit_t                      inner;
@@ -111,6 +112,7 @@ module wac_rphi_entry
     ctx_d.bank        = seed_i.bank;
     ctx_d.pair        = seed_i.pair;
     ctx_d.base        = seed_i.base;
+    ctx_d.wide        = seed_i.wide;
     ctx_d.inner_addr  = seed_i.inner_addr;
     ctx_d.anchor_addr = seed_i.anchor_addr;
     ctx_d.inner       = seed_i.inner;
@@ -436,11 +438,12 @@ module wac_rphi_entry
   // CYCLES 7 TO 12: OWNERSHIP TEST
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t                                  ctx_own;
+  seed_ctx_t                                       ctx_own;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NumBanksCfg-1:0][1:0][TolW-1:0] own_max_width;
-  hit_addr_t [            1:0]                seed_home_end;
-  hit_addr_t [            1:0]                road_home_end;
+  logic      [NumBanksCfg-1:0][     1:0][TolW-1:0] own_max_width;
+  logic      [NumBanksCfg-1:0][TolW-1:0]           own_anchor_width;
+  hit_addr_t [            1:0]                     seed_home_end;
+  hit_addr_t [            1:0]                     road_home_end;
 
   assign ctx_own = ctx_q[OwnSeedStage];
   assign seed_home_end = {ctx_own.home_end1, ctx_own.home_end0};
@@ -448,7 +451,8 @@ module wac_rphi_entry
 
   always_comb begin
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      own_max_width[bank] = params_i[bank].max_width[1:0];
+      own_max_width[bank]    = params_i[bank].max_width[1:0];
+      own_anchor_width[bank] = params_i[bank].max_width[5];
     end
   end
 
@@ -458,9 +462,13 @@ module wac_rphi_entry
       .z0_min_i       (cot_z0_min),
       .z0_max_i       (cot_z0_max),
       .max_width_i    (own_max_width),
-      .span_i         (span_i),
+      .anchor_width_i (own_anchor_width),
+      .seedc_i        (seedc_i),
       .seed_bank_i    (ctx_own.bank),
       .seed_pair_i    (ctx_own.pair),
+      .seed_base_i    (ctx_own.base),
+      .seed_wide_i    (ctx_own.wide),
+      .seed_live_i    (live_q[OwnSeedStage]),
       .seed_inner_i   (ctx_own.inner),
       .seed_home_end_i(seed_home_end),
       .road_bank_i    (info_q.bank),

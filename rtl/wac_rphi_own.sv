@@ -8,18 +8,22 @@ module wac_rphi_own
     input logic clk_i,
     input logic rst_ni,
 
-    input z_t         [NumBanksCfg-1:0]                z0_min_i,
-    input z_t         [NumBanksCfg-1:0]                z0_max_i,
-    input logic       [NumBanksCfg-1:0][1:0][TolW-1:0] max_width_i,  // layers 0 and 1
-    input pair_span_t [NumBanksCfg-1:0][1:0]           span_i,       // pairs P0 and P1
+    input z_t     [NumBanksCfg-1:0]                        z0_min_i,
+    input z_t     [NumBanksCfg-1:0]                        z0_max_i,
+    input logic   [NumBanksCfg-1:0][     1:0][   TolW-1:0] max_width_i,     // layers 0 and 1
+    input logic   [NumBanksCfg-1:0][TolW-1:0]              anchor_width_i,  // layer 5
+    input const_t [NumBanksCfg-1:0][     1:0][NumGrid-1:0] seedc_i,         // pairs P0 and P1
 
     // Only the edges, z extents and source of a hit are used.
     // verilator lint_off UNUSEDSIGNAL
     // entry cycle OwnSeedStage
-    input logic            seed_bank_i,
-    input pair_e           seed_pair_i,
-    input hit_t            seed_inner_i,
-    input hit_addr_t [1:0] seed_home_end_i, // layers 0 and 1
+    input logic                     seed_bank_i,
+    input pair_e                    seed_pair_i,
+    input grid_t                    seed_base_i,
+    input logic                     seed_wide_i,
+    input logic      [NumLanes-1:0] seed_live_i,     // the entry's live lanes
+    input hit_t                     seed_inner_i,
+    input hit_addr_t [         1:0] seed_home_end_i, // layers 0 and 1
     // verilator lint_on UNUSEDSIGNAL
 
     // entry cycle OwnSeedStage + 2, the registered road selection
@@ -44,6 +48,9 @@ module wac_rphi_own
   localparam int unsigned FullHome = HomeBase + 8;  // home_end with eight home hits
   localparam int unsigned NumInner = 1 + NumRoadHits;  // the seed's inner hit, hits A and B
   localparam int unsigned SeedWait = OwnViewStage - OwnSeedStage - 2;
+  localparam int unsigned RoadWait = 2;  // the road hits' sums are two cycles behind
+  localparam int unsigned PointMargin = 2;  // grid points beyond the live lanes
+  localparam int unsigned GridSumW = GridW + 2;
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [ProductW-1:0] product_t;
@@ -54,20 +61,32 @@ module wac_rphi_own
   // round(2^12 * 1000 / 370); layer 0 is an exact factor of 4
   localparam product_t KLayer1 = product_t'(11070);
 
+  // grid points g_lo and g_hi of the phi test
+  typedef struct packed {
+    grid_t lo;
+    grid_t hi;
+  } points_t;
+
+  // D[p][g_lo] and D[p][g_hi] of one pair
+  typedef struct packed {
+    const_t lo;
+    const_t hi;
+  } pair_consts_t;
+
   // one inner hit after its adds
   typedef struct packed {
     logic  present;
     src_e  src;
     logic  layer_one;
-    logic  full;       // eight home hits in the hit's layer
-    edge_t top;        // I.lead + maxw + D[p][31]
-    edge_t bottom;     // I.trail - maxw + D[p][0]
-    edge_t far_left;   // I.trail - maxw
-    edge_t far_right;  // I.lead + maxw
-    diff_t d_lo;       // I.z_lo - z0_max
-    diff_t d_hi;       // I.z_hi - z0_min
-    diff_t base_lo;    // z0_max - margin
-    diff_t base_hi;    // z0_min + margin
+    logic  full;        // eight home hits in the hit's layer
+    edge_t lead_wide;   // I.lead + maxw[L] + maxw[5]
+    edge_t trail_wide;  // I.trail - maxw[L] - maxw[5]
+    edge_t far_left;    // I.trail - maxw[L]
+    edge_t far_right;   // I.lead + maxw[L]
+    diff_t d_lo;        // I.z_lo - z0_max
+    diff_t d_hi;        // I.z_hi - z0_min
+    diff_t base_lo;     // z0_max - margin
+    diff_t base_hi;     // z0_min + margin
   } inner_sum_t;
 
   // the same after the scaling
@@ -76,8 +95,8 @@ module wac_rphi_own
     src_e   src;
     logic   layer_one;
     logic   full;
-    edge_t  top;
-    edge_t  bottom;
+    edge_t  top;        // I.lead + maxw[L] + maxw[5] + D[p][g_hi]
+    edge_t  bottom;     // I.trail - maxw[L] - maxw[5] + D[p][g_lo]
     edge_t  far_left;
     edge_t  far_right;
     point_t p_lo;       // (K[L] * d_lo) >>> 12
@@ -137,35 +156,67 @@ module wac_rphi_own
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Both edge bounds of fits_phi with the constants moved onto the inner hit,
-  // the z differences and the receiving limits of one inner hit of layer L.
-  function automatic inner_sum_t inner_sum(
-      logic present, src_e src, phi_t lead, phi_t trail, z_t z_lo, z_t z_hi, logic layer_one,
-      hit_addr_t home_end, logic [TolW-1:0] max_width, pair_span_t span, z_t z0_min, z_t z0_max);
+  // The whole grid for P2 and wide seeds, otherwise the live lanes and two
+  // points on either side.
+  function automatic points_t points_of(pair_e pair, logic wide, grid_t base,
+                                        logic [NumLanes-1:0] live);
+    points_t                    points;
+    lane_t                      first;
+    lane_t                      last;
+    logic signed [GridSumW-1:0] low;
+    logic signed [GridSumW-1:0] high;
+
+    first = '0;
+    last  = '0;
+    for (int k = NumLanes - 1; k >= 0; k--) begin
+      if (live[k]) first = lane_t'(k);
+    end
+    for (int k = 0; k < NumLanes; k++) begin
+      if (live[k]) last = lane_t'(k);
+    end
+
+    low = GridSumW'(base) + GridSumW'(first) - GridSumW'(PointMargin);
+    high = GridSumW'(base) + GridSumW'(last) + GridSumW'(PointMargin);
+    points.lo = (low < 0) ? '0 : grid_t'(low);
+    points.hi = (high > GridSumW'(NumGrid - 1)) ? grid_t'(NumGrid - 1) : grid_t'(high);
+
+    if ((pair == PairP2) || wide) begin
+      points.lo = '0;
+      points.hi = grid_t'(NumGrid - 1);
+    end
+    return points;
+  endfunction
+
+  // Both edges of the inner hit widened by its own maxw and the anchor's, the
+  // z differences and the receiving limits of one inner hit of layer L.
+  function automatic inner_sum_t inner_sum(logic present, src_e src, phi_t lead, phi_t trail,
+                                           z_t z_lo, z_t z_hi, logic layer_one, hit_addr_t home_end,
+                                           logic [TolW-1:0] max_width,
+                                           logic [TolW-1:0] anchor_width, z_t z0_min, z_t z0_max);
     inner_sum_t sum;
-    sum.present   = present;
-    sum.src       = src;
-    sum.layer_one = layer_one;
-    sum.full      = home_end >= hit_addr_t'(FullHome);
-    sum.top       = edge_of(lead) + edge_of_width(max_width) + edge_of_const(span.hi);
-    sum.bottom    = edge_of(trail) - edge_of_width(max_width) + edge_of_const(span.lo);
-    sum.far_left  = edge_of(trail) - edge_of_width(max_width);
-    sum.far_right = edge_of(lead) + edge_of_width(max_width);
-    sum.d_lo      = diff_of(z_lo) - diff_of(z0_max);
-    sum.d_hi      = diff_of(z_hi) - diff_of(z0_min);
-    sum.base_lo   = diff_of(z0_max) - diff_t'(Margin);
-    sum.base_hi   = diff_of(z0_min) + diff_t'(Margin);
+    sum.present    = present;
+    sum.src        = src;
+    sum.layer_one  = layer_one;
+    sum.full       = home_end >= hit_addr_t'(FullHome);
+    sum.lead_wide  = edge_of(lead) + edge_of_width(max_width) + edge_of_width(anchor_width);
+    sum.trail_wide = edge_of(trail) - edge_of_width(max_width) - edge_of_width(anchor_width);
+    sum.far_left   = edge_of(trail) - edge_of_width(max_width);
+    sum.far_right  = edge_of(lead) + edge_of_width(max_width);
+    sum.d_lo       = diff_of(z_lo) - diff_of(z0_max);
+    sum.d_hi       = diff_of(z_hi) - diff_of(z0_min);
+    sum.base_lo    = diff_of(z0_max) - diff_t'(Margin);
+    sum.base_hi    = diff_of(z0_min) + diff_t'(Margin);
     return sum;
   endfunction
 
-  function automatic inner_bound_t inner_bound(inner_sum_t sum);
+  function automatic inner_bound_t inner_bound(inner_sum_t sum, pair_consts_t consts);
     inner_bound_t bound;
     bound.present   = sum.present;
     bound.src       = sum.src;
     bound.layer_one = sum.layer_one;
     bound.full      = sum.full;
-    bound.top       = sum.top;
-    bound.bottom    = sum.bottom;
+    bound.top       = sum.lead_wide + edge_of_const(consts.hi);
+    bound.bottom    = sum.trail_wide + edge_of_const(consts.lo);
     bound.far_left  = sum.far_left;
     bound.far_right = sum.far_right;
     bound.p_lo      = scale(sum.d_lo, sum.layer_one);
@@ -206,7 +257,7 @@ module wac_rphi_own
         logic     in_phi;
         logic     in_z;
         hit    = view.list[side][slot];
-        in_phi = (edge_of(hit.lead) <= bound.top) && (edge_of(hit.trail) >= bound.bottom);
+        in_phi = (edge_of(hit.trail) <= bound.top) && (edge_of(hit.lead) >= bound.bottom);
         in_z   = (cmp_of_z(hit.z_hi) >= reach_lo) && (cmp_of_z(hit.z_lo) <= reach_hi);
         any |= hit.valid && in_phi && in_z;
       end
@@ -216,14 +267,20 @@ module wac_rphi_own
   endfunction
 
   // ==========================================================================
-  // CYCLES 7 TO 10: SEED INNER HIT
+  // CYCLES 7 TO 10: SEED INNER HIT AND PAIR CONSTANTS
   // ==========================================================================
   logic                      seed_one;  // the seed's inner hit is in layer 1
+  points_t                   points_d;
+  points_t                   points_q;
   inner_sum_t                seed_sum_d;
   inner_sum_t                seed_sum_q;
+  logic                      seed_bank_q;
   inner_bound_t [SeedWait:0] seed_bound_q;
+  pair_consts_t [       1:0] consts;  // layers 0 and 1
+  pair_consts_t [RoadWait:1] road_consts_q;
 
   assign seed_one = (inner_layer(seed_pair_i) == layer_t'(1));
+  assign points_d = points_of(seed_pair_i, seed_wide_i, seed_base_i, seed_live_i);
   assign seed_sum_d = inner_sum(
       1'b1,
       seed_inner_i.src,
@@ -234,14 +291,29 @@ module wac_rphi_own
       seed_one,
       seed_home_end_i[seed_one],
       max_width_i[seed_bank_i][seed_one],
-      span_i[seed_bank_i][seed_one],
+      anchor_width_i[seed_bank_i],
       z0_min_i[seed_bank_i],
       z0_max_i[seed_bank_i]
   );
 
+  // Both layers' constants are picked once per seed, because hits A and B
+  // share the points and the layer. The other layer's pair waits for them.
+  always_comb begin
+    for (int layer = 0; layer < 2; layer++) begin
+      consts[layer].lo = seedc_i[seed_bank_q][layer][points_q.lo];
+      consts[layer].hi = seedc_i[seed_bank_q][layer][points_q.hi];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    seed_sum_q      <= seed_sum_d;
-    seed_bound_q[0] <= inner_bound(seed_sum_q);
+    points_q         <= points_d;
+    seed_sum_q       <= seed_sum_d;
+    seed_bank_q      <= seed_bank_i;
+    seed_bound_q[0]  <= inner_bound(seed_sum_q, consts[seed_sum_q.layer_one]);
+    road_consts_q[1] <= consts[!seed_sum_q.layer_one];
+    for (int stage = 2; stage <= RoadWait; stage++) begin
+      road_consts_q[stage] <= road_consts_q[stage-1];
+    end
     for (int stage = 1; stage <= SeedWait; stage++) begin
       seed_bound_q[stage] <= seed_bound_q[stage-1];
     end
@@ -272,7 +344,7 @@ module wac_rphi_own
         road_one,
         road_home_end_i[road_one],
         max_width_i[road_bank_i][road_one],
-        span_i[road_bank_i][road_one],
+        anchor_width_i[road_bank_i],
         z0_min_i[road_bank_i],
         z0_max_i[road_bank_i]
       );
@@ -283,7 +355,7 @@ module wac_rphi_own
     road_sum_q     <= road_sum_d;
     road_addr_q[2] <= road_addr_q[1];
     for (int hit = 0; hit < NumRoadHits; hit++) begin
-      road_bound_q[hit]   <= inner_bound(road_sum_q[hit]);
+      road_bound_q[hit]   <= inner_bound(road_sum_q[hit], road_consts_q[RoadWait]);
       road_addr_q[1][hit] <= road_hits[hit].addr;
     end
   end
@@ -337,6 +409,16 @@ module wac_rphi_own
       end
     end
   end
+
+  logic whole_grid;
+
+  assign whole_grid = (points_q.lo == '0) && (points_q.hi == grid_t'(NumGrid - 1));
+
+  `WAC_ASSERT(OwnPointsOrdered, (|seed_live_i) |=> (points_q.lo <= points_q.hi))
+  `WAC_ASSERT(OwnWholeGrid, ((seed_pair_i == PairP2) || seed_wide_i) |=> whole_grid)
+  // The road hits' constants were picked for the seed two cycles ahead.
+  `WAC_ASSERT(OwnRoadPairInStep, road_pair_i == $past(seed_pair_i, RoadWait))
+  `WAC_ASSERT(OwnRoadBankInStep, road_bank_i == $past(seed_bank_i, RoadWait))
 
   // Both scalings keep the order of an ordered extent.
   `WAC_ASSERT(

@@ -102,12 +102,6 @@ package wac_rphi_pkg;
     home_lead_t [1:0] lead;  // layers 0 and 1
   } own_view_t;
 
-  // seed-pair constants at grid points 0 and 31
-  typedef struct packed {
-    const_t lo;
-    const_t hi;
-  } pair_span_t;
-
   // facts of one seed that travel beside its hypotheses
   typedef struct packed {
     seq_t                 seq;
