@@ -330,7 +330,7 @@ whose index strobe came in an earlier cycle and then at all:
 
 #. the head of the disk home queue of the bank
 #. the head of the barrel left queue of the bank
-#. the first ready barrel right queue whose hit lands in the bank
+#. the first ready barrel right slot whose hit lands in the bank
 #. the head of the disk left queue of the bank
 #. the first ready disk right queue whose hit lands in the bank
 
@@ -345,13 +345,27 @@ same hits in the same order, one cycle later. ``wr_en_o``, ``wr_data_o``
 and the buffer and row of ``wr_addr_o`` come from the stage's flops, and
 the macro word (buffer x D + row) is one small add after them.
 
-A right queue is ready once the home share of its event has ended, because
-right hit j lands at home_end + j. The queues are ``wac_fifo`` instances in
-flops, eight of each kind per store, except the disk right queues. These
-form the store address of every entry in a register from the run bounds,
-so the add and the mirror stay off the choice and the pop. A disk right
-entry is therefore ready one cycle after both its push and the end of its
-home share, when its address has caught up with the final home_end.
+A right hit is ready once the home share of its event has ended, because
+right hit j lands at home_end + j. The left, disk home and disk left queues
+are ``wac_fifo`` instances in flops, eight of each kind per store. The
+barrel right hits wait in two slots per j, and the disk right queues are
+small queues of their own. Both form the store address of every entry in a
+register from the run bounds, so the add and the mirror stay off the choice
+and the pop. A right entry is therefore ready one cycle after both its push
+and the end of its home share, when its address has caught up with the
+final home_end.
+
+The two slots of a barrel j are taken and chosen independently. While the
+block is disabled, or on a link that is not yet armed, link 7 can send the
+newer open event's hit j before the older event's hit j (interface note,
+"Event framing", step 1). In a first-in first-out queue the older hit would
+then wait behind one whose home share ends only after the older event's
+index is ready, and it would be written too late. With free slots each hit
+is chosen as soon as its own home share has ended. Each event puts at most
+one hit into a j, and at most two events have right hits waiting, so two
+slots are enough. The barrel right order check keeps its last lead per
+buffer for the same reason, so that a hit of one event is never compared
+with a hit of the other.
 
 .. list-table:: Write queues of one store
    :header-rows: 1
@@ -365,9 +379,9 @@ home share, when its address has caught up with the final home_end.
      - 2
      - buffer, hit
    * - barrel right
-     - j
+     - j, two slots chosen in any order
      - 2
-     - buffer, hit
+     - buffer, hit, store address
    * - disk home
      - bank of the store address
      - 3
@@ -381,7 +395,7 @@ home share, when its address has caught up with the final home_end.
      - 2
      - buffer, end, j, hit, store address
 
-A depth of two covers two events that meet in one queue. The disk home
+A depth of two covers two events that meet in one queue or j. The disk home
 queue needs a third place. A bank takes two disk home hits in a row when a
 positive end whose last hit is in bank 0 is followed by a negative end,
 and a third when the next event's share starts at once with a negative hit.
@@ -423,12 +437,12 @@ last of them lands in s + 96. Without the strobe rule, a later event's disk
 home, left and right hits could each take the bank once, and two of them in
 the wrong cycles pushed the end past the build.
 
-The disk right hits can be chosen from s + 90 only, one cycle later than
-the other queued hits, when the home share ends in the strobe cycle. That
-leaves the count above unchanged. If the bank has nothing else to choose at
-s + 89, at most the two disk right hits and one later barrel home hit
-remain, and they are chosen by s + 92. Otherwise the bank chooses one write in
-every cycle from s + 89 on, as before.
+The right hits, barrel and disk, can be chosen from s + 90 only, one cycle
+later than the other queued hits, when the home share ends in the strobe
+cycle. That leaves the count above unchanged. If the bank has nothing else
+to choose at s + 89, at most the three right hits and one later barrel home
+hit remain, and they are chosen by s + 93. Otherwise the bank chooses one
+write in every cycle from s + 89 on, as before.
 
 The stage costs the cycle of margin that the budget had, so a write can now
 land in the first cycle in which the index is ready. Reads may start in
@@ -457,7 +471,8 @@ covers store 0 alone, whose drain is chosen within seven cycles of the
 strobe.
 
 The order check runs per stream, end and disk, with one lead register per
-stream, because the first hit of each end is always kept. A disk neighbor
+stream, because the first hit of each end is always kept. The barrel right
+stream has one lead register per buffer, as above. A disk neighbor
 list covers both ends of its disk, so a word with ``cut`` sets the cut bit
 of both end runs of its disk and buffer.
 

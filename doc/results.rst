@@ -90,7 +90,7 @@ scheduler proofs together give the fixed latency.
    * - ``hit_writes``
      - ``wac_hit_layer``
      - prove, k = 10
-     - 110
+     - 219
    * - ``minmax_lane``
      - ``wac_minmax_lane`` at 4 bits, and a walk of any length
      - prove, k = 3

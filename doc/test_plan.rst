@@ -400,7 +400,11 @@ and its run bounds with the model. Its ``disks_masked`` tests send no disk
 beat at all, with every disk link masked in ``open_link_en_i``. Its
 ``disk_home_masked`` tests mask one disk home link, and half the time a
 second home link or the left disk neighbor, while the right disk neighbor
-still lists hits of every disk.
+still lists hits of every disk. Its ``right_two_open`` test sends pairs of
+open events whose shares on link 7 interleave. The newer event's hits of
+one layer arrive ahead of the older event's hits with the same j, and the
+newer event's home shares end just before its own index strobe, long after
+the older event's index is ready.
 
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
@@ -618,11 +622,16 @@ RTL. ``make coverage`` prints the hit count of each.
        beat of a TLAST word that did not merge
    * - ``LeftQueueFull``, ``RightQueueFull``
      - hit_store
-     - a left or right neighbor queue of a bank is full
+     - a left or right neighbor queue of a bank, or both slots of a barrel
+       right j, are full
    * - ``RightWaitsForHome``
      - hit_store
      - a right-neighbor hit waits until the home hits of its buffer are
        written
+   * - ``RightPassesEarlier``
+     - hit_store
+     - a barrel right hit is written while the hit of the same j that arrived
+       before it still waits
    * - ``OrderErrorSeen``
      - hit_store
      - an order error is reported for a layer
@@ -1003,14 +1012,19 @@ of each buffer from the bin index checker, so both checkers are read
 together. It shows that no kept hit is counted in a buffer from its index
 strobe to its next open, which is the formal form of ``CountAfterSeal``.
 
-Bank writes can follow the strobe. A right hit waits in its queue until the
+Bank writes can follow the strobe. A right hit waits in its slot until the
 home share of its event has ended, and the home share may end in the strobe
-cycle itself. The proof shows that every such write lands within seven
+cycle itself. The proof assumes nothing about the order in which a link
+sends the shares of two open events, home, left or right. Its invariants
+state instead that the two slots of a right j hold hits of two different
+buffers, each of a buffer that is filling or draining, and that a slot of
+an indexed buffer is ready from the second cycle after the strobe, with its
+address at home_end + j. The proof shows that every such write lands within seven
 cycles of the strobe, before the buffer is ready at eight, and that nothing
 reaches the buffer again until its next open. This covers ``WriteAfterSeal``
 and matches the budget in the design note, where the last hit is written by
 s + 96. The induction needs k = 10 to span that drain window, and the proof
-takes about two minutes. In the top-level tests the checker also asserts
+takes about four minutes. In the top-level tests the checker also asserts
 these rules as sequences on all six layers, and the cover
 ``WriteWhileSealed`` counts writes that land after the strobe.
 
@@ -1018,7 +1032,7 @@ The stricter rule, that no bank write reaches a sealed buffer, does not hold
 under these assumptions. In the counterexample buffer 1 is opened, a right
 hit with j = 0 arrives for it in the next cycle and queues, and the last
 beat of the home share comes together with the index strobe of buffer 1.
-The right hit is then written to bank 0 of buffer 1 in the cycle after the
+The right hit is then written to bank 0 of buffer 1 two cycles after the
 strobe, while the buffer is sealed. The bin counts are already complete at
 that point, so the index is not affected.
 

@@ -52,7 +52,7 @@ module wac_hit_layer
   localparam int unsigned StreamDiskHome = 3;
   localparam int unsigned NumBarrelStreams = 3;
   localparam int unsigned LeftDepth = 2;  // two events meet on a bank at a list boundary
-  localparam int unsigned RightDepth = 2;  // two events, because right hits wait for the home share
+  localparam int unsigned RightSlots = 2;  // two events, because right hits wait for the home share
   localparam int unsigned NbrIndexW = $clog2(MaxNbr);
   localparam int unsigned BankW = $clog2(NumBanks);
 
@@ -99,7 +99,7 @@ module wac_hit_layer
   logic      [  NumBufs-1:0] cut_right_d;
   phi_t                      home_lead_q;
   phi_t                      left_lead_q;
-  phi_t                      right_lead_q;
+  phi_t      [  NumBufs-1:0] right_lead_q;
 
   assign home_buf = home_i.data.buffer;
   assign left_buf = left_i.data.buffer;
@@ -108,7 +108,8 @@ module wac_hit_layer
   assign right_valid = right_i.valid && (right_i.data.layer == Layer);
 
   // Each stream is checked against its own last kept hit. The first hit of an
-  // event is always kept.
+  // event is always kept. The right link can interleave the shares of two
+  // open events, so its last lead is kept per buffer.
   assign home_keep  = home_i.valid
                    && ((home_end_q[home_buf] == hit_addr_t'(HomeBase))
                    || (home_i.data.hit.lead >= home_lead_q));
@@ -117,7 +118,7 @@ module wac_hit_layer
                    || (left_i.data.hit.lead <= left_lead_q));
   assign right_keep = right_valid
                    && ((right_count_q[right_buf] == '0)
-                   || (right_i.data.hit.lead >= right_lead_q));
+                   || (right_i.data.hit.lead >= right_lead_q[right_buf]));
 
   assign left_addr = start_q[left_buf] - 1'b1;
   assign right_index = right_count_q[right_buf][NbrIndexW-1:0];
@@ -206,7 +207,7 @@ module wac_hit_layer
       left_lead_q <= left_i.data.hit.lead;
     end
     if (right_keep) begin
-      right_lead_q <= right_i.data.hit.lead;
+      right_lead_q[right_buf] <= right_i.data.hit.lead;
     end
   end
 
@@ -224,22 +225,22 @@ module wac_hit_layer
   // BARREL WRITE QUEUES
   // ==========================================================================
   // Home hits are written the cycle after they arrive. Left hits queue by
-  // bank and right hits by j. Left addresses all lie in row 0 and right hit j
-  // lands at home_end + j, so neither queue stores an address.
-  logic                     home_wr_valid_q;
-  write_t                   home_wr_q;
-  logic      [NumBanks-1:0] left_push;
-  logic      [NumBanks-1:0] left_pop;
-  logic      [NumBanks-1:0] left_empty;
-  logic      [NumBanks-1:0] left_full;
-  queued_t   [NumBanks-1:0] left_head;
-  logic      [NumBanks-1:0] right_push;
-  logic      [NumBanks-1:0] right_pop;
-  logic      [NumBanks-1:0] right_empty;
-  logic      [NumBanks-1:0] right_full;
-  queued_t   [NumBanks-1:0] right_head;
-  logic      [NumBanks-1:0] right_ready;
-  hit_addr_t [NumBanks-1:0] right_addr;
+  // bank, and their addresses all lie in row 0. Right hits wait by j in one
+  // of two slots, and right hit j lands at home_end + j.
+  logic                                     home_wr_valid_q;
+  write_t                                   home_wr_q;
+  logic      [NumBanks-1:0]                 left_push;
+  logic      [NumBanks-1:0]                 left_pop;
+  logic      [NumBanks-1:0]                 left_empty;
+  logic      [NumBanks-1:0]                 left_full;
+  queued_t   [NumBanks-1:0]                 left_head;
+  logic      [NumBanks-1:0]                 right_push;
+  logic      [NumBanks-1:0][RightSlots-1:0] right_slot_push;
+  logic      [NumBanks-1:0][RightSlots-1:0] right_pop;
+  logic      [NumBanks-1:0][RightSlots-1:0] right_live_q;
+  logic      [NumBanks-1:0][RightSlots-1:0] right_ready_q;
+  queued_t   [NumBanks-1:0][RightSlots-1:0] right_slot_q;
+  hit_addr_t [NumBanks-1:0][RightSlots-1:0] right_addr_q;  // home_end + j
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,23 +271,53 @@ module wac_hit_layer
         .empty_o(left_empty[queue]),
         .full_o (left_full[queue])
     );
+  end
 
-    wac_fifo #(
-        .Depth (RightDepth),
-        .data_t(queued_t)
-    ) u_right_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (right_push[queue]),
-        .data_i ('{buffer: right_buf, hit: right_i.data.hit}),
-        .pop_i  (right_pop[queue]),
-        .data_o (right_head[queue]),
-        .empty_o(right_empty[queue]),
-        .full_o (right_full[queue])
-    );
+  // ==========================================================================
+  // RIGHT SLOTS
+  // ==========================================================================
+  // The slots of a j are taken and chosen independently rather than in
+  // arrival order. The right link can send the newer event's hit j before
+  // the older event's, and an older hit held behind one that waits for a
+  // later home share would miss its own index. A slot forms its address in a
+  // register and is ready one cycle after both its push and the end of its
+  // home share, so the add stays off the write choice.
+  always_comb begin
+    for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+      logic free_seen;
+      free_seen = 1'b0;
+      for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+        right_slot_push[queue][slot] = right_push[queue] && !right_live_q[queue][slot] && !free_seen;
+        free_seen = free_seen || !right_live_q[queue][slot];
+      end
+    end
+  end
 
-    assign right_ready[queue] = !right_empty[queue] && home_done_q[right_head[queue].buffer];
-    assign right_addr[queue]  = home_end_q[right_head[queue].buffer] + hit_addr_t'(queue);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_live_q  <= '0;
+      right_ready_q <= '0;
+    end else begin
+      right_live_q <= (right_live_q & ~right_pop) | right_slot_push;
+      for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+        for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+          right_ready_q[queue][slot] <= right_live_q[queue][slot] && !right_pop[queue][slot]
+                                     && home_done_q[right_slot_q[queue][slot].buffer];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+      for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+        if (right_slot_push[queue][slot]) begin
+          right_slot_q[queue][slot] <= '{buffer: right_buf, hit: right_i.data.hit};
+        end
+        right_addr_q[queue][slot] <= home_end_q[right_slot_q[queue][slot].buffer]
+                                   + hit_addr_t'(queue);
+      end
+    end
   end
 
   // ==========================================================================
@@ -365,6 +396,7 @@ module wac_hit_layer
   // cannot hold them past the build. The registered seal is used rather than
   // the strobe, which arrives late from the event timer. Within each group
   // the order is disk home, barrel left, barrel right, disk left, disk right.
+  // Barrel right slots go by j, then by slot.
   // A write lands in the cycle after its choice, from the write stage below.
   logic   [NumBanks-1:0] write_en;
   write_t [NumBanks-1:0] bank_write;
@@ -408,16 +440,18 @@ module wac_hit_layer
           left_pop[bank] = 1'b1;
         end
         for (int unsigned queue = 0; queue < NumBanks; queue++) begin
-          if (!write_en[bank] && right_ready[queue]
-              && (right_addr[queue][BankW-1:0] == BankW'(bank))
-              && ((pass == 1) || urgent[right_head[queue].buffer])) begin
-            write_en[bank] = 1'b1;
-            bank_write[bank] = '{
-                buffer: right_head[queue].buffer,
-                addr: right_addr[queue],
-                hit: right_head[queue].hit
-            };
-            right_pop[queue] = 1'b1;
+          for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+            if (!write_en[bank] && right_ready_q[queue][slot]
+                && (right_addr_q[queue][slot][BankW-1:0] == BankW'(bank))
+                && ((pass == 1) || urgent[right_slot_q[queue][slot].buffer])) begin
+              write_en[bank] = 1'b1;
+              bank_write[bank] = '{
+                  buffer: right_slot_q[queue][slot].buffer,
+                  addr: right_addr_q[queue][slot],
+                  hit: right_slot_q[queue][slot].hit
+              };
+              right_pop[queue][slot] = 1'b1;
+            end
           end
         end
         for (int unsigned kind = KindLeft; kind < NumKinds; kind++) begin
@@ -529,8 +563,16 @@ module wac_hit_layer
   `WAC_ASSERT_NEVER(RightOverCap,
                     right_keep && (right_count_q[right_buf] >= (NbrIndexW + 1)'(MaxNbr)))
   `WAC_COVER(LeftQueueFull, |left_full)
-  `WAC_COVER(RightQueueFull, |right_full)
-  `WAC_COVER(RightWaitsForHome, |(~right_empty & ~right_ready))
+  `WAC_COVER(RightWaitsForHome, |(right_live_q & ~right_ready_q))
+
+  for (genvar queue = 0; queue < NumBanks; queue++) begin : gen_slot_check
+    `WAC_ASSERT_NEVER(RightOverflow, right_push[queue] && (&right_live_q[queue]))
+    `WAC_ASSERT_NEVER(RightPopNotReady, |(right_pop[queue] & ~right_ready_q[queue]))
+    `WAC_ASSERT_NEVER(
+        RightSlotsOneBuffer,
+        (&right_live_q[queue]) && (right_slot_q[queue][0].buffer == right_slot_q[queue][1].buffer))
+    `WAC_COVER(RightQueueFull, &right_live_q[queue])
+  end
 
   for (genvar stream = 0; stream < NumBarrelStreams; stream++) begin : gen_stream_check
     `WAC_ASSERT_NEVER(HitInOpenCycle,
@@ -547,10 +589,11 @@ module wac_hit_layer
 
 `ifndef SYNTHESIS
   // Every kept hit is written exactly once, and before the index is ready.
-  logic [NumBufs-1:0][HitAddrW-1:0] unwritten_q;
-  logic [NumBufs-1:0][HitAddrW-1:0] unwritten_d;
-  logic [NumBufs-1:0]               left_done_q;
-  logic [NumBufs-1:0]               right_done_q;
+  logic [ NumBufs-1:0][HitAddrW-1:0] unwritten_q;
+  logic [ NumBufs-1:0][HitAddrW-1:0] unwritten_d;
+  logic [ NumBufs-1:0]               left_done_q;
+  logic [ NumBufs-1:0]               right_done_q;
+  logic [NumBanks-1:0]               right_earlier_q;  // slot pushed first while both are live
 
   always_comb begin
     unwritten_d = unwritten_q;
@@ -571,11 +614,20 @@ module wac_hit_layer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unwritten_q  <= '0;
-      left_done_q  <= '0;
-      right_done_q <= '0;
+      unwritten_q     <= '0;
+      left_done_q     <= '0;
+      right_done_q    <= '0;
+      right_earlier_q <= '0;
     end else begin
       unwritten_q <= unwritten_d;
+      for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+        if (right_slot_push[queue][0]) begin
+          right_earlier_q[queue] <= 1'b1;
+        end
+        if (right_slot_push[queue][1]) begin
+          right_earlier_q[queue] <= 1'b0;
+        end
+      end
       if (left_i.last) begin
         left_done_q[left_buf] <= 1'b1;
       end
@@ -597,6 +649,14 @@ module wac_hit_layer
     `WAC_ASSERT_NEVER(
         SealedBeforeSharesEnd,
         sealed[buffer] && !(home_done_q[buffer] && left_done_q[buffer] && right_done_q[buffer]))
+  end
+
+  // A right hit is written while the hit of the same j that arrived before it
+  // still waits.
+  for (genvar queue = 0; queue < NumBanks; queue++) begin : gen_slot_cover
+    `WAC_COVER(RightPassesEarlier,
+               (&right_live_q[queue]) && right_pop[queue][!right_earlier_q[queue]]
+               && !right_pop[queue][right_earlier_q[queue]])
   end
 
   // Left queues hold no address and right queues hold no j.

@@ -41,10 +41,11 @@ module wac_hit_writes_props
     input logic        [NumBanks-1:0]                 left_read_ptr_q,
     input logic        [NumBanks-1:0]                 left_write_ptr_q,
     input buf_t        [NumBanks-1:0][QueueDepth-1:0] left_mem_buf_q,
-    input logic        [NumBanks-1:0][           1:0] right_count_q,
-    input logic        [NumBanks-1:0]                 right_read_ptr_q,
-    input logic        [NumBanks-1:0]                 right_write_ptr_q,
-    input buf_t        [NumBanks-1:0][QueueDepth-1:0] right_mem_buf_q
+    input logic        [NumBanks-1:0][QueueDepth-1:0] right_live_q,
+    input logic        [NumBanks-1:0][QueueDepth-1:0] right_ready_q,
+    input buf_t        [NumBanks-1:0][QueueDepth-1:0] right_slot_buf_q,
+    input hit_addr_t   [NumBanks-1:0][QueueDepth-1:0] right_addr_q,
+    input hit_addr_t   [ NumBufs-1:0]                 home_end_q
 );
 
   localparam int unsigned OpenGap = 16;  // the timer keeps 32
@@ -123,13 +124,11 @@ module wac_hit_writes_props
   // QUEUED WRITES
   // ==========================================================================
   logic [NumBanks-1:0][QueueDepth-1:0] left_live;
-  logic [NumBanks-1:0][QueueDepth-1:0] right_live;
 
   always_comb begin
     for (int unsigned q = 0; q < NumBanks; q++) begin
       for (int unsigned e = 0; e < QueueDepth; e++) begin
-        left_live[q][e]  = left_count_q[q] == 2'd2 || (left_count_q[q] == 2'd1 && left_read_ptr_q[q] == e);
-        right_live[q][e] = right_count_q[q] == 2'd2 || (right_count_q[q] == 2'd1 && right_read_ptr_q[q] == e);
+        left_live[q][e] = left_count_q[q] == 2'd2 || (left_count_q[q] == 2'd1 && left_read_ptr_q[q] == e);
       end
     end
   end
@@ -143,8 +142,6 @@ module wac_hit_writes_props
   `WAC_REQUIRE(HomeBeforeLast, home_valid -> !home_done_q[home_buf])
   `WAC_REQUIRE(LeftBeforeLast, left_valid -> !left_ended_q[left_buf])
   `WAC_REQUIRE(RightBeforeLast, right_valid -> !right_ended_q[right_buf])
-  `WAC_REQUIRE(RightSharesInOrder,
-               right_valid && right_buf != next_index_q -> right_ended_q[next_index_q] || !filling[next_index_q])
   `WAC_REQUIRE(OpenNotFilling, open_i.valid -> !filling[open_i.buffer])
   `WAC_REQUIRE(OpenOneRecent, open_i.valid -> other_recent <= 2'd1)
   `WAC_REQUIRE(HomeWhileFilling, home_valid -> filling[home_buf] && !indexing[home_buf])
@@ -206,13 +203,12 @@ module wac_hit_writes_props
   // ==========================================================================
   // INDUCTION INVARIANTS
   // ==========================================================================
-  // The queues hold no address, so their order and their place below the run
-  // bounds are stated here for the induction step.
+  // The left queues hold no address, so their order and their place below
+  // the run bounds are stated here for the induction step. The right slots
+  // are in no order, so only their buffers and registered addresses are.
   logic [1:0]                open_count;  // buffers opened and not yet indexed
   buf_t [NumBanks-1:0]       left_head;
   buf_t [NumBanks-1:0]       left_tail;
-  buf_t [NumBanks-1:0]       right_head;
-  buf_t [NumBanks-1:0]       right_tail;
 
   always_comb begin
     open_count = (next_open_q >= next_index_q) ? 2'(next_open_q - next_index_q)
@@ -220,8 +216,6 @@ module wac_hit_writes_props
     for (int unsigned q = 0; q < NumBanks; q++) begin
       left_head[q]  = left_mem_buf_q[q][left_read_ptr_q[q]];
       left_tail[q]  = left_mem_buf_q[q][!left_read_ptr_q[q]];
-      right_head[q] = right_mem_buf_q[q][right_read_ptr_q[q]];
-      right_tail[q] = right_mem_buf_q[q][!right_read_ptr_q[q]];
     end
   end
 
@@ -239,14 +233,9 @@ module wac_hit_writes_props
   `WAC_PROVE(HomeWriteFilling, home_wr_valid_q -> filling[home_wr_buf_q])
   for (genvar q = 0; q < NumBanks; q++) begin : gen_queue
     `WAC_PROVE(LeftCount, left_count_q[q] <= 2'(QueueDepth))
-    `WAC_PROVE(RightCount, right_count_q[q] <= 2'(QueueDepth))
     `WAC_PROVE(LeftPointers, left_write_ptr_q[q] == (left_read_ptr_q[q] ^ left_count_q[q][0]))
-    `WAC_PROVE(RightPointers, right_write_ptr_q[q] == (right_read_ptr_q[q] ^ right_count_q[q][0]))
     `WAC_PROVE(LeftTwoBuffers, left_count_q[q] == 2'd2 -> left_head[q] != left_tail[q])
-    `WAC_PROVE(RightOlderFirst,
-               right_count_q[q] == 2'd2
-                 -> right_head[q] != right_tail[q] && filling[right_tail[q]]
-                    && (draining[right_head[q]] || right_head[q] == next_index_q))
+    `WAC_PROVE(RightTwoBuffers, &right_live_q[q] -> right_slot_buf_q[q][0] != right_slot_buf_q[q][1])
     for (genvar e = 0; e < QueueDepth; e++) begin : gen_entry
       `WAC_PROVE(LeftEntryOpen,
                  left_live[q][e] -> filling[left_mem_buf_q[q][e]] || draining[left_mem_buf_q[q][e]])
@@ -254,13 +243,18 @@ module wac_hit_writes_props
                  left_live[q][e] && filling[left_mem_buf_q[q][e]]
                    -> start_q[left_mem_buf_q[q][e]] <= hit_addr_t'(q))
       `WAC_PROVE(RightBelowTaken,
-                 right_live[q][e] && filling[right_mem_buf_q[q][e]]
-                   -> right_taken_q[right_mem_buf_q[q][e]] > 4'(q))
-      `WAC_PROVE(RightNewerAfterOlder,
-                 right_live[q][e] && filling[right_mem_buf_q[q][e]] && right_mem_buf_q[q][e] != next_index_q
-                   -> right_ended_q[next_index_q])
+                 right_live_q[q][e] && filling[right_slot_buf_q[q][e]]
+                   -> right_taken_q[right_slot_buf_q[q][e]] > 4'(q))
       `WAC_PROVE(RightEntryOpen,
-                 right_live[q][e] -> filling[right_mem_buf_q[q][e]] || draining[right_mem_buf_q[q][e]])
+                 right_live_q[q][e] -> filling[right_slot_buf_q[q][e]] || draining[right_slot_buf_q[q][e]])
+      `WAC_PROVE(RightReadyHomeDone,
+                 right_ready_q[q][e]
+                   -> right_live_q[q][e] && home_done_q[right_slot_buf_q[q][e]]
+                      && right_addr_q[q][e] == home_end_q[right_slot_buf_q[q][e]] + hit_addr_t'(q))
+      `WAC_PROVE(RightReadyOnceIndexed,
+                 right_live_q[q][e] && phase_q[right_slot_buf_q[q][e]] == BufIndexed
+                   && since_index_q[right_slot_buf_q[q][e]] >= since_t'(2)
+                   -> right_ready_q[q][e])
     end
   end
   // verilog_format: on
@@ -348,45 +342,19 @@ bind wac_hit_layer wac_hit_writes_props u_hit_writes_props (
       {gen_queue[1].u_left_fifo.mem_q[1].buffer, gen_queue[1].u_left_fifo.mem_q[0].buffer},
       {gen_queue[0].u_left_fifo.mem_q[1].buffer, gen_queue[0].u_left_fifo.mem_q[0].buffer}
     }),
-    .right_count_q({
-      gen_queue[7].u_right_fifo.count_q,
-      gen_queue[6].u_right_fifo.count_q,
-      gen_queue[5].u_right_fifo.count_q,
-      gen_queue[4].u_right_fifo.count_q,
-      gen_queue[3].u_right_fifo.count_q,
-      gen_queue[2].u_right_fifo.count_q,
-      gen_queue[1].u_right_fifo.count_q,
-      gen_queue[0].u_right_fifo.count_q
+    .right_live_q(right_live_q),
+    .right_ready_q(right_ready_q),
+    .right_slot_buf_q({
+      {right_slot_q[7][1].buffer, right_slot_q[7][0].buffer},
+      {right_slot_q[6][1].buffer, right_slot_q[6][0].buffer},
+      {right_slot_q[5][1].buffer, right_slot_q[5][0].buffer},
+      {right_slot_q[4][1].buffer, right_slot_q[4][0].buffer},
+      {right_slot_q[3][1].buffer, right_slot_q[3][0].buffer},
+      {right_slot_q[2][1].buffer, right_slot_q[2][0].buffer},
+      {right_slot_q[1][1].buffer, right_slot_q[1][0].buffer},
+      {right_slot_q[0][1].buffer, right_slot_q[0][0].buffer}
     }),
-    .right_read_ptr_q({
-      gen_queue[7].u_right_fifo.read_ptr_q,
-      gen_queue[6].u_right_fifo.read_ptr_q,
-      gen_queue[5].u_right_fifo.read_ptr_q,
-      gen_queue[4].u_right_fifo.read_ptr_q,
-      gen_queue[3].u_right_fifo.read_ptr_q,
-      gen_queue[2].u_right_fifo.read_ptr_q,
-      gen_queue[1].u_right_fifo.read_ptr_q,
-      gen_queue[0].u_right_fifo.read_ptr_q
-    }),
-    .right_write_ptr_q({
-      gen_queue[7].u_right_fifo.write_ptr_q,
-      gen_queue[6].u_right_fifo.write_ptr_q,
-      gen_queue[5].u_right_fifo.write_ptr_q,
-      gen_queue[4].u_right_fifo.write_ptr_q,
-      gen_queue[3].u_right_fifo.write_ptr_q,
-      gen_queue[2].u_right_fifo.write_ptr_q,
-      gen_queue[1].u_right_fifo.write_ptr_q,
-      gen_queue[0].u_right_fifo.write_ptr_q
-    }),
-    .right_mem_buf_q({
-      {gen_queue[7].u_right_fifo.mem_q[1].buffer, gen_queue[7].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[6].u_right_fifo.mem_q[1].buffer, gen_queue[6].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[5].u_right_fifo.mem_q[1].buffer, gen_queue[5].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[4].u_right_fifo.mem_q[1].buffer, gen_queue[4].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[3].u_right_fifo.mem_q[1].buffer, gen_queue[3].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[2].u_right_fifo.mem_q[1].buffer, gen_queue[2].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[1].u_right_fifo.mem_q[1].buffer, gen_queue[1].u_right_fifo.mem_q[0].buffer},
-      {gen_queue[0].u_right_fifo.mem_q[1].buffer, gen_queue[0].u_right_fifo.mem_q[0].buffer}
-    })
+    .right_addr_q(right_addr_q),
+    .home_end_q(home_end_q)
 );
 `endif

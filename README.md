@@ -253,12 +253,17 @@ and CI within half an hour. `bank_tables` has no verdict.
   reaches the rule.
 - A link can send clusters of a newer share before its older share ends
   while the block is disabled, on an unarmed link or with a recorded tag
-  (interface note, "Event framing"). The hit-write proof allows this for home
-  and left-neighbor shares, but it still assumes that right-neighbor shares
-  (links 7 and 14) reach a store in order (`RightSharesInOrder`). Without
-  that assumption its invariant `RightNewerAfterOlder` fails in the base
-  case. `row_merge_two_events_right` sends such traffic on link 7, and both
-  checks fire there in simulation, so the test is a known failure.
+  (interface note, "Event framing"). The barrel right hits wait in slots
+  that are chosen in any order, and the barrel right order check keeps its
+  last lead per buffer (design note, "Writes"). The hit-write proof assumes
+  no order of shares on any barrel link, and `row_merge_two_events_right`
+  and the hit-store unit test `right_two_open` send such traffic on link 7.
+  The barrel home and left order checks, and those of the disk streams,
+  still keep one last lead per stream for both open events, so a hit can be
+  checked against the other event's last hit. The disk right queues
+  (link 14) are still first in, first out, so a disk right hit of the older
+  event can wait behind one of the newer event whose home share ends later.
+  No test has been written for either case.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
