@@ -70,6 +70,8 @@ module tb_hit_store;
   int         beats_before_index;  // share ends in the cycle before their index strobe
   int         entries_checked;
   int         own_checked;  // ownership list entries and lead pairs
+  bit         right_two_open;  // the right link interleaves the shares of event pairs
+  int         right_passes;  // right hits j sent ahead of the older event's hit j
 
   function automatic void error(string text);
     errors++;
@@ -512,6 +514,7 @@ module tb_hit_store;
         longint last;
 
         if (ev.masked(link)) continue;
+        if (right_two_open && link == int'(LinkRight)) continue;
         if (k + 1 < events.size()) begin
           int next_beats = (events[k+1].hits[link].size() > 0) ? events[k+1].hits[link].size() : 1;
           longint room = events[k+1].index_cycle - 1 - longint'(next_beats);
@@ -530,6 +533,70 @@ module tb_hit_store;
         env.place_beats(ev, link, first, last);
         previous = last;
       end
+    end
+  endfunction
+
+  // The right link interleaves the shares of each pair of events, older and
+  // newer. The older event sends its hits up to a split inside layer L, the
+  // newer one every hit up to the end of layer L, the older one the rest and
+  // its end, and the newer one the rest and its end just before its index
+  // strobe. The newer event's hits of layer L beyond the split thus arrive
+  // ahead of the older event's hits with the same j.
+  function automatic void place_right_pairs();
+    for (int k = 0; k + 1 < events.size(); k += 2) begin
+      store_event older = events[k];
+      store_event newer = events[k+1];
+      int         link = LinkRight;
+      int         layer = env.rand_range(0, NumLayers - 1);
+      int         both[$];
+      int         in_layer = 0;
+      int         newer_in_layer = 0;
+      int         shared;  // hits j that both events have in the layer
+      int         older_split = 0;
+      int         older_split_in_layer;
+      int         newer_split = 0;
+      int         older_count = older.hits[link].size();
+      int         newer_count = newer.hits[link].size();
+      longint     cycle;
+
+      // a layer in which both events have right hits, if there is one
+      for (int candidate = 0; candidate < NumLayers; candidate++) begin
+        bit older_has = 1'b0;
+        bit newer_has = 1'b0;
+        foreach (older.hits[link][i]) older_has |= older.hits[link][i].layer == candidate;
+        foreach (newer.hits[link][i]) newer_has |= newer.hits[link][i].layer == candidate;
+        if (older_has && newer_has) both.push_back(candidate);
+      end
+      if (both.size() > 0) layer = both[env.rand_range(0, both.size() - 1)];
+
+      foreach (older.hits[link][i]) begin
+        if (older.hits[link][i].layer < layer) older_split++;
+        if (older.hits[link][i].layer == layer) in_layer++;
+      end
+      foreach (newer.hits[link][i]) begin
+        if (newer.hits[link][i].layer <= layer) newer_split++;
+        if (newer.hits[link][i].layer == layer) newer_in_layer++;
+      end
+      shared = (in_layer < newer_in_layer) ? in_layer : newer_in_layer;
+      older_split_in_layer = env.rand_range(0, (shared > 0) ? shared - 1 : 0);
+      older_split += older_split_in_layer;
+      if (shared > older_split_in_layer) right_passes += shared - older_split_in_layer;
+      older.last_alone[link] = 1'b1;
+      newer.last_alone[link] = 1'b1;
+
+      for (int i = 0; i < older_split; i++) env.add_beat(older, link, older.open_cycle + 1 + i, i, 1'b0);
+      cycle = newer.open_cycle + 1;
+      require(older.open_cycle + older_split < newer.open_cycle,
+              $sformatf("seq %0d has no room for its first right hits", older.seq));
+      for (int i = 0; i < newer_split; i++) env.add_beat(newer, link, cycle++, i, 1'b0);
+      for (int i = older_split; i <= older_count; i++)
+        env.add_beat(older, link, cycle++, i, i == older_count);
+      require(cycle <= older.index_cycle,
+              $sformatf("seq %0d has no room for its last right hits", older.seq));
+      for (int i = newer_split; i < newer_count; i++) env.add_beat(newer, link, cycle++, i, 1'b0);
+      require(cycle < newer.index_cycle,
+              $sformatf("seq %0d has no room for its last right hits", newer.seq));
+      env.add_beat(newer, link, newer.index_cycle - 1, newer_count, 1'b1);
     end
   endfunction
 
@@ -558,14 +625,32 @@ module tb_hit_store;
   // Inputs change after the falling edge and outputs are read there, so a
   // request of cycle c is answered in cycle c + latency.
   task automatic run_events();
-    int     next_beat[NumLinks] = '{default: 0};
-    int     next_event[NumLinks] = '{default: 0};
-    longint test_end = events[$].index_cycle + 3 * EventPeriod + 400;
+    store_beat link_beats[NumLinks][$];
+    int        next_beat[NumLinks] = '{default: 0};
+    longint    test_end = events[$].index_cycle + 3 * EventPeriod + 400;
 
     finish_timeline(test_end);
     schedule_beats();
+    if (right_two_open) place_right_pairs();
     if (failure != "") return;
     foreach (events[k]) plan_reads(events[k]);
+
+    // Each link's beats in cycle order, whichever events they belong to
+    for (int link = 0; link < NumLinks; link++) begin
+      foreach (events[k]) foreach (events[k].beats[link][i]) link_beats[link].push_back(events[k].beats[link][i]);
+      for (int i = 1; i < link_beats[link].size(); i++) begin
+        store_beat beat = link_beats[link][i];
+        int        place = i;
+        while (place > 0 && link_beats[link][place-1].cycle > beat.cycle) begin
+          link_beats[link][place] = link_beats[link][place-1];
+          place--;
+        end
+        link_beats[link][place] = beat;
+        require(place == 0 || link_beats[link][place-1].cycle != beat.cycle,
+                $sformatf("link %0d has two beats in cycle %0d", link, beat.cycle));
+      end
+    end
+    if (failure != "") return;
 
     for (cycle = 0; cycle < test_end; cycle++) begin
       @(negedge clk);
@@ -596,15 +681,11 @@ module tb_hit_store;
         hit[link].valid = 1'b0;
         hit[link].last = 1'b0;
         hit[link].cut = idle_cut && env.chance(50);
-        while (next_event[link] < events.size() &&
-               next_beat[link] >= events[next_event[link]].beats[link].size()) begin
-          next_event[link]++;
-          next_beat[link] = 0;
-        end
-        if (next_event[link] >= events.size()) continue;
-        if (events[next_event[link]].beats[link][next_beat[link]].cycle != cycle) continue;
-        hit[link] = events[next_event[link]].beats[link][next_beat[link]].out;
-        if (hit[link].last && events[next_event[link]].index_cycle == cycle + 1) beats_before_index++;
+        if (next_beat[link] >= link_beats[link].size()) continue;
+        if (link_beats[link][next_beat[link]].cycle != cycle) continue;
+        hit[link] = link_beats[link][next_beat[link]].out;
+        if (hit[link].last && link_beats[link][next_beat[link]].index_cycle == cycle + 1)
+          beats_before_index++;
         next_beat[link]++;
       end
 
@@ -660,6 +741,22 @@ module tb_hit_store;
     if (env.chance(50)) enables[env.rand_range(0, NumDiskLinks - 2)] = 1'b0;
     return enables;
   endfunction
+
+  // Pairs of events whose right shares interleave (place_right_pairs). The
+  // newer event of a pair ends every share just before its index strobe, so
+  // its home shares end after the older event's index is ready.
+  task automatic test_right_two_open(int pairs);
+    right_two_open = 1'b1;
+    repeat (pairs) begin
+      store_event older = add_event(3 * EventPeriod, 0);
+      store_event newer = add_event(EventPeriod, 0);
+      env.fill_event(older, 40, 3, 30000, 0, 0, 1'b0);
+      env.fill_event(newer, 40, 3, 30000, 0, 0, 1'b0);
+      newer.late = 1'b1;
+    end
+    run_events();
+    require(right_passes > 0, "no right hit arrived ahead of the older event's hit");
+  endtask
 
   // Shares with no hit at all, only their end beats.
   task automatic test_empty(int count);
@@ -730,6 +827,7 @@ module tb_hit_store;
       "order_errors_back_to_back":
       test_events(12, EventPeriod, 8, 1'b0, 1'b1, 56, 6, 1'b0, 8, 40);
       "empty_shares":      test_empty(6);
+      "right_two_open":    test_right_two_open(6);
       "disks_masked":      test_disks_masked(9, 3 * EventPeriod);
       "disks_masked_back_to_back": test_disks_masked(12, EventPeriod);
       "disk_home_masked":  test_disks_masked(9, 3 * EventPeriod, some_disks_masked());
@@ -758,6 +856,8 @@ module tb_hit_store;
     end
     foreach (seen_flags[seq]) error($sformatf("flag report for unknown seq %0d", seq));
 
+    if (failure == "" && right_two_open)
+      $display("right link: %0d hits j ahead of the older event's hit j", right_passes);
     if (failure == "" && events.size() == 0) $display("PASS hit_store_%s", test);
     else if (failure == "")
       $display("PASS hit_store_%s (%0d events, %0d reads, %0d hits compared, %0d order errors, %0d shares ending just before the index strobe, %0d ownership entries compared)",

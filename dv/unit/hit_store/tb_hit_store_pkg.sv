@@ -24,6 +24,7 @@ package tb_hit_store_pkg;
   // ==========================================================================
   class store_beat;
     longint cycle;
+    longint index_cycle;  // of the beat's event
     ef_out_t out;
   endclass
 
@@ -314,6 +315,7 @@ package tb_hit_store_pkg;
       int layer;
 
       beat.cycle = cycle;
+      beat.index_cycle = ev.index_cycle;
       out.valid = hit_index < ev.hits[link].size();
       out.last = last;
       out.data.seq = seq_t'(ev.seq);
