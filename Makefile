@@ -137,8 +137,10 @@ PNR_CTS_REPAIR          := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/c
 # earlier layouts, and the wider allowance costs nothing where it is not used.
 PNR_FLOW_wac_edge_former := $(PNR_CTS_REPAIR)
 # With the 256-tag arming record, hold repair in clock-tree synthesis stopped
-# at the default limit after 8,608 buffers with 1,286 endpoints left.
-PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR)
+# at the default limit after 8,608 buffers with 1,286 endpoints left. With the
+# wider allowance, global routing at 45 % utilization ended with an overflow
+# of 150 in a few hot spots of M2 to M7 (51,702 nets).
+PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR) CORE_UTILIZATION=35
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step's 2,720 pins need 261 um of edge at two tracks apart, and its cells
