@@ -392,8 +392,9 @@ The rule tests X's layer-5 list as this sector holds it: every hit of layer
 home_end to stop - 1 for the right one), at most eight. These are X's home
 clusters nearest the shared boundary. The candidate's inner hits I are its
 layer-0 hit and its layer-1 hit, where the mask has them. For P0 and P1
-candidates the layer-5 window and its eight road reads are still made at
-entry as for the other layers, but they only count ``third_hit``.
+candidates the layer-5 window is still made at entry as for the other
+layers, for the phi test below, and its eight road reads only count
+``third_hit``.
 
 X holds its own copy of I. A hit that X forms from a cluster word of I lies
 inside that word's widened hit, which contains I and is at most maxw[L]
@@ -473,56 +474,60 @@ above its z_hi fails X's test and can pass this one, which only adds drops.
 The bound assumes that X loads the same r-z table and luminous window as
 this sector.
 
-In phi, fits_phi holds for I of layer L when the widened copies of h and I
-are compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1)
-between the candidate's test points g_lo and g_hi:
+In phi, the test depends on the candidate's pair. For a P2 candidate,
+fits_phi holds for I of layer L when the widened copies of h and I are
+compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1),
+over the whole grid:
 
 .. code-block:: text
 
    lt = (h.trail - maxw[5]) - (I.lead  + maxw[L])            (19-bit signed)
    tl = (h.lead  + maxw[5]) - (I.trail - maxw[L])
-   fits_phi = (lt <= D[p][g_hi]) and (tl >= D[p][g_lo])
-
-A P2 candidate, and a candidate whose seed has the wide bit, tests the whole
-grid, g_lo = 0 and g_hi = 31. Any other P0 or P1 candidate tests the live
-lanes of its seed at entry (Road windows), widened by two points on each
-side: with f and l its first and last live lane, g_lo = max(base + f - 2, 0)
-and g_hi = min(base + l + 2, 31). Both inner hits of the candidate use the
-same two points, each with the constants of its own pair.
+   fits_phi = (lt <= D[p][31]) and (tl >= D[p][0])
 
 X's anchor A' for the track is its own layer-5 hit formed from cluster words
 of its list, and for the same reason as for I it lies inside [h.trail -
 maxw[5], h.lead + maxw[5]] for the hit h that holds such a word here. So X's
 seed needs a point c with A'.lead - I'.trail <= D[p][c] <= A'.trail -
-I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][g_lo] and
-D[p][g_hi] when c does, because the table generator writes the constants
-rising with the grid point. The test therefore covers every point of X
-between g_lo and g_hi. The width of [lt, tl] is at least maxw[5] + maxw[L]
-(484 units for layer 1), more than the step between two grid points (316 to
-319 units for P0, 266 to 268 for P1), so the test is no wider than X's own
-test of the widened copies at those points. X's pair window adds nothing,
-because it holds every compatible pair. Both edges are converted in both
-sectors from the same words with the same origins, and the frame offset
-cancels in a difference. The argument assumes that X loads the same
-seed-pair constants as this sector, and that X anchors the track on its own
-layer-5 cluster of the track. That cluster lies within margin[5] of the
-boundary when this sector holds the track's hits in layers 0 to 4, so it is
-in X's list unless the list was cut, which the first case covers. A noise
-anchor far inside X is not covered.
+I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
+D[p][31] because the table generator writes the constants rising with the
+grid point. The test therefore covers every point of X. The width of
+[lt, tl] is at least maxw[5] + maxw[L] (484 units for layer 1), more than
+the step between two grid points (316 to 319 units for P0, 266 to 268 for
+P1), so the test is no wider than X's own test of the widened copies at the
+32 points. X's pair window adds nothing, because it holds every compatible
+pair. Both edges are converted in both sectors from the same words with the
+same origins, and the frame offset cancels in a difference. The argument
+assumes that X loads the same seed-pair constants as this sector, and that
+X anchors the track on its own layer-5 cluster of the track. That cluster
+lies within margin[5] of the boundary when this sector holds the track's
+hits in layers 0 to 4, so it is in X's list unless the list was cut, which
+the first case covers. A noise anchor far inside X is not covered.
 
-For a P2 candidate the test covers every point of X. For a P0 or P1
-candidate it covers X's seeds of the track whose point lies within two
-points of the candidate's live lanes. When both sectors see the track's
-crossing in layer 5, the phi difference of the track lies in this seed's
-interval [A.lead - I.trail, A.trail - I.lead] and in X's, so X's point lies
-within one step of the live lanes; the second point is margin for hits whose
-edges do not hold the crossing. A seed of X at a point further from the
-lanes, which pairs I with a layer-5 hit that does not continue this
-candidate's track, is not covered, and both sectors can then report tracks
-that share I. The whole grid is not tested for P0 and P1, because a P0 or
-P1 of the right sector would then yield to every noise cluster of the left
-list that fits its inner hit at some point of the grid, while the left
-sector has no seed for the track.
+For a P0 or P1 candidate, h fits I when it overlaps the candidate's layer-5
+window widened on both sides by the width of I:
+
+.. code-block:: text
+
+   w = I.trail - I.lead                                     (19-bit signed)
+   fits_phi = (h.lead <= win_hi[5] + w) and (h.trail >= win_lo[5] - w)
+
+X's seed of I and h needs a point c with h.lead - I.trail <= D[p][c] <=
+h.trail - I.lead, so h overlaps I's interval projected to layer 5 at c.
+Let c be a lane at which the candidate is live at entry. There I overlaps
+the seed's interval [mx, mn], and [mx + S[5][c], mn + S[5][c]] lies inside
+the window, so h lies within w of the window. The test therefore covers
+X's seeds of I and h at the candidate's live lanes. The window lies inside
+the candidate's own anchor, so the test holds when the two sectors anchor
+on clusters of one track in the module overlap, and not for a cluster of
+the left list that lies further from the anchor than w.
+
+The P0 and P1 test does not cover a seed of X at a point outside the
+candidate's live lanes, nor an anchor of X formed from cluster words that X
+pairs differently from this sector. Both would need a wider test, and with
+one a P0 or P1 of the right sector would also yield to noise clusters of the
+left list that fit its inner hit, while the left sector has no seed for the
+track, which costs more tracks than the boundary efficiency allows.
 
 Candidate cap
 -------------
