@@ -326,6 +326,76 @@ No input can leave an event without a result buffer (see the interface
 note, "Output"), so ``result_buffers_full`` fills all eight buffers and
 checks that nothing is refused. The model's refusal rule is not exercised.
 
+Ownership cases in two sectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three more tests run the block as sector 0 and then, reset and reloaded, as
+sector 1 on the same crossings, as ``no_track_in_two_sectors_crowded_edge``
+does. Each sends 60 events of one track, with no noise. Before an event is
+sent, the test applies the ownership rule of the algorithm note and the rule
+of version 1.0.4 to the hits as each sector stores them, and counts the
+event when it reaches the case. A track reported by both sectors fails, and
+so does a test in which no event reaches its case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and case
+   * - ``no_track_in_two_sectors_mirrored``
+     - a positive track of 4 to 15 GeV with layers 0 to 4 in sector 1 and
+       layer 5 from 0.3 to 4 mrad inside sector 0, and eight one-strip
+       layer-5 clusters of sector 1, module 0, 200 to 900 units above the
+       boundary. The case is that sector 1's layer-5 road reads of the
+       track's P2 seed miss sector 0's hit
+   * - ``no_track_in_two_sectors_far_receive``
+     - a track of 4 to 8 GeV whose layer-0 hit is the ninth home hit from
+       the boundary (address 16 on the left edge of sector 1, home_end - 9
+       on the right edge of sector 0), while one of its cluster words is
+       among the eight that the neighbor receives. The layer-5 crossing lies
+       in the neighbor, and eight layer-1 clusters keep the layer-1 hit away
+       from it. Even events use the left edge, odd ones the right
+   * - ``no_track_in_two_sectors_lane_edge``
+     - a positive track of 4 to 15 GeV in every layer of sector 1 near its
+       left edge, and a layer-5 cluster of sector 0, one to four strips
+       wide, that sector 0's P0 pairs with the track's layer-0 hit at one or
+       two points below the lanes of sector 1's P0 seed and nowhere else. The
+       cluster lies outside the layer-5 window widened by the inner hit's
+       width. The track's layer-2 and layer-3 clusters are 8 to 14 strips
+       wider towards lower phi, so that sector 0's model run makes the track
+       with the cluster
+
+The mirrored case cannot be reached with legal input. Sector 0's hit is the
+only left-neighbor hit in sector 1's layer-5 run, at address 7, below every
+home hit. A road read starts past address 7 only when a hit of a lower bin
+follows it in address, and every home hit of sector 1 lies at or above its
+own module origin, in the bin of sector 0's hit or above. Eight reads that
+start at address 7 or below always include it. The test therefore fails on
+its stimulus check and is a known failure.
+
+The far-receive case needs two words with the same leading edge. Each of
+the eight home hits between the track's hit and the boundary holds a word
+that the home share sends on the boundary side of the track's words, so
+without a tie eight words lie strictly nearer the boundary than every word
+of the track's hit. We place a
+one-strip cluster on the strip of the track's nearer word in the next z
+segment. The home share sends it first, so the row merge pairs the track's
+two words behind it, and the neighbor list sends the track's word first, as
+nearest-first allows at a tie.
+
+The lane-edge case cannot be made with the two sectors' layer-5 clusters of
+the track's crossing in the module overlap. Sector 1's layer-5 window lies
+inside its own hit, which is narrower than the window's widening by the
+layer-0 hit, so any neighbor hit that overlaps it fits the rule of version
+1.0.4 as well. The neighbor's cluster must lie more than one widening below
+the window, and is not the track's crossing.
+
+On the RTL of version 1.0.4 (commit a150041, with these tests added),
+``no_track_in_two_sectors_far_receive`` and
+``no_track_in_two_sectors_lane_edge`` reach their case in all 60 events and
+report all 60 tracks in both sectors. ``no_track_in_two_sectors_mirrored``
+reaches its case in no event, and sector 0 alone reports all 60 tracks.
+
 Disk front end
 --------------
 

@@ -3844,6 +3844,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_disk.svh"
   `include "wac_tb_tests_arming.svh"
   `include "wac_tb_tests_own.svh"
+  `include "wac_tb_tests_own_pair.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -4025,6 +4026,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_disk_test(name, vif, seed);
         if (test == null) test = wac_make_arming_test(name, vif, seed);
         if (test == null) test = wac_make_own_test(name, vif, seed);
+        if (test == null) test = wac_make_own_pair_test(name, vif, seed);
         return test;
       end
     endcase

@@ -1,0 +1,673 @@
+  // ==========================================================================
+  // OWNERSHIP CASES ACROSS THE EDGE OF SECTORS 0 AND 1
+  // ==========================================================================
+  // The block runs every event as sector 0 and then, reset and reloaded, as
+  // sector 1, as in the crowded-edge test. Each event is checked against the
+  // note's rules for the case that its test aims at, and the test fails when
+  // a track is reported by both sectors or when no event reaches the case.
+  class wac_test_sector_pair extends wac_test_crowded_edge;
+    localparam int  Boundary = HomeHi;  // of sectors 0 and 1, in the frame of sector 0
+    localparam real PtMin = 4.0;
+    localparam real PtMax = 15.0;
+    localparam int  MaxTries = 400;
+    localparam int  MaxProbes = 8;  // model runs per event in a placement search
+
+    int reached;
+    int probes;  // of the current placement search
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // one event of the test and whether it reaches the case
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      hit = 0;
+      return null;
+    endfunction
+
+    // GEOMETRY
+    function int strip_at(int sector, int layer, int module_id, int row, int phi);
+      int base = env.detector.edge_lead(sector, layer, module_id, row, 0);
+      int strip = ((phi - base) * 256) / env.detector.pitch[layer];
+      if (strip < 0 || strip >= Strips) return -1;
+      return strip;
+    endfunction
+
+    function int zseg_of(real z_mm);
+      return $rtoi($floor((z_mm - real'(ZOriginMm)) / real'(SegLenMm)));
+    endfunction
+
+    // Track whose layer-5 crossing lies past mrad from the boundary, into
+    // sector 1 for a positive value. Hits are checked by sector, layer by
+    // layer, and null comes back when one is elsewhere.
+    function wac_gen_event edge_track(bit [7:0] tag, int charge, real past_mrad, real pt, real cot,
+                                      int sector_of[NumLayers]);
+      wac_gen_event ev = blank_event(tag);
+      real rho = -real'(charge) * 0.3 * FieldT / (2.0 * pt);
+      real phi5 = real'(Boundary - PhiCentre) / PhiScale + past_mrad / 1000.0;
+      env.detector.add_track(ev, pt, charge, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
+                             (draw(100) - 50) * 1.0, cot);
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != sector_of[layer])
+          return null;
+      return ev;
+    endfunction
+
+    // HITS AS A SECTOR STORES THEM
+    function void layer_hits(wac_table_set set, bit [63:0] share[$], int link, int layer,
+                             ref int lead[$], ref int trail[$], ref int z_lo[$], ref int z_hi[$]);
+      int l[$], t[$], low[$], high[$], which[$];
+      set.share_points(share, link, l, t, low, high, which);
+      lead.delete();
+      trail.delete();
+      z_lo.delete();
+      z_hi.delete();
+      foreach (l[i]) begin
+        if (which[i] != layer) continue;
+        lead.push_back(l[i]);
+        trail.push_back(t[i]);
+        z_lo.push_back(low[i]);
+        z_hi.push_back(high[i]);
+      end
+    endfunction
+
+    // Layer-5 run by address, left hits at 7 down to start, home hits from 8
+    // and right hits from home_end.
+    function void layer5_run(wac_table_set set, bit [63:0] words[NumLinks][$], output int start,
+                             ref int lead[$], ref int trail[$]);
+      int l[$], t[$], low[$], high[$];
+      lead.delete();
+      trail.delete();
+      layer_hits(set, words[LinkLeft], LinkLeft, 5, l, t, low, high);
+      start = HomeBase - l.size();
+      for (int address = 0; address < HomeBase; address++) begin
+        int j = HomeBase - 1 - address;
+        lead.push_back((j < l.size()) ? l[j] : 0);
+        trail.push_back((j < l.size()) ? t[j] : 0);
+      end
+      layer_hits(set, words[5], 5, 5, l, t, low, high);
+      foreach (l[i]) begin
+        lead.push_back(l[i]);
+        trail.push_back(t[i]);
+      end
+      layer_hits(set, words[LinkRight], LinkRight, 5, l, t, low, high);
+      foreach (l[i]) begin
+        lead.push_back(l[i]);
+        trail.push_back(t[i]);
+      end
+    endfunction
+
+    // first of the eight layer-5 road reads of a window
+    function int first_read(wac_table_set set, int start, int lead[$], int win_lo);
+      int q = win_lo - set.param_field(ParMaxW0 + 5, 11, 0);
+      int first = start;
+      if (q < 0) q = 0;
+      if (q > 65535) q = 65535;
+      for (int address = start; address < lead.size(); address++)
+        if ((lead[address] >> 9) < (q >> 9)) first++;
+      return first;
+    endfunction
+
+    // OWNERSHIP RULES OF THE NOTE
+    function int seed_const(wac_table_set set, int pair, int point);
+      return int'($signed(set.words[TblSeed][32*pair+point][15:0]));
+    endfunction
+
+    function bit [NumGrid-1:0] compatible_points(wac_table_set set, int pair, int i_lead,
+                                                 int i_trail, int a_lead, int a_trail);
+      bit [NumGrid-1:0] points = '0;
+      for (int c = 0; c < NumGrid; c++)
+        points[c] = a_lead - i_trail <= seed_const(set, pair, c) &&
+                    seed_const(set, pair, c) <= a_trail - i_lead;
+      return points;
+    endfunction
+
+    // both hits widened by their maxw, between grid points low and high
+    function bit fits_phi(wac_table_set set, int layer, int i_lead, int i_trail, int h_lead,
+                          int h_trail, int low, int high);
+      int width = set.param_field(ParMaxW0 + layer, 11, 0);
+      int anchor_width = set.param_field(ParMaxW0 + 5, 11, 0);
+      int lead_trail = (h_trail - anchor_width) - (i_lead + width);
+      int trail_lead = (h_lead + anchor_width) - (i_trail - width);
+      return lead_trail <= seed_const(set, layer, high) && trail_lead >= seed_const(set, layer, low);
+    endfunction
+
+    function bit fits_z(wac_table_set set, int layer, int i_lo, int i_hi, int h_lo, int h_hi);
+      int scale = (layer == 0) ? 16384 : 11070;
+      int low = set.z0_max() + ((scale * (i_lo - set.z0_max())) >>> 12) - 4;
+      int high = set.z0_min() + ((scale * (i_hi - set.z0_min())) >>> 12) + 4;
+      return h_hi >= low && h_lo <= high;
+    endfunction
+
+    // The rule of version 1.0.4 in phi: the layer-5 window widened by the
+    // width of the inner hit.
+    function bit old_fits_phi(int i_lead, int i_trail, int win_lo, int win_hi, int h_lead,
+                              int h_trail);
+      int width = i_trail - i_lead;
+      return h_lead <= win_hi + width && h_trail >= win_lo - width;
+    endfunction
+
+    // REPORTS
+    function bit beat_matches(bit [127:0] beat, wac_truth truth, int sector);
+      int  phi0 = PhiCentre + int'((truth.phi0_rad - real'(sector) * SectorRad) * PhiUnitsPerRad);
+      real cot = beat_cot(beat) / 65536.0;
+      real z0 = beat_z0(beat) / 64.0;
+      if (!is_track(beat)) return 0;
+      if (beat_phi0(beat) - phi0 > Phi0Window || phi0 - beat_phi0(beat) > Phi0Window) return 0;
+      if ((beat_rho(beat) < 0) != (truth.charge > 0)) return 0;
+      if (cot - truth.cot_theta > CotWindow || truth.cot_theta - cot > CotWindow) return 0;
+      return z0 - truth.z0_mm <= Z0WindowMm && truth.z0_mm - z0 <= Z0WindowMm;
+    endfunction
+
+    // tracks of the model's run of one sector that match the truth
+    function int model_reports(int sector, wac_gen_event ev);
+      wac_result result;
+      int        count = 0;
+      probes++;
+      result = (sector == 0) ? env.probe(env.tables[0], ev.words) :
+                               env.probe(right_tables, ev.right_words);
+      foreach (result.tracks[k]) count += int'(beat_matches(result.tracks[k].beat, ev.truth[0], sector));
+      return count;
+    endfunction
+
+    virtual task body();
+      wac_gen_event events[$];
+      int           first_sent;
+      int           reports[2][$];  // by sector, per track
+      string        masks[2][$];
+      int           twice = 0;
+      int           never = 0;
+      int           alone[2] = '{0, 0};
+
+      if (failure != "") return;
+      setup();
+      reached = 0;
+      for (int i = 0; i < num_events; i++) begin
+        string        placement;
+        bit           hit;
+        wac_gen_event ev;
+        probes = 0;
+        ev = pair_event(next_tag, i, placement, hit);
+        if (ev == null) begin
+          fail("stimulus: no track found by the placement search");
+          return;
+        end
+        reached += int'(hit);
+        $display("INFO %s: track %0d, %s, %s", name, i, placement, hit ? "case reached" : "case not reached");
+        events.push_back(ev);
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      env.drain();
+      check_all_released(1);
+      for (int i = 0; i < num_events; i++) begin
+        string text;
+        reports[0].push_back(sector_reports(header_of(env.sent[i+1]), events[i].truth[0], 0, text));
+        masks[0].push_back(text);
+      end
+
+      // the same crossings as sector 1
+      reload_as(right_tables);
+      first_sent = env.sent.size();
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event twin = blank_event(next_tag);
+        twin.truth = events[i].truth;
+        twin.words = events[i].right_words;
+        foreach (twin.words[link]) foreach (twin.words[link][k]) twin.words[link][k][63:56] = twin.tag;
+        void'(send_next(env.cycle + 8 + i * period, twin));
+      end
+      env.drain();
+      check_all_released(first_sent);
+      for (int i = 0; i < num_events; i++) begin
+        string text;
+        reports[1].push_back(sector_reports(header_of(env.sent[first_sent+i]), events[i].truth[0], 1,
+                                            text));
+        masks[1].push_back(text);
+      end
+
+      for (int i = 0; i < num_events; i++) begin
+        $display("INFO %s: track %0d reported %0d times in sector 0 (masks%s), %0d in sector 1 (masks%s)",
+                 name, i, reports[0][i], masks[0][i], reports[1][i], masks[1][i]);
+        if (reports[0][i] > 0 && reports[1][i] > 0) begin
+          twice++;
+          fail($sformatf("track %0d reported by both sectors, masks%s in sector 0 and%s in sector 1",
+                         i, masks[0][i], masks[1][i]));
+        end else if (reports[0][i] > 0) alone[0]++;
+        else if (reports[1][i] > 0) alone[1]++;
+        else never++;
+      end
+      $display("INFO %s: %0d tracks, %0d reach the case, %0d reported by both sectors, %0d by sector 0 alone, %0d by sector 1 alone, %0d by neither",
+               name, num_events, reached, twice, alone[0], alone[1], never);
+      check(reached > 0, $sformatf("stimulus: none of the %0d events reaches the case", num_events));
+    endtask
+  endclass
+
+  // The crowded-edge case mirrored. A positive track crosses layers 0 to 4 in
+  // sector 1 near its left boundary and layer 5 just inside sector 0, and
+  // eight one-strip layer-5 clusters of sector 1, module 0, lie close above
+  // the boundary near the track in z. The case is reached when sector 1's
+  // layer-5 road reads of the track's P2 seed miss sector 0's hit.
+  class wac_test_mirrored_edge extends wac_test_sector_pair;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // sector 1's P2 road of the track, from its layer-0 and layer-4 hits
+    function bit reads_miss(wac_gen_event ev);
+      int       lead[$], trail[$], low[$], high[$];
+      int       i_lead, i_trail, a_lead, a_trail;
+      int       run_lead[$], run_trail[$];
+      int       start, first, win_lo, win_hi, base, mx[8], mn[8];
+      bit [7:0] live;
+      layer_hits(right_tables, ev.right_words[0], 0, 0, lead, trail, low, high);
+      if (lead.size() != 1) return 0;
+      i_lead = lead[0];
+      i_trail = trail[0];
+      layer_hits(right_tables, ev.right_words[4], 4, 4, lead, trail, low, high);
+      if (lead.size() != 1) return 0;
+      a_lead = lead[0];
+      a_trail = trail[0];
+      if (!seed_lanes(right_tables, 2, i_lead, i_trail, a_lead, a_trail, base, mx, mn, live) ||
+          live == '0)
+        return 0;
+      road_window(right_tables, base, mx, mn, live, 5, win_lo, win_hi);
+      layer5_run(right_tables, ev.right_words, start, run_lead, run_trail);
+      if (start != HomeBase - 1) return 0;
+      first = first_read(right_tables, start, run_lead, win_lo);
+      return first > HomeBase - 1 || first + RoadReads <= HomeBase - 1;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      int sector_of[NumLayers] = '{1, 1, 1, 1, 1, 0};
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, 1, -past, pt, cot, sector_of);
+        int  gaps[NumCrowd];
+        int  span = 0;
+        int  offset;
+        int  zseg;
+        bit  cut;
+        bit  ok = 1;
+        if (ev == null) continue;
+
+        // eight clusters from the nearest one up
+        for (int k = 1; k < NumCrowd; k++) begin
+          gaps[k] = int'($urandom_range(GapMax, GapMin));
+          span += gaps[k];
+        end
+        offset = CrowdNearest + int'($urandom_range(CrowdFarthest - CrowdNearest - span));
+        zseg = zseg_of(ev.truth[0].z_mm[5]);
+        for (int k = 0; k < NumCrowd && ok; k++) begin
+          int row = int'($urandom_range(1));
+          int cluster_zseg = zseg + int'($urandom_range(2)) - 1;
+          int strip;
+          if (k > 0) offset += gaps[k];
+          strip = strip_at(1, 5, 0, row, HomeLo + offset);
+          if (strip < 0 || cluster_zseg < 0 || cluster_zseg >= NumZSegs) ok = 0;
+          else env.detector.add_cluster(ev, 1, 5, 0, row, strip, 0, cluster_zseg);
+        end
+        if (!ok) continue;
+        env.detector.finish_event(ev);
+
+        // sector 1 holds the eight as its only layer-5 hits, sector 0 lists them whole
+        if (layer5_words(ev.right_words[5], cut) != NumCrowd) continue;
+        if (layer5_words(ev.words[LinkRight], cut) != NumCrowd || cut) continue;
+        if (layer5_words(ev.right_words[LinkLeft], cut) == 0) continue;
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad below the boundary, clusters up to %0d above",
+                              pt, cot, past, offset);
+        found = ev;
+        hit = reads_miss(ev);
+      end
+      return found;
+    endfunction
+  endclass
+
+  // A layer-0 hit of the sector that holds the track's layers 0 to 4 lies at
+  // address 16 on its left edge, or at home_end - 9 on its right edge, while
+  // one of its cluster words is among the eight that the neighbor receives.
+  // Seven one-strip clusters lie nearer the boundary, and one more shares the
+  // leading edge of that word in another z segment. The home share sends the
+  // extra cluster first, so the row merge pairs the track's two words behind
+  // it, and the neighbor list sends the track's word first at the tie, as
+  // nearest-first allows. Eight layer-1 clusters nearer the boundary keep the
+  // layer-1 hit away from the neighbor. Even events use the left edge of
+  // sector 1, odd ones the right edge of sector 0, and the layer-5 crossing
+  // lies in the neighbor.
+  class wac_test_far_receive extends wac_test_sector_pair;
+    localparam int Layer0Crowd = 7;
+    localparam int Layer1Crowd = 8;
+    localparam int CrowdStart = 40;  // phi units from the boundary, past the beam-spot shift of the origins
+    localparam int CrowdGap = 30;
+    localparam int Layer1Clear = 600;  // from the layer-1 crowd to the track's hit
+    localparam real PtFar = 8.0;  // highest pT, which leaves room for the crowds inside the bend
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    function bit [31:0] word_id(bit [63:0] word);
+      return word[53:22];
+    endfunction
+
+    // one-strip clusters of a layer from the boundary inwards
+    function bit crowd(wac_gen_event ev, int sector, int layer, int count, int zseg);
+      bit left = (sector == 1);
+      int module_id = left ? 0 : modules_of(layer) - 1;
+      for (int k = 0; k < count; k++) begin
+        int phi = left ? HomeLo + CrowdStart + k * CrowdGap : HomeHi - CrowdStart - k * CrowdGap;
+        int strip = strip_at(sector, layer, module_id, 0, phi);
+        if (strip < 0) return 0;
+        env.detector.add_cluster(ev, sector, layer, module_id, 0, strip, 0, zseg);
+      end
+      return 1;
+    endfunction
+
+    // The note's receiving rule for the track's inner hit of one layer, in
+    // the sector that holds it, with the rule of version 1.0.4 beside it.
+    function void receiving(wac_table_set set, bit [63:0] share[$], int layer, bit left,
+                            int position, output bit by_lead, output bit by_address);
+      int lead[$], trail[$], low[$], high[$];
+      int width = set.param_field(ParMaxW0 + layer, 11, 0);
+      int count;
+      layer_hits(set, share, layer, layer, lead, trail, low, high);
+      count = lead.size();
+      by_address = left ? position < 8 : position >= count - 8;
+      if (count < 8) by_lead = 1;
+      else if (left) by_lead = lead[7] >= trail[position] - width;
+      else by_lead = lead[count-8] <= lead[position] + width;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      bit  left = (index % 2 == 0);
+      int  home = left ? 1 : 0;  // sector of the track's layers 0 to 4
+      int  charge = left ? 1 : -1;
+      int  sector_of[NumLayers];
+      wac_table_set set = left ? right_tables : env.tables[0];
+      wac_gen_event found = null;
+      foreach (sector_of[layer]) sector_of[layer] = (layer == 5) ? 1 - home : home;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtFar - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, charge, left ? -past : past, pt, cot, sector_of);
+        bit [63:0] share[$];
+        bit [63:0] track_words[$];
+        bit [63:0] merged_word;  // the track's word nearest the boundary
+        bit [63:0] tie_word;
+        bit [63:0] list[$];
+        int        zseg;
+        int        crowd_zseg;
+        int        lead[$], trail[$], low[$], high[$];
+        int        position;
+        int        layer1_position;
+        int        reports;
+        bit        zero_lead, zero_address, one_lead, one_address;
+        bit        swapped = 0;
+        bit        listed = 0;
+        if (ev == null) continue;
+        zseg = zseg_of(ev.truth[0].z_mm[0]);
+        if (left ? zseg == 0 : zseg == NumZSegs - 1) continue;
+        crowd_zseg = (zseg + 2 < NumZSegs) ? zseg + 2 : zseg - 2;
+        if (!crowd(ev, home, 0, Layer0Crowd, crowd_zseg) || !crowd(ev, home, 1, Layer1Crowd, crowd_zseg))
+          continue;
+        env.detector.finish_event(ev);
+
+        // the track's two layer-0 words, the only ones in its z segment
+        share = (home == 1) ? ev.right_words[0] : ev.words[0];
+        foreach (share[i])
+          if (!share[i][55] && int'(share[i][27:22]) == zseg) track_words.push_back(share[i]);
+        if (track_words.size() != 2 || track_words[0][44] == track_words[1][44]) continue;
+        begin
+          int lead_a, trail_a, lead_b, trail_b;
+          set.edges(track_words[0], lead_a, trail_a);
+          set.edges(track_words[1], lead_b, trail_b);
+          if (lead_a == lead_b) continue;
+          merged_word = ((lead_a < lead_b) == left) ? track_words[0] : track_words[1];
+        end
+
+        // the cluster that shares the leading edge, in the next z segment away from the merge
+        begin
+          link_word_t word = link_word_t'(merged_word);
+          env.detector.add_cluster(ev, home, 0, int'(word.module_id), int'(word.row),
+                                   int'(word.strip), 0, left ? zseg - 1 : zseg + 1);
+          tie_word = merged_word;
+          tie_word[27:22] = 6'(left ? zseg - 1 : zseg + 1);
+          tie_word[31:28] = '0;
+        end
+        env.detector.finish_event(ev);
+        share = (home == 1) ? ev.right_words[0] : ev.words[0];
+
+        // the neighbor takes the track's word in place of the tied cluster
+        list = (home == 1) ? ev.words[LinkRight] : ev.right_words[LinkLeft];
+        foreach (list[i]) begin
+          if (word_id(list[i]) != word_id(tie_word)) continue;
+          list[i] = {list[i][63:54], merged_word[53:0]};
+          swapped = 1;
+        end
+        if (!swapped) continue;
+        if (home == 1) ev.words[LinkRight] = list;
+        else ev.right_words[LinkLeft] = list;
+        foreach (list[i]) listed |= word_id(list[i]) == word_id(merged_word);
+
+        // the merged hit is the ninth from the boundary, and the layer-1 hit lies clear of its crowd
+        layer_hits(set, share, 0, 0, lead, trail, low, high);
+        if (lead.size() != Layer0Crowd + 2) continue;
+        position = left ? Layer0Crowd + 1 : 0;
+        receiving(set, share, 0, left, position, zero_lead, zero_address);
+        share = (home == 1) ? ev.right_words[1] : ev.words[1];
+        layer_hits(set, share, 1, 1, lead, trail, low, high);
+        if (lead.size() != Layer1Crowd + 1) continue;
+        layer1_position = left ? Layer1Crowd : 0;
+        if (left ? lead[layer1_position] - lead[layer1_position-1] < Layer1Clear :
+                   lead[layer1_position+1] - lead[layer1_position] < Layer1Clear)
+          continue;
+        receiving(set, share, 1, left, layer1_position, one_lead, one_address);
+
+        found = ev;
+        hit = listed && zero_lead && !zero_address && !one_lead && !one_address;
+        reports = (hit && probes < MaxProbes) ? model_reports(1 - home, ev) : 0;
+        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, layer-0 word listed %0b, received by lead %0b and by address %0b, layer-1 hit %0b and %0b, %0d reports in sector %0d's model run",
+                              left ? "left" : "right", pt, cot, past, 1 - home, listed, zero_lead,
+                              zero_address, one_lead, one_address, reports, 1 - home);
+        hit &= reports > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
+  // Sector 0 holds a layer-5 cluster that its P0 pairs with the layer-0 hit
+  // of a track of sector 1 at one or two grid points below the lanes of
+  // sector 1's P0 seed of the track, and nowhere else. The track crosses
+  // every layer in sector 1 near its left boundary. The cluster, one to four
+  // strips wide, lies below the boundary in the track's z segment and outside
+  // the track's layer-5 window widened by the inner hit's width, so it is not
+  // the track's crossing. The track's clusters of layers 2 and 3 are widened
+  // towards lower phi, as by a delta ray, so that sector 0 can make the track
+  // with the cluster at those points. The case is reached when sector 1's hit
+  // fits by the note and not by the rule of version 1.0.4, and sector 0's
+  // model run reports the track.
+  class wac_test_lane_edge extends wac_test_sector_pair;
+    localparam int ClusterSearch = 400;  // strips below the boundary
+    localparam int WideMin = 8;          // strips added below the crossed strip
+    localparam int WideMax = 14;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // fires strips below the track's crossed strip in both rows of a layer
+    function void widen(wac_gen_event ev, int layer, int extra);
+      for (int row = 0; row < 2; row++) begin
+        longint key = ev.truth[0].strip_key[layer][row];
+        int     strip = int'(key % longint'(Strips));
+        int     zseg = int'((key / longint'(Strips)) % longint'(NumZSegs));
+        int     module_id = int'((key / longint'(Strips * NumZSegs * 2)) % 8);
+        for (int k = 1; k <= extra && strip - k >= 0; k++)
+          env.detector.fire(ev, 1, layer, module_id, row, zseg, strip - k);
+      end
+    endfunction
+
+    // five of the six hits, the layer-0 and layer-5 hits among them, share a grid point
+    function bit five_share(int lead[6], int trail[6]);
+      foreach (lead[skipped])
+        if (skipped != 0 && skipped != 5 &&
+            common_points(right_tables, lead, trail, 6'h3f & ~(6'h1 << skipped)) != '0)
+          return 1;
+      return 0;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      int sector_of[NumLayers] = '{1, 1, 1, 1, 1, 1};
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, 1, past, pt, cot, sector_of);
+        int lead[6], trail[6], z_lo[6], z_hi[6];
+        int x_lead[6], x_trail[6];
+        int l[$], t[$], low[$], high[$];
+        int base, mx[8], mn[8], win_lo, win_hi, first_lane, last_lane;
+        int zseg;
+        int row = int'($urandom_range(1));
+        int width = int'($urandom_range(3));
+        int chosen = -1;
+        bit [7:0] live;
+        bit [NumGrid-1:0] lanes, fringe, seeded;
+        bit ok = 1;
+        bit note, old, made;
+        int reports;
+        if (ev == null) continue;
+        widen(ev, 2, int'($urandom_range(WideMax, WideMin)));
+        widen(ev, 3, int'($urandom_range(WideMax, WideMin)));
+        env.detector.finish_event(ev);
+        for (int layer = 0; layer < NumLayers && ok; layer++) begin
+          layer_hits(right_tables, ev.right_words[layer], layer, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            lead[layer] = l[0];
+            trail[layer] = t[0];
+            z_lo[layer] = low[0];
+            z_hi[layer] = high[0];
+          end
+        end
+        if (!ok) continue;
+
+        // sector 1's P0 lanes at entry, not wide, and the two points below them
+        lanes = compatible_points(right_tables, 0, lead[0], trail[0], lead[5], trail[5]);
+        if ($countones(lanes) == 0 || $countones(lanes) > NumLanes) continue;
+        if (!seed_lanes(right_tables, 0, lead[0], trail[0], lead[5], trail[5], base, mx, mn, live) ||
+            live == '0)
+          continue;
+        first_lane = -1;
+        for (int k = 0; k < NumLanes; k++) begin
+          if (!live[k]) continue;
+          if (first_lane < 0) first_lane = base + k;
+          last_lane = base + k;
+        end
+        road_window(right_tables, base, mx, mn, live, 5, win_lo, win_hi);
+        fringe = '0;
+        for (int c = first_lane - 2; c < first_lane; c++) if (c >= 0) fringe[c] = 1;
+        if (fringe == '0) continue;
+
+        // Sector 0 converts the same words with the same origins, so its
+        // copies are sector 1's hits moved by the sector width, and the
+        // search runs in sector 1's frame.
+        zseg = zseg_of(ev.truth[0].z_mm[5]);
+        x_lead = lead;
+        x_trail = trail;
+        for (int strip = Strips - 1 - width; strip >= Strips - ClusterSearch && chosen < 0; strip--) begin
+          x_lead[5] = env.detector.edge_lead(0, 5, modules_of(5) - 1, row, strip) -
+                      right_tables.tol(5) - right_tables.sector_width();
+          x_trail[5] = x_lead[5] + 2 * right_tables.tol(5) +
+                       (((width + 1) * env.detector.pitch[5]) >>> 8);
+          if (old_fits_phi(lead[0], trail[0], win_lo, win_hi, x_lead[5], x_trail[5]) ||
+              old_fits_phi(lead[1], trail[1], win_lo, win_hi, x_lead[5], x_trail[5]))
+            continue;
+          seeded = compatible_points(right_tables, 0, lead[0], trail[0], x_lead[5], x_trail[5]);
+          if ((seeded & fringe) != '0 && (seeded & lanes) == '0 && five_share(x_lead, x_trail))
+            chosen = strip;
+        end
+        if (chosen < 0) continue;
+
+        // the cluster placed, and the case checked again from the words
+        env.detector.add_cluster(ev, 0, 5, modules_of(5) - 1, row, chosen, width, zseg);
+        env.detector.finish_event(ev);
+        hit_in_sector1(ev, lead, trail, z_lo, z_hi, first_lane, last_lane, win_lo, win_hi, note, old);
+        made = track_in_sector0(ev);
+        reports = (note && !old && made && probes < MaxProbes) ? model_reports(0, ev) : 0;
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, lanes %0d to %0d, sector 0 cluster of %0d strips, note fit %0b, old fit %0b, five hits in sector 0 %0b, %0d reports in sector 0's model run",
+                              pt, cot, past, first_lane, last_lane, width + 1, note, old, made, reports);
+        found = ev;
+        hit = note && !old && made && reports > 0;
+      end
+      return found;
+    endfunction
+
+    // five of the six hits in sector 0, the cluster and the layer-0 hit among them, share a grid point
+    function bit track_in_sector0(wac_gen_event ev);
+      int lead[6], trail[6];
+      int l[$], t[$], low[$], high[$];
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (layer == 5) layer_hits(env.tables[0], ev.words[5], 5, 5, l, t, low, high);
+        else layer_hits(env.tables[0], ev.words[LinkRight], LinkRight, layer, l, t, low, high);
+        if (l.size() != 1) return 0;
+        lead[layer] = l[0];
+        trail[layer] = t[0];
+      end
+      foreach (lead[skipped])
+        if (skipped != 0 && skipped != 5 &&
+            common_points(env.tables[0], lead, trail, 6'h3f & ~(6'h1 << skipped)) != '0)
+          return 1;
+      return 0;
+    endfunction
+
+    // The neighbor hit as sector 1 holds it, against the note's test at the
+    // lanes widened by two points and against the rule of version 1.0.4,
+    // whether or not the road reads it.
+    function void hit_in_sector1(wac_gen_event ev, int lead[6], int trail[6], int z_lo[6],
+                                 int z_hi[6], int first_lane, int last_lane, int win_lo,
+                                 int win_hi, output bit note, output bit old);
+      int x_lead[$], x_trail[$], x_lo[$], x_hi[$];
+      int low = (first_lane - 2 < 0) ? 0 : first_lane - 2;
+      int high = (last_lane + 2 > NumGrid - 1) ? NumGrid - 1 : last_lane + 2;
+      note = 0;
+      old = 0;
+      layer_hits(right_tables, ev.right_words[LinkLeft], LinkLeft, 5, x_lead, x_trail, x_lo, x_hi);
+      if (x_lead.size() != 1) return;
+      for (int layer = 0; layer < 2; layer++) begin
+        bit z = fits_z(right_tables, layer, z_lo[layer], z_hi[layer], x_lo[0], x_hi[0]);
+        note |= z && fits_phi(right_tables, layer, lead[layer], trail[layer], x_lead[0], x_trail[0],
+                              low, high);
+        old |= z && old_fits_phi(lead[layer], trail[layer], win_lo, win_hi, x_lead[0], x_trail[0]);
+      end
+    endfunction
+  endclass
+
+  function automatic wac_test wac_make_own_pair_test(string name, virtual wac_tb_if vif,
+                                                     int unsigned seed);
+    case (name)
+      "no_track_in_two_sectors_mirrored": begin
+        wac_test_mirrored_edge test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_far_receive": begin
+        wac_test_far_receive test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_lane_edge": begin
+        wac_test_lane_edge test = new(name, vif, seed);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
