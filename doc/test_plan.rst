@@ -395,6 +395,10 @@ On the RTL of version 1.0.4 (commit a150041, with these tests added),
 ``no_track_in_two_sectors_lane_edge`` reach their case in all 60 events and
 report all 60 tracks in both sectors. ``no_track_in_two_sectors_mirrored``
 reaches its case in no event, and sector 0 alone reports all 60 tracks.
+With the rule of the algorithm note no track is reported twice. Each
+far-receive track is reported by the sector of its layer-5 crossing alone,
+each lane-edge track by sector 0 alone, and each mirrored track by sector 0
+alone.
 
 Disk front end
 --------------
