@@ -332,7 +332,7 @@ whose index strobe came in an earlier cycle and then at all:
 #. the head of the barrel left queue of the bank
 #. the first ready barrel right slot whose hit lands in the bank
 #. the head of the disk left queue of the bank
-#. the first ready disk right queue whose hit lands in the bank
+#. the first ready disk right slot whose hit lands in the bank
 
 Before an event's strobe no buffer has a pending strobe with hits left,
 because the previous event's hits were all chosen before its index was
@@ -348,24 +348,24 @@ the macro word (buffer x D + row) is one small add after them.
 A right hit is ready once the home share of its event has ended, because
 right hit j lands at home_end + j. The left, disk home and disk left queues
 are ``wac_fifo`` instances in flops, eight of each kind per store. The
-barrel right hits wait in two slots per j, and the disk right queues are
-small queues of their own. Both form the store address of every entry in a
+barrel right hits wait in two slots per j, and the disk right hits in two
+slots per place k. A slot forms the store address of its entry in a
 register from the run bounds, so the add and the mirror stay off the choice
 and the pop. A right entry is therefore ready one cycle after both its push
 and the end of its home share, when its address has caught up with the
 final home_end.
 
-The two slots of a barrel j are taken and chosen independently. While the
-block is disabled, or on a link that is not yet armed, link 7 can send the
-newer open event's hit j before the older event's hit j (interface note,
-"Event framing", step 1). In a first-in first-out queue the older hit would
-then wait behind one whose home share ends only after the older event's
-index is ready, and it would be written too late. With free slots each hit
-is chosen as soon as its own home share has ended. Each event puts at most
-one hit into a j, and at most two events have right hits waiting, so two
-slots are enough. The barrel right order check keeps its last lead per
-buffer for the same reason, so that a hit of one event is never compared
-with a hit of the other.
+The two slots of a j or k are taken and chosen independently. While the
+block is disabled, or on a link that is not yet armed, link 7 or 14 can
+send the newer open event's hit j before the older event's hit j
+(interface note, "Event framing", step 1). In a first-in first-out queue
+the older hit would then wait behind one whose home share ends only after
+the older event's index is ready, and it would be written too late. With
+free slots each hit is chosen as soon as its own home share has ended. Each
+event puts at most one hit into a j or k, and at most two events have right
+hits waiting, so two slots are enough. The choice takes the slots of a
+sealed buffer first, as for the queues, so the older event's hits are never
+held by the newer event's.
 
 .. list-table:: Write queues of one store
    :header-rows: 1
@@ -391,11 +391,12 @@ with a hit of the other.
      - 2
      - buffer, row, hit
    * - disk right
-     - place k of the hit in its disk's share, over both ends (k < 8)
+     - place k of the hit in its disk's share, over both ends (k < 8), two
+       slots chosen in any order
      - 2
      - buffer, end, j, hit, store address
 
-A depth of two covers two events that meet in one queue or j. The disk home
+A depth of two covers two events that meet in one queue, j or k. The disk home
 queue needs a third place. A bank takes two disk home hits in a row when a
 positive end whose last hit is in bank 0 is followed by a negative end,
 and a third when the next event's share starts at once with a negative hit.
@@ -471,10 +472,16 @@ covers store 0 alone, whose drain is chosen within seven cycles of the
 strobe.
 
 The order check runs per stream, end and disk, with one lead register per
-stream, because the first hit of each end is always kept. The barrel right
-stream has one lead register per buffer, as above. A disk neighbor
-list covers both ends of its disk, so a word with ``cut`` sets the cut bit
-of both end runs of its disk and buffer.
+stream and buffer. A link can interleave the shares of two open events in
+the same way as above, and the edge former then emits the older event's
+pending cluster at the end of its share, after hits of the newer event
+(algorithm note, "Row merge"). With one register per stream such a hit
+would be compared with the other event's last hit and could be dropped or
+kept wrongly. The first hit of each end is always kept, so one register
+serves both ends of a disk. Each register adds a 3:1 multiplexer by the
+word's buffer ahead of the compare. A disk neighbor list covers both ends
+of its disk, so a word with ``cut`` sets the cut bit of both end runs of
+its disk and buffer.
 
 Ownership copies
 ~~~~~~~~~~~~~~~~

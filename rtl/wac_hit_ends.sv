@@ -45,8 +45,7 @@ module wac_hit_ends
   localparam int unsigned EndPlus = 1;
   localparam int unsigned HomeDepth = 3;  // an end and an event change can meet in a bank
   localparam int unsigned LeftDepth = 2;
-  localparam int unsigned RightDepth = 2;
-  localparam int unsigned RightPtrW = $clog2(RightDepth);
+  localparam int unsigned RightSlots = 2;  // two events, because right hits wait for the home share
   localparam int unsigned NbrIndexW = $clog2(MaxNbr);
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = HitAddrW - BankW;
@@ -114,9 +113,9 @@ module wac_hit_ends
   logic      [  NumBufs-1:0][NumEnds-1:0] cut_left_d;
   logic      [  NumBufs-1:0][NumEnds-1:0] cut_right_q;
   logic      [  NumBufs-1:0][NumEnds-1:0] cut_right_d;
-  phi_t                                   home_lead_q;
-  phi_t                                   left_lead_q;
-  phi_t                                   right_lead_q;
+  phi_t      [  NumBufs-1:0]              home_lead_q;
+  phi_t      [  NumBufs-1:0]              left_lead_q;
+  phi_t      [  NumBufs-1:0]              right_lead_q;
 
   assign home_buf = home_i.data.buffer;
   assign left_buf = left_i.data.buffer;
@@ -129,7 +128,8 @@ module wac_hit_ends
 
   // A share sends its positive end first, so a positive hit after a kept
   // negative one of the same stream is out of order. Within an end the first
-  // hit is kept, and so one lead register per stream serves both ends.
+  // hit is kept, so one lead register serves both ends. The leads are kept
+  // per buffer, because a link can interleave the shares of two open events.
   assign home_first = home_end_q[home_buf][home_plus] == hit_addr_t'(DiskHomeBase);
   assign left_first = start_q[left_buf][left_plus] == hit_addr_t'(DiskHomeBase);
   assign right_first = right_count_q[right_buf][right_plus] == '0;
@@ -138,11 +138,11 @@ module wac_hit_ends
   assign right_late = right_plus && (right_count_q[right_buf][EndMinus] != '0);
 
   assign home_keep = home_i.valid && !home_late
-                  && (home_first || (home_i.data.hit.lead >= home_lead_q));
+                  && (home_first || (home_i.data.hit.lead >= home_lead_q[home_buf]));
   assign left_keep = left_valid && !left_late
-                  && (left_first || (left_i.data.hit.lead <= left_lead_q));
+                  && (left_first || (left_i.data.hit.lead <= left_lead_q[left_buf]));
   assign right_keep = right_valid && !right_late
-                   && (right_first || (right_i.data.hit.lead >= right_lead_q));
+                   && (right_first || (right_i.data.hit.lead >= right_lead_q[right_buf]));
 
   assign home_addr = store_addr(home_end_q[home_buf][home_plus], home_plus);
   assign left_addr = store_addr(start_q[left_buf][left_plus] - 1'b1, left_plus);
@@ -229,13 +229,13 @@ module wac_hit_ends
 
   always_ff @(posedge clk_i) begin
     if (home_keep) begin
-      home_lead_q <= home_i.data.hit.lead;
+      home_lead_q[home_buf] <= home_i.data.hit.lead;
     end
     if (left_keep) begin
-      left_lead_q <= left_i.data.hit.lead;
+      left_lead_q[left_buf] <= left_i.data.hit.lead;
     end
     if (right_keep) begin
-      right_lead_q <= right_i.data.hit.lead;
+      right_lead_q[right_buf] <= right_i.data.hit.lead;
     end
   end
 
@@ -254,28 +254,28 @@ module wac_hit_ends
   // ==========================================================================
   // WRITE QUEUES
   // ==========================================================================
-  // Home and left hits queue by bank with their row. Right hits queue by
-  // their place in the share over both ends, which is below eight, and take
-  // their address when the home share has ended.
-  placed_t                                home_entry;
-  placed_t                                left_entry;
-  waiting_t                               right_entry;
-  logic      [NumBanks-1:0]               home_push;
-  logic      [NumBanks-1:0]               home_empty;
-  logic      [NumBanks-1:0]               home_full;
-  placed_t   [NumBanks-1:0]               home_head;
-  logic      [NumBanks-1:0]               left_push;
-  logic      [NumBanks-1:0]               left_empty;
-  logic      [NumBanks-1:0]               left_full;
-  placed_t   [NumBanks-1:0]               left_head;
-  logic      [NumBanks-1:0]               right_push;
-  logic      [NumBanks-1:0]               right_pop;
-  logic      [NumBanks-1:0]               right_empty;
-  logic      [NumBanks-1:0]               right_full;
-  waiting_t  [NumBanks-1:0]               right_head;
-  logic      [NumBanks-1:0]               right_ready;
-  hit_addr_t [NumBanks-1:0]               right_addr;  // store address
-  logic      [NumBanks-1:0][NumBanks-1:0] right_choice;  // [bank][queue]
+  // Home and left hits queue by bank with their row. Right hits wait by their
+  // place in the share over both ends, which is below eight, and take their
+  // address when the home share has ended.
+  placed_t                                                  home_entry;
+  placed_t                                                  left_entry;
+  waiting_t                                                 right_entry;
+  logic      [NumBanks-1:0]                                 home_push;
+  logic      [NumBanks-1:0]                                 home_empty;
+  logic      [NumBanks-1:0]                                 home_full;
+  placed_t   [NumBanks-1:0]                                 home_head;
+  logic      [NumBanks-1:0]                                 left_push;
+  logic      [NumBanks-1:0]                                 left_empty;
+  logic      [NumBanks-1:0]                                 left_full;
+  placed_t   [NumBanks-1:0]                                 left_head;
+  logic      [NumBanks-1:0]                                 right_push;
+  logic      [NumBanks-1:0][RightSlots-1:0]                 right_slot_push;
+  logic      [NumBanks-1:0][RightSlots-1:0]                 right_pop;
+  logic      [NumBanks-1:0][RightSlots-1:0]                 right_live_q;
+  logic      [NumBanks-1:0][RightSlots-1:0]                 right_ready_q;
+  waiting_t  [NumBanks-1:0][RightSlots-1:0]                 right_slot_q;
+  hit_addr_t [NumBanks-1:0][RightSlots-1:0]                 right_addr_q;  // store address
+  logic      [NumBanks-1:0][  NumBanks-1:0][RightSlots-1:0] right_choice;  // [bank][queue][slot]
 
   assign home_entry = '{
           buffer: home_buf,
@@ -326,78 +326,65 @@ module wac_hit_ends
         .empty_o(left_empty[queue]),
         .full_o (left_full[queue])
     );
+  end
 
-    // The right queue forms the store address of every entry in a register,
-    // so that the add and the mirror stay off the write choice and the pop.
-    // An entry is ready one cycle after both its push and the end of its home
-    // share, when its address has caught up with the final home_end.
-    waiting_t  [RightDepth-1:0] right_mem_q;
-    hit_addr_t [RightDepth-1:0] right_slot_addr_q;
-    logic      [RightDepth-1:0] right_live_q;
-    logic      [RightDepth-1:0] right_slot_ready_q;
-    logic      [RightDepth-1:0] right_slot_push;
-    logic      [RightDepth-1:0] right_slot_pop;
-    logic      [ RightPtrW-1:0] right_read_ptr_q;
-    logic      [ RightPtrW-1:0] right_write_ptr_q;
-
-    for (genvar slot = 0; slot < RightDepth; slot++) begin : gen_slot
-      assign right_slot_push[slot] = right_push[queue] && (right_write_ptr_q == RightPtrW'(slot));
-      assign right_slot_pop[slot]  = right_pop[queue] && (right_read_ptr_q == RightPtrW'(slot));
+  // ==========================================================================
+  // RIGHT SLOTS
+  // ==========================================================================
+  // The two slots of a place are taken and chosen independently rather than
+  // in arrival order, as for the barrel right hits. The link can send the
+  // newer event's hit before the older event's, and an older hit held behind
+  // one that waits for a later home share would miss its own index. A slot
+  // forms its store address in a register, so that the add and the mirror
+  // stay off the write choice, and is ready one cycle after both its push and
+  // the end of its home share.
+  always_comb begin
+    for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+      logic free_seen;
+      free_seen = 1'b0;
+      for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+        right_slot_push[queue][slot] = right_push[queue] && !right_live_q[queue][slot] && !free_seen;
+        free_seen = free_seen || !right_live_q[queue][slot];
+      end
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        right_live_q       <= '0;
-        right_slot_ready_q <= '0;
-        right_read_ptr_q   <= '0;
-        right_write_ptr_q  <= '0;
-      end else begin
-        right_live_q <= (right_live_q & ~right_slot_pop) | right_slot_push;
-        for (int unsigned slot = 0; slot < RightDepth; slot++) begin
-          right_slot_ready_q[slot] <= right_live_q[slot] && !right_slot_pop[slot]
-                                   && !right_slot_push[slot]
-                                   && home_done_q[right_mem_q[slot].buffer];
-        end
-        if (right_push[queue]) begin
-          right_write_ptr_q <= right_write_ptr_q + 1'b1;
-        end
-        if (right_pop[queue]) begin
-          right_read_ptr_q <= right_read_ptr_q + 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_live_q  <= '0;
+      right_ready_q <= '0;
+    end else begin
+      right_live_q <= (right_live_q & ~right_pop) | right_slot_push;
+      for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+        for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+          right_ready_q[queue][slot] <= right_live_q[queue][slot] && !right_pop[queue][slot]
+                                     && home_done_q[right_slot_q[queue][slot].buffer];
         end
       end
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      for (int unsigned slot = 0; slot < RightDepth; slot++) begin
-        if (right_slot_push[slot]) begin
-          right_mem_q[slot] <= right_entry;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned queue = 0; queue < NumBanks; queue++) begin
+      for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+        if (right_slot_push[queue][slot]) begin
+          right_slot_q[queue][slot] <= right_entry;
         end
-        right_slot_addr_q[slot] <= store_addr(
-            home_end_q[right_mem_q[slot].buffer][right_mem_q[slot].plus]
-            + hit_addr_t'(right_mem_q[slot].index),
-            right_mem_q[slot].plus
+        right_addr_q[queue][slot] <= store_addr(
+            home_end_q[right_slot_q[queue][slot].buffer][right_slot_q[queue][slot].plus]
+            + hit_addr_t'(right_slot_q[queue][slot].index),
+            right_slot_q[queue][slot].plus
         );
       end
     end
-
-    assign right_head[queue]  = right_mem_q[right_read_ptr_q];
-    assign right_empty[queue] = !right_live_q[right_read_ptr_q];
-    assign right_full[queue]  = right_live_q[right_write_ptr_q];
-    assign right_ready[queue] = right_slot_ready_q[right_read_ptr_q];
-    assign right_addr[queue]  = right_slot_addr_q[right_read_ptr_q];
-
-    `WAC_ASSERT_NEVER(RightOverflow, right_push[queue] && right_full[queue])
-    `WAC_ASSERT_NEVER(RightUnderflow, right_pop[queue] && right_empty[queue])
-    `WAC_ASSERT_NEVER(RightReadyTooSoon,
-                      right_ready[queue] && !home_done_q[right_head[queue].buffer])
   end
 
   // ==========================================================================
   // WRITE REQUESTS
   // ==========================================================================
-  // One request per kind and bank. Of the right queues whose hit lands in a
-  // bank, the lowest asks, taking first those of a sealed buffer, as the bank
-  // writes do.
+  // One request per kind and bank. Of the right slots whose hit lands in a
+  // bank, the lowest place and then the lowest slot asks, taking first those
+  // of a sealed buffer, as the bank writes do.
   logic [NumBufs-1:0] urgent;
 
   assign urgent = sealed_o;
@@ -422,14 +409,16 @@ module wac_hit_ends
 
       for (int unsigned pass = 0; pass < 2; pass++) begin
         for (int unsigned queue = 0; queue < NumBanks; queue++) begin
-          if (!want_o[KindRight][bank] && right_ready[queue]
-              && (right_addr[queue][BankW-1:0] == BankW'(bank))
-              && ((pass == 1) || urgent[right_head[queue].buffer])) begin
-            want_o[KindRight][bank]      = 1'b1;
-            want_buf_o[KindRight][bank]  = right_head[queue].buffer;
-            want_addr_o[KindRight][bank] = right_addr[queue];
-            want_hit_o[KindRight][bank]  = right_head[queue].hit;
-            right_choice[bank][queue]    = 1'b1;
+          for (int unsigned slot = 0; slot < RightSlots; slot++) begin
+            if (!want_o[KindRight][bank] && right_ready_q[queue][slot]
+                && (right_addr_q[queue][slot][BankW-1:0] == BankW'(bank))
+                && ((pass == 1) || urgent[right_slot_q[queue][slot].buffer])) begin
+              want_o[KindRight][bank]         = 1'b1;
+              want_buf_o[KindRight][bank]     = right_slot_q[queue][slot].buffer;
+              want_addr_o[KindRight][bank]    = right_addr_q[queue][slot];
+              want_hit_o[KindRight][bank]     = right_slot_q[queue][slot].hit;
+              right_choice[bank][queue][slot] = 1'b1;
+            end
           end
         end
       end
@@ -517,9 +506,22 @@ module wac_hit_ends
   `WAC_ASSERT_NEVER(PopUnwanted, |(grant_i & ~want_o))
   `WAC_COVER(HomeQueueFull, |home_full)
   `WAC_COVER(LeftQueueFull, |left_full)
-  `WAC_COVER(RightQueueFull, |right_full)
   `WAC_COVER(PlusAfterMinus, home_i.valid && home_late)
-  `WAC_COVER(RightWaitsForHome, |(~right_empty & ~right_ready))
+  `WAC_COVER(RightWaitsForHome, |(right_live_q & ~right_ready_q))
+
+  for (genvar queue = 0; queue < NumBanks; queue++) begin : gen_slot_check
+    `WAC_ASSERT_NEVER(RightOverflow, right_push[queue] && (&right_live_q[queue]))
+    `WAC_ASSERT_NEVER(RightPopNotReady, |(right_pop[queue] & ~right_ready_q[queue]))
+    `WAC_ASSERT_NEVER(
+        RightSlotsOneBuffer,
+        (&right_live_q[queue]) && (right_slot_q[queue][0].buffer == right_slot_q[queue][1].buffer))
+    `WAC_COVER(RightQueueFull, &right_live_q[queue])
+    for (genvar slot = 0; slot < RightSlots; slot++) begin : gen_slot
+      `WAC_ASSERT_NEVER(
+          RightReadyTooSoon,
+          right_ready_q[queue][slot] && !home_done_q[right_slot_q[queue][slot].buffer])
+    end
+  end
 
   // The negative run fills upward from 80 and the positive one downward from
   // 167, and the two must never meet.

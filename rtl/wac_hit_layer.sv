@@ -97,8 +97,8 @@ module wac_hit_layer
   logic      [  NumBufs-1:0] cut_left_d;
   logic      [  NumBufs-1:0] cut_right_q;
   logic      [  NumBufs-1:0] cut_right_d;
-  phi_t                      home_lead_q;
-  phi_t                      left_lead_q;
+  phi_t      [  NumBufs-1:0] home_lead_q;
+  phi_t      [  NumBufs-1:0] left_lead_q;
   phi_t      [  NumBufs-1:0] right_lead_q;
 
   assign home_buf = home_i.data.buffer;
@@ -107,15 +107,15 @@ module wac_hit_layer
   assign left_valid = left_i.valid && (left_i.data.layer == Layer);
   assign right_valid = right_i.valid && (right_i.data.layer == Layer);
 
-  // Each stream is checked against its own last kept hit. The first hit of an
-  // event is always kept. The right link can interleave the shares of two
-  // open events, so its last lead is kept per buffer.
+  // Each stream is checked against its own last kept hit of the same event,
+  // and the first hit of an event is always kept. A link can interleave the
+  // shares of two open events, so every last lead is kept per buffer.
   assign home_keep  = home_i.valid
                    && ((home_end_q[home_buf] == hit_addr_t'(HomeBase))
-                   || (home_i.data.hit.lead >= home_lead_q));
+                   || (home_i.data.hit.lead >= home_lead_q[home_buf]));
   assign left_keep  = left_valid
                    && ((start_q[left_buf] == hit_addr_t'(HomeBase))
-                   || (left_i.data.hit.lead <= left_lead_q));
+                   || (left_i.data.hit.lead <= left_lead_q[left_buf]));
   assign right_keep = right_valid
                    && ((right_count_q[right_buf] == '0)
                    || (right_i.data.hit.lead >= right_lead_q[right_buf]));
@@ -201,10 +201,10 @@ module wac_hit_layer
 
   always_ff @(posedge clk_i) begin
     if (home_keep) begin
-      home_lead_q <= home_i.data.hit.lead;
+      home_lead_q[home_buf] <= home_i.data.hit.lead;
     end
     if (left_keep) begin
-      left_lead_q <= left_i.data.hit.lead;
+      left_lead_q[left_buf] <= left_i.data.hit.lead;
     end
     if (right_keep) begin
       right_lead_q[right_buf] <= right_i.data.hit.lead;
