@@ -70,8 +70,10 @@ module tb_hit_store;
   int         beats_before_index;  // share ends in the cycle before their index strobe
   int         entries_checked;
   int         own_checked;  // ownership list entries and lead pairs
-  bit         right_two_open;  // the right link interleaves the shares of event pairs
+  int         two_open_link = -1;  // the link that interleaves the shares of event pairs
   int         right_passes;  // right hits j sent ahead of the older event's hit j
+  int         older_after_newer;  // older hits sent after a newer hit of the layer that is out of their order
+  int         newer_after_older;  // the same, newer hits after an older one
 
   function automatic void error(string text);
     errors++;
@@ -514,7 +516,7 @@ module tb_hit_store;
         longint last;
 
         if (ev.masked(link)) continue;
-        if (right_two_open && link == int'(LinkRight)) continue;
+        if (link == two_open_link) continue;
         if (k + 1 < events.size()) begin
           int next_beats = (events[k+1].hits[link].size() > 0) ? events[k+1].hits[link].size() : 1;
           longint room = events[k+1].index_cycle - 1 - longint'(next_beats);
@@ -536,17 +538,17 @@ module tb_hit_store;
     end
   endfunction
 
-  // The right link interleaves the shares of each pair of events, older and
-  // newer. The older event sends its hits up to a split inside layer L, the
-  // newer one every hit up to the end of layer L, the older one the rest and
+  // A right link interleaves the shares of each pair of events, older and
+  // newer. The older event sends its hits up to a split inside layer or disk
+  // L, the newer one every hit up to the end of L, the older one the rest and
   // its end, and the newer one the rest and its end just before its index
-  // strobe. The newer event's hits of layer L beyond the split thus arrive
-  // ahead of the older event's hits with the same j.
-  function automatic void place_right_pairs();
+  // strobe. The newer event's hits of L beyond the split thus arrive ahead of
+  // the older event's hits with the same j, which on the disk link is the
+  // place over both ends.
+  function automatic void place_right_pairs(int link);
     for (int k = 0; k + 1 < events.size(); k += 2) begin
       store_event older = events[k];
       store_event newer = events[k+1];
-      int         link = LinkRight;
       int         layer = env.rand_range(0, NumLayers - 1);
       int         both[$];
       int         in_layer = 0;
@@ -600,6 +602,96 @@ module tb_hit_store;
     end
   endfunction
 
+  // A home or left link interleaves the shares of each pair of events. The
+  // older event sends its hits up to a split inside layer L, the newer one
+  // its hits up to a split inside L, the older one the rest and its end, and
+  // the newer one the rest and its end just before its index strobe. Each
+  // event thus sends a hit of L after the other event's hit of L, and the
+  // splits are drawn until a hit lies out of the stream's order with the
+  // other event's hit before it, where the cycles allow.
+  function automatic bit out_of_order(int link, wac_hit earlier, wac_hit later);
+    return (link == int'(LinkLeft)) ? later.lead > earlier.lead : later.lead < earlier.lead;
+  endfunction
+
+  function automatic void place_order_pairs(int link);
+    for (int k = 0; k + 1 < events.size(); k += 2) begin
+      store_event older = events[k];
+      store_event newer = events[k+1];
+      wac_hit     older_hits[$] = older.hits[link];
+      wac_hit     newer_hits[$] = newer.hits[link];
+      int         older_count = older_hits.size();
+      int         newer_count = newer_hits.size();
+      int         layers[$];
+      int         older_split = 0;
+      int         newer_split = 0;
+      bit         found = 1'b0;
+      longint     cycle;
+
+      // layers in which the older event has two hits or more and the newer one a hit
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int older_in = 0;
+        int newer_in = 0;
+        foreach (older_hits[i]) older_in += int'(older_hits[i].layer == layer);
+        foreach (newer_hits[i]) newer_in += int'(newer_hits[i].layer == layer);
+        if (older_in >= 2 && newer_in >= 1) layers.push_back(layer);
+      end
+
+      for (int attempt = 0; attempt < 40 && layers.size() > 0 && !found; attempt++) begin
+        int layer = layers[env.rand_range(0, layers.size() - 1)];
+        int older_below = 0;
+        int older_in = 0;
+        int newer_below = 0;
+        int newer_in = 0;
+        int older_try;
+        int newer_try;
+        foreach (older_hits[i]) begin
+          older_below += int'(older_hits[i].layer < layer);
+          older_in += int'(older_hits[i].layer == layer);
+        end
+        foreach (newer_hits[i]) begin
+          newer_below += int'(newer_hits[i].layer < layer);
+          newer_in += int'(newer_hits[i].layer == layer);
+        end
+        older_try = older_below + env.rand_range(1, older_in - 1);
+        newer_try = newer_below + env.rand_range(1, newer_in);
+        if (older.open_cycle + older_try >= newer.open_cycle) continue;
+        if (newer.open_cycle + 1 + newer_try + older_count - older_try + 1 > older.index_cycle) continue;
+        older_split = older_try;
+        newer_split = newer_try;
+        found = out_of_order(link, newer_hits[newer_split-1], older_hits[older_split]);
+      end
+
+      // without a layer to split, the older event sends its hits before the newer one opens
+      if (newer_split == 0) begin
+        older_split = int'(newer.open_cycle - older.open_cycle) - 1;
+        if (older_split > older_count) older_split = older_count;
+      end
+      if (found) older_after_newer++;
+      if (newer_split > 0 && newer_split < newer_count &&
+          newer_hits[newer_split].layer == newer_hits[newer_split-1].layer) begin
+        int older_last = older_split;
+        while (older_last + 1 < older_count &&
+               older_hits[older_last+1].layer == older_hits[older_split].layer)
+          older_last++;
+        if (out_of_order(link, older_hits[older_last], newer_hits[newer_split])) newer_after_older++;
+      end
+      older.last_alone[link] = 1'b1;
+      newer.last_alone[link] = 1'b1;
+
+      for (int i = 0; i < older_split; i++) env.add_beat(older, link, older.open_cycle + 1 + i, i, 1'b0);
+      cycle = newer.open_cycle + 1;
+      for (int i = 0; i < newer_split; i++) env.add_beat(newer, link, cycle++, i, 1'b0);
+      for (int i = older_split; i <= older_count; i++)
+        env.add_beat(older, link, cycle++, i, i == older_count);
+      require(cycle <= older.index_cycle,
+              $sformatf("seq %0d has no room for its last hits on link %0d", older.seq, link));
+      for (int i = newer_split; i < newer_count; i++) env.add_beat(newer, link, cycle++, i, 1'b0);
+      require(cycle < newer.index_cycle,
+              $sformatf("seq %0d has no room for its last hits on link %0d", newer.seq, link));
+      env.add_beat(newer, link, newer.index_cycle - 1, newer_count, 1'b1);
+    end
+  endfunction
+
   // t0 advances by the period with a jitter of up to eight cycles either
   // way, and s = max(t0, s_prev + 64) as the event timer gives it.
   function automatic store_event add_event(int period, int jitter);
@@ -631,7 +723,9 @@ module tb_hit_store;
 
     finish_timeline(test_end);
     schedule_beats();
-    if (right_two_open) place_right_pairs();
+    if (two_open_link == int'(LinkRight) || two_open_link == int'(LinkDiskRight))
+      place_right_pairs(two_open_link);
+    else if (two_open_link >= 0) place_order_pairs(two_open_link);
     if (failure != "") return;
     foreach (events[k]) plan_reads(events[k]);
 
@@ -742,20 +836,25 @@ module tb_hit_store;
     return enables;
   endfunction
 
-  // Pairs of events whose right shares interleave (place_right_pairs). The
-  // newer event of a pair ends every share just before its index strobe, so
-  // its home shares end after the older event's index is ready.
-  task automatic test_right_two_open(int pairs);
-    right_two_open = 1'b1;
+  // Pairs of events whose shares on one link interleave (place_right_pairs,
+  // place_order_pairs). The newer event of a pair ends every share just
+  // before its index strobe, so its home shares end after the older event's
+  // index is ready.
+  task automatic test_two_open(int pairs, int link, int home_max, int nbr_max);
+    two_open_link = link;
     repeat (pairs) begin
       store_event older = add_event(3 * EventPeriod, 0);
       store_event newer = add_event(EventPeriod, 0);
-      env.fill_event(older, 40, 3, 30000, 0, 0, 1'b0);
-      env.fill_event(newer, 40, 3, 30000, 0, 0, 1'b0);
+      env.fill_event(older, home_max, nbr_max, 30000, 0, 0, 1'b0);
+      env.fill_event(newer, home_max, nbr_max, 30000, 0, 0, 1'b0);
       newer.late = 1'b1;
     end
     run_events();
-    require(right_passes > 0, "no right hit arrived ahead of the older event's hit");
+    if (link == int'(LinkRight) || link == int'(LinkDiskRight))
+      require(right_passes > 0, "no right hit arrived ahead of the older event's hit");
+    else
+      require(older_after_newer > 0,
+              "no older hit arrived after a newer hit of its layer that is out of its order");
   endtask
 
   // Shares with no hit at all, only their end beats.
@@ -827,7 +926,10 @@ module tb_hit_store;
       "order_errors_back_to_back":
       test_events(12, EventPeriod, 8, 1'b0, 1'b1, 56, 6, 1'b0, 8, 40);
       "empty_shares":      test_empty(6);
-      "right_two_open":    test_right_two_open(6);
+      "right_two_open":    test_two_open(6, LinkRight, 40, 3);
+      "home_two_open":     test_two_open(6, env.rand_range(0, NumHome - 1), 12, 3);
+      "left_two_open":     test_two_open(6, LinkLeft, 40, 3);
+      "disk_right_two_open": test_two_open(6, LinkDiskRight, 40, 2);
       "disks_masked":      test_disks_masked(9, 3 * EventPeriod);
       "disks_masked_back_to_back": test_disks_masked(12, EventPeriod);
       "disk_home_masked":  test_disks_masked(9, 3 * EventPeriod, some_disks_masked());
@@ -856,8 +958,11 @@ module tb_hit_store;
     end
     foreach (seen_flags[seq]) error($sformatf("flag report for unknown seq %0d", seq));
 
-    if (failure == "" && right_two_open)
-      $display("right link: %0d hits j ahead of the older event's hit j", right_passes);
+    if (failure == "" && (two_open_link == int'(LinkRight) || two_open_link == int'(LinkDiskRight)))
+      $display("link %0d: %0d hits j ahead of the older event's hit j", two_open_link, right_passes);
+    else if (failure == "" && two_open_link >= 0)
+      $display("link %0d: %0d older hits after a newer hit out of their order, %0d newer hits after an older one",
+               two_open_link, older_after_newer, newer_after_older);
     if (failure == "" && events.size() == 0) $display("PASS hit_store_%s", test);
     else if (failure == "")
       $display("PASS hit_store_%s (%0d events, %0d reads, %0d hits compared, %0d order errors, %0d shares ending just before the index strobe, %0d ownership entries compared)",
