@@ -636,6 +636,142 @@
   endclass
 
   // ==========================================================================
+  // PENDING CLUSTER OF THE OLDER EVENT AFTER THE NEWER EVENT'S CLUSTERS
+  // ==========================================================================
+  // Link 5 keeps its share of A open after a row-0 cluster L, and the block
+  // is disabled once A + 1 opens. Link 5 then sends the first m clusters of
+  // A + 1, A's row-1 cluster P with its TLAST, and the rest of A + 1. P is
+  // emitted at the end of A's share, after A + 1's first m hits, and its
+  // lead lies below that of A + 1's last hit before it. The order check must
+  // compare P with L only. A carries A + 1's clusters on the other links, so
+  // that P changes A's tracks.
+  class wac_test_row_merge_older_pending_after_newer extends wac_test_row_merge_pending_at_end;
+    localparam int MaxAhead = 9;  // clusters of A + 1 ahead of P, all before A's window closes
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      env.detector.num_tracks = 3;
+    endfunction
+
+    function int lead_of(bit [63:0] word);
+      int lead, trail;
+      env.tables[active_bank].edges(word, lead, trail, merge_link);
+      return lead;
+    endfunction
+
+    // A + 1, and A with its clusters L and P on merge_link, where P follows
+    // the first ahead clusters of A + 1.
+    function wac_gen_event pick_events(bit [7:0] tag, output int ahead, output wac_gen_event ev_a);
+      for (int attempt = 0; attempt < Tries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        bit [63:0]    share[$] = ev.words[merge_link];
+        bit [63:0]    first_word, lower, pending;
+        bit [63:0]    without[NumLinks][$];
+        if (share.size() < 2) continue;
+        first_word = share[0];
+        if (first_word[55] || first_word[44] || int'(first_word[43:32]) < LowerStrips) continue;
+        pending = first_word;
+        pending[63:56] = tag - 1;
+        pending[44] = 1'b1;
+        lower = first_word;
+        lower[63:56] = tag - 1;
+        lower[43:32] = first_word[43:32] - 12'(LowerStrips);
+        if (overlaps(lower, pending) || lead_of(lower) > lead_of(pending)) continue;
+
+        ev_a = retag(ev, tag - 1);
+        ev_a.words[merge_link] = '{lower, pending};
+        without = ev_a.words;
+        without[merge_link] = '{lower};
+        if (!differs(env.probe(env.tables[active_bank], ev_a.words),
+                     env.probe(env.tables[active_bank], without)))
+          continue;
+
+        for (ahead = 1; ahead <= MaxAhead && ahead < share.size(); ahead++) begin
+          if (share[ahead-1][55] || pairs(share[ahead-1], share[ahead])) continue;
+          if (lead_of(share[ahead-1]) > lead_of(pending)) return ev;
+        end
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      bit [7:0]      tag_a = next_tag;
+      bit [7:0]      tag_b = next_tag + 1;
+      wac_gen_event  ev_a, ev_b;
+      int            ahead;
+      bit [63:0]     head[$];
+      bit [63:0]     tail[$];
+      bit [63:0]     share_a[$];
+      longint        start;
+      longint        off_cycle;
+      wac_link_share newer_piece, older_end;
+      int            first_clean;
+
+      setup();
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ev_b = pick_events(tag_b, ahead, ev_a);
+      if (ev_b == null) begin
+        fail($sformatf("stimulus: no event whose row-1 copy of its first cluster on link %0d lies below a later cluster and changes the older event's tracks",
+                       merge_link));
+        return;
+      end
+      next_tag += 2;
+      start = env.cycle + 8;
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        if (link == merge_link) continue;
+        void'(put(tag_a, link, ev_a.words[link], start));
+        void'(put(tag_b, link, ev_b.words[link], start + period));
+      end
+      foreach (ev_b.words[merge_link][i]) begin
+        if (i < ahead) head.push_back(ev_b.words[merge_link][i]);
+        else tail.push_back(ev_b.words[merge_link][i]);
+      end
+      share_a = '{ev_a.words[merge_link][0]};
+      void'(put(tag_a, merge_link, share_a, start + 5, 1));
+      newer_piece = put(tag_b, merge_link, head, start + join_offset, 1);
+      share_a = '{ev_a.words[merge_link][1]};
+      older_end = put(tag_a, merge_link, share_a, start + join_offset + ahead);
+      void'(put(tag_b, merge_link, tail, start + join_offset + ahead + 1));
+
+      env.wait_until(start + period - 1);
+      ctrl(0);
+      off_cycle = env.cycle;
+      check(off_cycle > start + period && off_cycle < start + join_offset,
+            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
+
+      // arming again, then clean events
+      env.wait_until(start + 3 * period);
+      ctrl(CtrlEnable);
+      void'(env.send_empty(8'hfe, env.cycle + 2));
+      first_clean = env.sent.size();
+      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      env.drain();
+
+      check(newer_piece.first_cycle == start + join_offset &&
+            older_end.first_cycle == start + join_offset + ahead &&
+            older_end.first_cycle < start + env.tables[active_bank].win_in(),
+            $sformatf("stimulus: A + 1 joined at t0 + %0d and P taken at t0 + %0d",
+                      newer_piece.first_cycle - start, older_end.first_cycle - start));
+      check_alone(tag_a, "A");
+      check_alone(tag_b, "A + 1");
+      for (int i = first_clean; i < env.sent.size(); i++) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        check(rx_event != null && rx_event.taken_in_slot,
+              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
+      end
+      check_counter(CntOrderErr, 0, "order errors");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      min_events = 2 + CleanEvents;
+    endtask
+  endclass
+
+  // ==========================================================================
   // ARMING AND ROW MERGE TESTS
   // ==========================================================================
   function automatic wac_test wac_make_arming_test(string name, virtual wac_tb_if vif,
@@ -665,6 +801,10 @@
       end
       "row_merge_pending_at_end": begin
         wac_test_row_merge_pending_at_end test = new(name, vif, seed);
+        return test;
+      end
+      "row_merge_older_pending_after_newer": begin
+        wac_test_row_merge_older_pending_after_newer test = new(name, vif, seed);
         return test;
       end
       default: return null;
