@@ -71,6 +71,12 @@ Top-level tests
        event on the same link is pending. The older event gets no hit at
        that end, and the pending cluster still pairs with the newer event's
        next cluster, whose split would change the tracks
+   * - ``row_merge_older_pending_after_newer``
+     - the older share on link 5 ends with TLAST after the first clusters of
+       the newer event, and its pending row-1 cluster, emitted at that end,
+       has a lead below the newer event's last layer-5 hit. The cluster must
+       be kept, because it changes the older event's tracks, and no order
+       error is counted
    * - ``bank_switch_mid_event``
      - a switch requested in mid-event, a write to a busy bank
    * - ``reset_mid_traffic``
@@ -404,7 +410,14 @@ still lists hits of every disk. Its ``right_two_open`` test sends pairs of
 open events whose shares on link 7 interleave. The newer event's hits of
 one layer arrive ahead of the older event's hits with the same j, and the
 newer event's home shares end just before its own index strobe, long after
-the older event's index is ready.
+the older event's index is ready. ``disk_right_two_open`` does the same on
+link 14, where the newer event's hits of one disk arrive ahead of the older
+event's hits with the same place over both ends. ``home_two_open`` (one home
+link, drawn from the seed) and ``left_two_open`` (link 6) split both shares
+inside one layer, so that each event sends hits of the layer after the other
+event's. The splits are drawn until an older hit follows a newer hit of its
+layer with a higher lead (home) or a lower lead (left), and each test fails
+when no pair has one.
 
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
@@ -622,8 +635,8 @@ RTL. ``make coverage`` prints the hit count of each.
        beat of a TLAST word that did not merge
    * - ``LeftQueueFull``, ``RightQueueFull``
      - hit_store
-     - a left or right neighbor queue of a bank, or both slots of a barrel
-       right j, are full
+     - a left or right neighbor queue of a bank, or both slots of a right j
+       or k, are full
    * - ``RightWaitsForHome``
      - hit_store
      - a right-neighbor hit waits until the home hits of its buffer are

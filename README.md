@@ -147,7 +147,7 @@ says so. The results note holds the longer measurements behind the rows.
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (3,981 of 4,012) and 98.0 % of branches (1,006 of 1,027), every unit at 94.4 % or more; 55 of 56 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 2.5 minutes (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
-| unit testbenches | no target | seed generator 13 of 13, r-phi 26 of 26, duplicate removal 14 of 14, fitter 8 of 8, hit store 20 of 20 | `make test-units` |
+| unit testbenches | no target | seed generator 13 of 13, r-phi 26 of 26, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
 | mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.4 by `make mutants-ci` in CI (814 s), with rows 89 to 100 on the ownership fit (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
@@ -253,17 +253,16 @@ and CI within half an hour. `bank_tables` has no verdict.
   reaches the rule.
 - A link can send clusters of a newer share before its older share ends
   while the block is disabled, on an unarmed link or with a recorded tag
-  (interface note, "Event framing"). The barrel right hits wait in slots
-  that are chosen in any order, and the barrel right order check keeps its
-  last lead per buffer (design note, "Writes"). The hit-write proof assumes
-  no order of shares on any barrel link, and `row_merge_two_events_right`
-  and the hit-store unit test `right_two_open` send such traffic on link 7.
-  The barrel home and left order checks, and those of the disk streams,
-  still keep one last lead per stream for both open events, so a hit can be
-  checked against the other event's last hit. The disk right queues
-  (link 14) are still first in, first out, so a disk right hit of the older
-  event can wait behind one of the newer event whose home share ends later.
-  No test has been written for either case.
+  (interface note, "Event framing"). Every order check, barrel and disk,
+  keeps its last lead per buffer, and the barrel and disk right hits wait
+  in slots that are chosen in any order (design note, "Writes"). The
+  hit-write proof assumes no order of shares on any barrel link, but it
+  covers store 0 alone, so the disk right slots are checked in simulation
+  only. `row_merge_two_events_right` and
+  `row_merge_older_pending_after_newer` send such traffic on links 7 and 5,
+  and the hit-store unit tests `right_two_open`, `home_two_open`,
+  `left_two_open` and `disk_right_two_open` on links 7, 0 to 5, 6 and 14.
+  No top-level test interleaves shares on a disk link.
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
