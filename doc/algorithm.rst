@@ -82,9 +82,9 @@ stop = 8 + n_home + n_right, and home_end = 8 + n_home.
 
 A hit that breaks the order of its own stream is dropped as an order error
 and takes no address: a home or right-neighbor hit whose lead is below the
-previous kept hit of that stream and layer, or a left-neighbor hit whose lead
-is above the previous kept one. The order between the three streams is not
-checked.
+previous kept hit of that stream, layer and event, or a left-neighbor hit
+whose lead is above the previous kept one. The order between the three
+streams is not checked.
 
 The bin of a phi value is ``bin(x) = x >> 9`` (128 bins). Once all hits of
 an event are written, the index of every layer is
@@ -149,8 +149,8 @@ The order check runs per stream and end. A disk home hit, or a disk
 neighbor hit of the same disk, of the positive end that follows one of the
 negative end in its share is dropped as an order error. Within an end, a
 home or right-neighbor hit whose lead is below the previous kept hit of that
-stream, end and disk, or a left-neighbor hit whose lead is above it, is
-dropped as an order error. An order error takes no address.
+stream, end, disk and event, or a left-neighbor hit whose lead is above it,
+is dropped as an order error. An order error takes no address.
 
 Each end run has its own bin index in run addresses, built at the same time
 as the barrel index and by the same rule,
