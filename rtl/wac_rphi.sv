@@ -16,7 +16,7 @@ module wac_rphi
     input params_t    [NumBanksCfg-1:0]                             params_i,
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    // Only the rows of P0 and P1 are read.
+    // Only grid points 0 and 31 of P0 and P1 are read.
     // verilator lint_off UNUSEDSIGNAL
     input const_t     [NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -70,13 +70,15 @@ module wac_rphi
     end
   end
 
-  // SEED-PAIR ROWS OF P0 AND P1
-  const_t [NumBanksCfg-1:0][1:0][NumGrid-1:0] own_seedc;
+  // SEED-PAIR ENDS OF P0 AND P1
+  grid_ends_t [NumBanksCfg-1:0][1:0] own_ends;
 
   always_comb begin
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      own_seedc[bank][0] = seedc_i[bank][PairP0];
-      own_seedc[bank][1] = seedc_i[bank][PairP1];
+      own_ends[bank][0].lo = seedc_i[bank][PairP0][0];
+      own_ends[bank][0].hi = seedc_i[bank][PairP0][NumGrid-1];
+      own_ends[bank][1].lo = seedc_i[bank][PairP1][0];
+      own_ends[bank][1].hi = seedc_i[bank][PairP1][NumGrid-1];
     end
   end
 
@@ -107,7 +109,7 @@ module wac_rphi
         .rphi_i      (rphi_i),
         .rz_i        (rz_i),
         .run_i       (run_i),
-        .seedc_i     (own_seedc),
+        .seed_ends_i (own_ends),
         .view_i      (view_q[ViewDepth]),
         .road_req_o  (road_req_o[slot]),
         .road_rsp_i  (road_rsp_i[slot]),

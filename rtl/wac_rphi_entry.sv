@@ -17,7 +17,7 @@ module wac_rphi_entry
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t [NumBufs-1:0][NumLayers-1:0] run_i,
-    input const_t [NumBanksCfg-1:0][1:0][NumGrid-1:0] seedc_i,  // pairs P0 and P1
+    input grid_ends_t [NumBanksCfg-1:0][1:0] seed_ends_i,  // pairs P0 and P1
     input own_view_t view_i,  // at OwnViewStage
 
     output road_req_t [NumLayers-1:0] road_req_o,
@@ -39,7 +39,6 @@ module wac_rphi_entry
     logic                      bank;
     pair_e                     pair;
     grid_t                     base;
-    logic                      wide;
     hit_addr_t                 inner_addr;
     hit_addr_t                 anchor_addr;
     hit_t                      inner;
@@ -112,7 +111,6 @@ module wac_rphi_entry
     ctx_d.bank        = seed_i.bank;
     ctx_d.pair        = seed_i.pair;
     ctx_d.base        = seed_i.base;
-    ctx_d.wide        = seed_i.wide;
     ctx_d.inner_addr  = seed_i.inner_addr;
     ctx_d.anchor_addr = seed_i.anchor_addr;
     ctx_d.inner       = seed_i.inner;
@@ -238,18 +236,17 @@ module wac_rphi_entry
     end
   end
 
-  logic   [  CtxDepth:3][NumLanes-1:0] live_q;
+  logic   [NumLanes-1:0]               live_q;
   logic   [  CtxDepth:3][NumLanes-1:0] high_pt_q;
   lanes_t [NumUnits-1:0]               lane_lo_q;
   lanes_t [NumUnits-1:0]               lane_hi_q;
 
   always_ff @(posedge clk_i) begin
-    live_q[3]    <= live_d;
+    live_q       <= live_d;
     high_pt_q[3] <= high_pt_d;
     lane_lo_q    <= lane_lo_d;
     lane_hi_q    <= lane_hi_d;
     for (int stage = 4; stage <= CtxDepth; stage++) begin
-      live_q[stage]    <= live_q[stage-1];
       high_pt_q[stage] <= high_pt_q[stage-1];
     end
   end
@@ -263,8 +260,8 @@ module wac_rphi_entry
   always_comb begin
     for (int unit = 0; unit < NumUnits; unit++) begin
       for (int group = 0; group < 2; group++) begin
-        lo_pick_d[unit][group] = pick4(lane_lo_q[unit][group*4+:4], live_q[3][group*4+:4], 1'b0);
-        hi_pick_d[unit][group] = pick4(lane_hi_q[unit][group*4+:4], live_q[3][group*4+:4], 1'b1);
+        lo_pick_d[unit][group] = pick4(lane_lo_q[unit][group*4+:4], live_q[group*4+:4], 1'b0);
+        hi_pick_d[unit][group] = pick4(lane_hi_q[unit][group*4+:4], live_q[group*4+:4], 1'b1);
       end
     end
   end
@@ -463,13 +460,11 @@ module wac_rphi_entry
       .z0_max_i       (cot_z0_max),
       .max_width_i    (own_max_width),
       .anchor_width_i (own_anchor_width),
-      .seedc_i        (seedc_i),
+      .seed_ends_i    (seed_ends_i),
       .seed_bank_i    (ctx_own.bank),
       .seed_pair_i    (ctx_own.pair),
-      .seed_base_i    (ctx_own.base),
-      .seed_wide_i    (ctx_own.wide),
-      .seed_live_i    (live_q[OwnSeedStage]),
       .seed_inner_i   (ctx_own.inner),
+      .seed_window_i  (window_q[OwnSeedStage][layer_unit(5)]),
       .seed_home_end_i(seed_home_end),
       .road_bank_i    (info_q.bank),
       .road_pair_i    (info_q.pair),
@@ -527,6 +522,16 @@ module wac_rphi_entry
     end
   end
 
+  logic windows_ordered;
+
+  always_comb begin
+    windows_ordered = 1'b1;
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      windows_ordered &= window_q[5][unit].lo <= window_q[5][unit].hi;
+    end
+  end
+
+  `WAC_ASSERT(EntryWindowsOrdered, valid_q[5] |-> windows_ordered)
   `WAC_ASSERT(EntryNoRoadWithoutSeed, road_any |-> valid_q[EntryLatency])
   `WAC_ASSERT(EntryNoRoadWithoutCot, road_any |-> cot_any)
   `WAC_ASSERT(EntryHypHasCot, hyp_valid_o |-> valid_o && !info_o.no_cot)

@@ -8,22 +8,20 @@ module wac_rphi_own
     input logic clk_i,
     input logic rst_ni,
 
-    input z_t     [NumBanksCfg-1:0]                        z0_min_i,
-    input z_t     [NumBanksCfg-1:0]                        z0_max_i,
-    input logic   [NumBanksCfg-1:0][     1:0][   TolW-1:0] max_width_i,     // layers 0 and 1
-    input logic   [NumBanksCfg-1:0][TolW-1:0]              anchor_width_i,  // layer 5
-    input const_t [NumBanksCfg-1:0][     1:0][NumGrid-1:0] seedc_i,         // pairs P0 and P1
+    input z_t         [NumBanksCfg-1:0]                     z0_min_i,
+    input z_t         [NumBanksCfg-1:0]                     z0_max_i,
+    input logic       [NumBanksCfg-1:0][     1:0][TolW-1:0] max_width_i,     // layers 0 and 1
+    input logic       [NumBanksCfg-1:0][TolW-1:0]           anchor_width_i,  // layer 5
+    input grid_ends_t [NumBanksCfg-1:0][     1:0]           seed_ends_i,     // pairs P0 and P1
 
     // Only the edges, z extents and source of a hit are used.
     // verilator lint_off UNUSEDSIGNAL
     // entry cycle OwnSeedStage
-    input logic                     seed_bank_i,
-    input pair_e                    seed_pair_i,
-    input grid_t                    seed_base_i,
-    input logic                     seed_wide_i,
-    input logic      [NumLanes-1:0] seed_live_i,     // the entry's live lanes
-    input hit_t                     seed_inner_i,
-    input hit_addr_t [         1:0] seed_home_end_i, // layers 0 and 1
+    input logic            seed_bank_i,
+    input pair_e           seed_pair_i,
+    input hit_t            seed_inner_i,
+    input window_t         seed_window_i,   // layer 5
+    input hit_addr_t [1:0] seed_home_end_i, // layers 0 and 1
     // verilator lint_on UNUSEDSIGNAL
 
     // entry cycle OwnSeedStage + 2, the registered road selection
@@ -49,8 +47,6 @@ module wac_rphi_own
   localparam int unsigned NumInner = 1 + NumRoadHits;  // the seed's inner hit, hits A and B
   localparam int unsigned SeedWait = OwnViewStage - OwnSeedStage - 2;
   localparam int unsigned RoadWait = 2;  // the road hits' sums are two cycles behind
-  localparam int unsigned PointMargin = 2;  // grid points beyond the live lanes
-  localparam int unsigned GridSumW = GridW + 2;
 
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [ProductW-1:0] product_t;
@@ -61,32 +57,26 @@ module wac_rphi_own
   // round(2^12 * 1000 / 370); layer 0 is an exact factor of 4
   localparam product_t KLayer1 = product_t'(11070);
 
-  // grid points g_lo and g_hi of the phi test
+  // what the bounds add to the terms, the layer-5 window or D[p][31] and D[p][0]
   typedef struct packed {
-    grid_t lo;
-    grid_t hi;
-  } points_t;
-
-  // D[p][g_lo] and D[p][g_hi] of one pair
-  typedef struct packed {
-    const_t lo;
-    const_t hi;
-  } pair_consts_t;
+    edge_t top;
+    edge_t bottom;
+  } offset_t;
 
   // one inner hit after its adds
   typedef struct packed {
     logic  present;
     src_e  src;
     logic  layer_one;
-    logic  full;        // eight home hits in the hit's layer
-    edge_t lead_wide;   // I.lead + maxw[L] + maxw[5]
-    edge_t trail_wide;  // I.trail - maxw[L] - maxw[5]
-    edge_t far_left;    // I.trail - maxw[L]
-    edge_t far_right;   // I.lead + maxw[L]
-    diff_t d_lo;        // I.z_lo - z0_max
-    diff_t d_hi;        // I.z_hi - z0_min
-    diff_t base_lo;     // z0_max - margin
-    diff_t base_hi;     // z0_min + margin
+    logic  full;         // eight home hits in the hit's layer
+    edge_t top_term;     // I.lead + maxw[L] + maxw[5], or w = I.trail - I.lead
+    edge_t bottom_term;  // I.trail - maxw[L] - maxw[5], or -w
+    edge_t far_left;     // I.trail - maxw[L]
+    edge_t far_right;    // I.lead + maxw[L]
+    diff_t d_lo;         // I.z_lo - z0_max
+    diff_t d_hi;         // I.z_hi - z0_min
+    diff_t base_lo;      // z0_max - margin
+    diff_t base_hi;      // z0_min + margin
   } inner_sum_t;
 
   // the same after the scaling
@@ -95,8 +85,8 @@ module wac_rphi_own
     src_e   src;
     logic   layer_one;
     logic   full;
-    edge_t  top;        // I.lead + maxw[L] + maxw[5] + D[p][g_hi]
-    edge_t  bottom;     // I.trail - maxw[L] - maxw[5] + D[p][g_lo]
+    edge_t  top;
+    edge_t  bottom;
     edge_t  far_left;
     edge_t  far_right;
     point_t p_lo;       // (K[L] * d_lo) >>> 12
@@ -130,6 +120,10 @@ module wac_rphi_own
     return {{(EdgeW - ConstW) {value[ConstW-1]}}, value};
   endfunction
 
+  function automatic edge_t edge_of_phi0(phi0_t value);
+    return {{(EdgeW - Phi0W) {value[Phi0W-1]}}, value};
+  endfunction
+
   function automatic cmp_t cmp_of_z(z_t value);
     return {{(CmpW - ZW) {value[ZW-1]}}, value};
   endfunction
@@ -156,67 +150,58 @@ module wac_rphi_own
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // The whole grid for P2 and wide seeds, otherwise the live lanes and two
-  // points on either side.
-  function automatic points_t points_of(pair_e pair, logic wide, grid_t base,
-                                        logic [NumLanes-1:0] live);
-    points_t                    points;
-    lane_t                      first;
-    lane_t                      last;
-    logic signed [GridSumW-1:0] low;
-    logic signed [GridSumW-1:0] high;
-
-    first = '0;
-    last  = '0;
-    for (int k = NumLanes - 1; k >= 0; k--) begin
-      if (live[k]) first = lane_t'(k);
-    end
-    for (int k = 0; k < NumLanes; k++) begin
-      if (live[k]) last = lane_t'(k);
-    end
-
-    low = GridSumW'(base) + GridSumW'(first) - GridSumW'(PointMargin);
-    high = GridSumW'(base) + GridSumW'(last) + GridSumW'(PointMargin);
-    points.lo = (low < 0) ? '0 : grid_t'(low);
-    points.hi = (high > GridSumW'(NumGrid - 1)) ? grid_t'(NumGrid - 1) : grid_t'(high);
-
-    if ((pair == PairP2) || wide) begin
-      points.lo = '0;
-      points.hi = grid_t'(NumGrid - 1);
-    end
-    return points;
+  // P0 and P1 take the layer-5 window test, P2 the whole-grid test.
+  function automatic logic window_test(pair_e pair);
+    return pair != PairP2;
   endfunction
 
-  // Both edges of the inner hit widened by its own maxw and the anchor's, the
-  // z differences and the receiving limits of one inner hit of layer L.
+  // The phi terms of one inner hit of layer L, its z differences and its
+  // receiving limits. The whole-grid test widens both edges by the hit's own
+  // maxw and the anchor's, and the window test takes the width of the hit.
   function automatic inner_sum_t inner_sum(logic present, src_e src, phi_t lead, phi_t trail,
-                                           z_t z_lo, z_t z_hi, logic layer_one, hit_addr_t home_end,
-                                           logic [TolW-1:0] max_width,
+                                           z_t z_lo, z_t z_hi, logic layer_one, logic window,
+                                           hit_addr_t home_end, logic [TolW-1:0] max_width,
                                            logic [TolW-1:0] anchor_width, z_t z0_min, z_t z0_max);
     inner_sum_t sum;
-    sum.present    = present;
-    sum.src        = src;
-    sum.layer_one  = layer_one;
-    sum.full       = home_end >= hit_addr_t'(FullHome);
-    sum.lead_wide  = edge_of(lead) + edge_of_width(max_width) + edge_of_width(anchor_width);
-    sum.trail_wide = edge_of(trail) - edge_of_width(max_width) - edge_of_width(anchor_width);
-    sum.far_left   = edge_of(trail) - edge_of_width(max_width);
-    sum.far_right  = edge_of(lead) + edge_of_width(max_width);
-    sum.d_lo       = diff_of(z_lo) - diff_of(z0_max);
-    sum.d_hi       = diff_of(z_hi) - diff_of(z0_min);
-    sum.base_lo    = diff_of(z0_max) - diff_t'(Margin);
-    sum.base_hi    = diff_of(z0_min) + diff_t'(Margin);
+    edge_t      width;
+    width           = edge_of(trail) - edge_of(lead);
+    sum.present     = present;
+    sum.src         = src;
+    sum.layer_one   = layer_one;
+    sum.full        = home_end >= hit_addr_t'(FullHome);
+    sum.top_term    = edge_of(lead) + edge_of_width(max_width) + edge_of_width(anchor_width);
+    sum.bottom_term = edge_of(trail) - edge_of_width(max_width) - edge_of_width(anchor_width);
+    if (window) begin
+      sum.top_term    = width;
+      sum.bottom_term = -width;
+    end
+    sum.far_left  = edge_of(trail) - edge_of_width(max_width);
+    sum.far_right = edge_of(lead) + edge_of_width(max_width);
+    sum.d_lo      = diff_of(z_lo) - diff_of(z0_max);
+    sum.d_hi      = diff_of(z_hi) - diff_of(z0_min);
+    sum.base_lo   = diff_of(z0_max) - diff_t'(Margin);
+    sum.base_hi   = diff_of(z0_min) + diff_t'(Margin);
     return sum;
   endfunction
 
-  function automatic inner_bound_t inner_bound(inner_sum_t sum, pair_consts_t consts);
+  function automatic offset_t offset_of(logic window, window_t layer5, grid_ends_t ends);
+    offset_t offset;
+    if (window) begin
+      offset = {edge_of_phi0(layer5.hi), edge_of_phi0(layer5.lo)};
+    end else begin
+      offset = {edge_of_const(ends.hi), edge_of_const(ends.lo)};
+    end
+    return offset;
+  endfunction
+
+  function automatic inner_bound_t inner_bound(inner_sum_t sum, offset_t offset);
     inner_bound_t bound;
     bound.present   = sum.present;
     bound.src       = sum.src;
     bound.layer_one = sum.layer_one;
     bound.full      = sum.full;
-    bound.top       = sum.lead_wide + edge_of_const(consts.hi);
-    bound.bottom    = sum.trail_wide + edge_of_const(consts.lo);
+    bound.top       = sum.top_term + offset.top;
+    bound.bottom    = sum.bottom_term + offset.bottom;
     bound.far_left  = sum.far_left;
     bound.far_right = sum.far_right;
     bound.p_lo      = scale(sum.d_lo, sum.layer_one);
@@ -267,20 +252,22 @@ module wac_rphi_own
   endfunction
 
   // ==========================================================================
-  // CYCLES 7 TO 10: SEED INNER HIT AND PAIR CONSTANTS
+  // CYCLES 7 TO 10: SEED INNER HIT AND OFFSETS
   // ==========================================================================
   logic                      seed_one;  // the seed's inner hit is in layer 1
-  points_t                   points_d;
-  points_t                   points_q;
+  logic                      seed_window_test;
   inner_sum_t                seed_sum_d;
   inner_sum_t                seed_sum_q;
   logic                      seed_bank_q;
+  window_t                   seed_window_q;
+  logic                      sum_window_q;  // the window test, beside seed_sum_q
+  logic         [SeedWait:0] bound_window_q;  // and beside seed_bound_q
   inner_bound_t [SeedWait:0] seed_bound_q;
-  pair_consts_t [       1:0] consts;  // layers 0 and 1
-  pair_consts_t [RoadWait:1] road_consts_q;
+  offset_t      [       1:0] offset;  // layers 0 and 1
+  offset_t      [RoadWait:1] road_offset_q;
 
   assign seed_one = (inner_layer(seed_pair_i) == layer_t'(1));
-  assign points_d = points_of(seed_pair_i, seed_wide_i, seed_base_i, seed_live_i);
+  assign seed_window_test = window_test(seed_pair_i);
   assign seed_sum_d = inner_sum(
       1'b1,
       seed_inner_i.src,
@@ -289,6 +276,7 @@ module wac_rphi_own
       seed_inner_i.z_lo,
       seed_inner_i.z_hi,
       seed_one,
+      seed_window_test,
       seed_home_end_i[seed_one],
       max_width_i[seed_bank_i][seed_one],
       anchor_width_i[seed_bank_i],
@@ -296,26 +284,28 @@ module wac_rphi_own
       z0_max_i[seed_bank_i]
   );
 
-  // Both layers' constants are picked once per seed, because hits A and B
-  // share the points and the layer. The other layer's pair waits for them.
+  // Both layers' offsets are formed once per seed, because hits A and B share
+  // the test and the layer. The other layer's offset waits for them.
   always_comb begin
     for (int layer = 0; layer < 2; layer++) begin
-      consts[layer].lo = seedc_i[seed_bank_q][layer][points_q.lo];
-      consts[layer].hi = seedc_i[seed_bank_q][layer][points_q.hi];
+      offset[layer] = offset_of(sum_window_q, seed_window_q, seed_ends_i[seed_bank_q][layer]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    points_q         <= points_d;
-    seed_sum_q       <= seed_sum_d;
-    seed_bank_q      <= seed_bank_i;
-    seed_bound_q[0]  <= inner_bound(seed_sum_q, consts[seed_sum_q.layer_one]);
-    road_consts_q[1] <= consts[!seed_sum_q.layer_one];
+    seed_sum_q        <= seed_sum_d;
+    seed_bank_q       <= seed_bank_i;
+    seed_window_q     <= seed_window_i;
+    sum_window_q      <= seed_window_test;
+    seed_bound_q[0]   <= inner_bound(seed_sum_q, offset[seed_sum_q.layer_one]);
+    bound_window_q[0] <= sum_window_q;
+    road_offset_q[1]  <= offset[!seed_sum_q.layer_one];
     for (int stage = 2; stage <= RoadWait; stage++) begin
-      road_consts_q[stage] <= road_consts_q[stage-1];
+      road_offset_q[stage] <= road_offset_q[stage-1];
     end
     for (int stage = 1; stage <= SeedWait; stage++) begin
-      seed_bound_q[stage] <= seed_bound_q[stage-1];
+      seed_bound_q[stage]   <= seed_bound_q[stage-1];
+      bound_window_q[stage] <= bound_window_q[stage-1];
     end
   end
 
@@ -323,14 +313,16 @@ module wac_rphi_own
   // CYCLES 9 AND 10: HITS A AND B OF THE OTHER INNER LAYER
   // ==========================================================================
   logic                                            road_one;  // hits A and B are of layer 1
+  logic                                            road_window_test;
   road_hit_t    [NumRoadHits-1:0]                  road_hits;
   inner_sum_t   [NumRoadHits-1:0]                  road_sum_d;
   inner_sum_t   [NumRoadHits-1:0]                  road_sum_q;
   inner_bound_t [NumRoadHits-1:0]                  road_bound_q;
   hit_addr_t    [            2:1][NumRoadHits-1:0] road_addr_q;
 
-  assign road_one  = (other_inner_layer(road_pair_i) == layer_t'(1));
+  assign road_one = (other_inner_layer(road_pair_i) == layer_t'(1));
   assign road_hits = inner_road_i[road_one];
+  assign road_window_test = window_test(road_pair_i);
 
   always_comb begin
     for (int hit = 0; hit < NumRoadHits; hit++) begin
@@ -342,6 +334,7 @@ module wac_rphi_own
         road_hits[hit].z_lo,
         road_hits[hit].z_hi,
         road_one,
+        road_window_test,
         road_home_end_i[road_one],
         max_width_i[road_bank_i][road_one],
         anchor_width_i[road_bank_i],
@@ -355,7 +348,7 @@ module wac_rphi_own
     road_sum_q     <= road_sum_d;
     road_addr_q[2] <= road_addr_q[1];
     for (int hit = 0; hit < NumRoadHits; hit++) begin
-      road_bound_q[hit]   <= inner_bound(road_sum_q[hit], road_consts_q[RoadWait]);
+      road_bound_q[hit]   <= inner_bound(road_sum_q[hit], road_offset_q[RoadWait]);
       road_addr_q[1][hit] <= road_hits[hit].addr;
     end
   end
@@ -364,14 +357,29 @@ module wac_rphi_own
   // CYCLE 11: LIST TESTS AND OUTPUT
   // ==========================================================================
   inner_bound_t  [NumInner-1:0] bound;
+  own_view_t                    view;
   inner_result_t [NumInner-1:0] result;
   own_fit_t                     own_d;
 
   assign bound = {road_bound_q, seed_bound_q[SeedWait]};
 
+  // The window test compares h.lead with top and h.trail with bottom, so the
+  // list hits' edges are swapped for it once, for all three inner hits.
+  always_comb begin
+    view = view_i;
+    for (int side = 0; side < NumSides; side++) begin
+      for (int slot = 0; slot < NumBanks; slot++) begin
+        if (bound_window_q[SeedWait]) begin
+          view.list[side][slot].lead  = view_i.list[side][slot].trail;
+          view.list[side][slot].trail = view_i.list[side][slot].lead;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int inner = 0; inner < NumInner; inner++) begin
-      result[inner] = inner_test(bound[inner], view_i);
+      result[inner] = inner_test(bound[inner], view);
     end
 
     own_d                 = '0;
@@ -410,13 +418,7 @@ module wac_rphi_own
     end
   end
 
-  logic whole_grid;
-
-  assign whole_grid = (points_q.lo == '0) && (points_q.hi == grid_t'(NumGrid - 1));
-
-  `WAC_ASSERT(OwnPointsOrdered, (|seed_live_i) |=> (points_q.lo <= points_q.hi))
-  `WAC_ASSERT(OwnWholeGrid, ((seed_pair_i == PairP2) || seed_wide_i) |=> whole_grid)
-  // The road hits' constants were picked for the seed two cycles ahead.
+  // The road hits' offset was formed for the seed two cycles ahead.
   `WAC_ASSERT(OwnRoadPairInStep, road_pair_i == $past(seed_pair_i, RoadWait))
   `WAC_ASSERT(OwnRoadBankInStep, road_bank_i == $past(seed_bank_i, RoadWait))
 

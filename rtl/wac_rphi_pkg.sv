@@ -56,6 +56,12 @@ package wac_rphi_pkg;
     phi0_t hi;
   } window_t;
 
+  // seed-pair constants of one pair at grid points 0 and 31
+  typedef struct packed {
+    const_t lo;
+    const_t hi;
+  } grid_ends_t;
+
   typedef struct packed {
     z0_t lo;
     z0_t hi;

@@ -27,17 +27,17 @@ module row27_miter
   import wac_pkg::*;
   import wac_rphi_pkg::*;
 (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
-    input logic                                                    seed_valid_i,
-    input seed_t                                                   seed_i,
-    input params_t   [NumBanksCfg-1:0]                             params_i,
-    input const_t    [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
-    input const_t    [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    input run_t      [    NumBufs-1:0][NumLayers-1:0]              run_i,
-    input const_t    [NumBanksCfg-1:0][          1:0][NumGrid-1:0] seedc_i,
-    input own_view_t                                               view_i,
-    input road_rsp_t [  NumLayers-1:0]                             road_rsp_i
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input logic                                                     seed_valid_i,
+    input seed_t                                                    seed_i,
+    input params_t    [NumBanksCfg-1:0]                             params_i,
+    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+    input run_t       [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input grid_ends_t [NumBanksCfg-1:0][          1:0]              seed_ends_i,
+    input own_view_t                                                view_i,
+    input road_rsp_t  [  NumLayers-1:0]                             road_rsp_i
 );
 
   road_req_t  [1:0][NumLayers-1:0]                  road_req;
@@ -57,7 +57,7 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
-      .seedc_i     (seedc_i),
+      .seed_ends_i (seed_ends_i),
       .view_i      (view_i),
       .road_req_o  (road_req[0]),
       .road_rsp_i  (road_rsp_i),
@@ -78,7 +78,7 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
-      .seedc_i     (seedc_i),
+      .seed_ends_i (seed_ends_i),
       .view_i      (view_i),
       .road_req_o  (road_req[1]),
       .road_rsp_i  (road_rsp_i),
