@@ -163,48 +163,52 @@ counter 22, is reached only with other tables.
 
 The ownership test (``wac_rphi_own``, one per seed slot) tests three inner
 hits, the seed's inner hit and hits A and B of the other inner layer,
-against both neighbors' layer-5 lists as this sector holds them. An inner
-hit I of layer L takes its sums in one cycle, with every constant of
-fits_phi except the pair constant moved onto it:
+against both neighbors' layer-5 lists as this sector holds them. A P2 seed
+takes the whole-grid test and a P0 or P1 seed the window test (algorithm
+note, "Ownership across sectors"). An inner hit I of layer L takes its sums
+in one cycle, with every term of fits_phi except the pair constant or the
+window moved onto it:
 
 .. code-block:: text
 
-   lead_wide  = I.lead  + maxw[L] + maxw[5]
-   trail_wide = I.trail - maxw[L] - maxw[5]
-   far_left   = I.trail - maxw[L]                left limit of receiving
-   far_right  = I.lead  + maxw[L]                right limit of receiving
+   top_term    = I.lead  + maxw[L] + maxw[5]     P2
+   bottom_term = I.trail - maxw[L] - maxw[5]
+   top_term    = I.trail - I.lead                P0 and P1 (w)
+   bottom_term = I.lead  - I.trail                          (-w)
+   far_left    = I.trail - maxw[L]               left limit of receiving
+   far_right   = I.lead  + maxw[L]               right limit of receiving
 
 in 19-bit signed arithmetic, so no sum wraps, and the z differences of the
-reach. The next cycle adds the pair constants at the test points g_lo and
-g_hi,
+reach. The next cycle adds the offset of the seed's test,
 
 .. code-block:: text
 
-   top    = lead_wide  + D[p][g_hi]              h fits in phi when
-   bottom = trail_wide + D[p][g_lo]              h.trail <= top and h.lead >= bottom
+   top    = top_term    + D[p][31]   (P2)   or  + win_hi[5]   (P0 and P1)
+   bottom = bottom_term + D[p][0]    (P2)   or  + win_lo[5]   (P0 and P1)
 
 beside the scaling of the z differences, with a shift for layer 0 and one
-constant multiply for layer 1. These are the compares of fits_phi,
-lt <= D[p][g_hi] and tl >= D[p][g_lo], rearranged so that only the list
-hit's edge is left on one side.
+constant multiply for layer 1. A list hit h fits in phi when h.trail <= top
+and h.lead >= bottom for P2, and when h.lead <= top and h.trail >= bottom
+for P0 and P1. These are the compares of fits_phi, rearranged so that only
+the list hit's edge is left on one side.
 
-The test points are found in entry cycle 7 beside the seed's sums. They
-come from the seed's base, pair and wide bit and from the live mask that
-the entry computed in cycle 2 (``live_q``), so the first and last live lane
-need an 8-bit priority encoder each and a 7-bit add and clamp. In cycle 8
-the registered points pick D[p][g_lo] and D[p][g_hi] of both P0 and P1 from
-the seed-pair rows of the seed's bank, four 64-to-1 selects of 16 bits. The
-seed's inner hit takes the pair of its own layer at once. Hits A and B share
-the points and the layer, so the other pair is registered and carried two
-cycles to meet their sums, and one select serves both hits. A seed without
-a live lane leaves the encoders at lane 0, which is harmless because it
-makes no candidate.
+The window is the layer-5 window that the entry forms in cycle 4 for every
+pair, taken from its window pipe in cycle 7. ``wac_rphi`` cuts D[p][0] and
+D[p][31] of P0 and P1 out of the seed-pair rows, so the constants need only
+a bank select. In cycle 8 the offsets of both layers are formed from the
+registered window, or from the constants of the seed's bank. The seed's
+inner hit takes the offset of its own layer at once. Hits A and B share the
+test and the layer, so the other layer's offset is registered and carried
+two cycles to meet their sums. The seed's wide bit and live lanes play no
+part.
 
 The seed's inner hit takes its sums and bounds in entry cycles 7 and 8 and
 then waits two cycles, and hits A and B take theirs in cycles 9 and 10,
-after their select. In cycle 11 the z reach gets its z0 and margin added, and each inner
-hit is compared with the 16 list hits (four compares each) and with the two
-home leads of its layer. The results are registered and join the seed's
+after their select. In cycle 11 the z reach gets its z0 and margin added.
+For P0 and P1 the lead and trail of the 16 list hits are swapped once in
+front of the compares, so that both tests share them, and each inner hit is
+compared with the 16 list hits (four compares each) and with the two home
+leads of its layer. The results are registered and join the seed's
 info in cycle 12, as before, long before acceptance, so the pipeline latency
 is unchanged. Every inner hit is tested against both lists, so the test does
 not rest on an inner hit being received by one neighbor at most. That does
@@ -226,10 +230,12 @@ received one of them, or when one of them is received and fitted. P2 is
 dropped when either neighbor can report it, and P0 and P1 when the left one
 can.
 
-``make synth-unit UNIT=wac_rphi_own`` gives 2,867 um2 in 25,028 cells, and
-the worst path before placement has 377.1 ps of slack, from ``road_bank_i``
-through the sums of hits A and B. The test at D[p][0] and D[p][31] with an
-unwidened list hit gave 1,871 um2 in 14,477 cells. ``wac_hit_own`` with
+``make synth-unit UNIT=wac_rphi_own`` gives 2,411 um2 in 19,216 cells, and
+the worst path before placement has 391.3 ps of slack, from ``road_pair_i``
+through the sums of hits A and B. The test of P0 and P1 at their live lanes
+and two more grid points gave 2,867 um2 in 25,028 cells with 377.1 ps of
+slack, and the test at D[p][0] and D[p][31] with an unwidened list hit gave
+1,871 um2 in 14,477 cells. ``wac_hit_own`` with
 ``PARAMS='Layer 5'`` gives 1,596 um2 in 9,547 cells with 916.8 ps of slack. The list stages of
 ``wac_rphi`` and the lead copies of stores 0 and 1 were not synthesized
 alone.
@@ -868,7 +874,8 @@ of its rows.
      - the r-z rows of its pair's inner layer and of the anchor layer
    * - ``wac_rphi_own``
      - the z0 limits and maxw[0], maxw[1] and maxw[5] from the parameters,
-       and the seed-pair rows (table 3) of P0 and P1 at every grid point.
+       and the seed-pair constants (table 3) of P0 and P1 at grid points 0
+       and 31.
        The z reach scales by the fixed radii of layers 0, 1 and 5 and reads
        no r-z rows
    * - ``wac_edge_former``, home link
