@@ -713,7 +713,6 @@ class wac_event_proc;
       return null;
     end
     if (entry.live == '0) return null;
-    road.entry_live = entry.live;
     make_road(seed, entry, road);
     seed.road = road;
     hyps.push_back(entry);
@@ -833,8 +832,6 @@ class wac_event_proc;
   function bit can_report(wac_cand cand, src_e side);
     int first = (side == SrcLeft) ? run_start[5] : home_end[5];
     int last = (side == SrcLeft) ? HomeBase : run_stop[5];
-    int low_point;
-    int high_point;
     bit [1:0] received;
 
     for (int layer = 0; layer < 2; layer++)
@@ -842,50 +839,41 @@ class wac_event_proc;
     if (received == '0) return 1'b0;
     if (cut[5][side]) return 1'b1;
 
-    test_points(cand, low_point, high_point);
     for (int addr = first; addr < last; addr++) begin
       wac_hit hit = store[5][addr];
       for (int layer = 0; layer < 2; layer++) begin
         wac_hit inner = store[layer][cand.addr[layer]];
-        if (received[layer] && fits_phi(inner, layer, hit, low_point, high_point) &&
-            fits_z(inner, layer, hit))
+        if (received[layer] && fits_phi(cand, inner, layer, hit) && fits_z(inner, layer, hit))
           return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
-  // P2 and wide seeds test the whole grid. Other seeds test their entry
-  // lanes and two points beyond them on each side, clipped to the grid.
-  function void test_points(wac_cand cand, output int low_point, output int high_point);
-    int first_lane = -1;
-    int last_lane = -1;
-
-    low_point = 0;
-    high_point = NumGrid - 1;
-    if (cand.pair == int'(PairP2) || cand.seed.wide) return;
-    for (int k = 0; k < NumLanes; k++) begin
-      if (!cand.road.entry_live[k]) continue;
-      if (first_lane < 0) first_lane = k;
-      last_lane = k;
-    end
-    low_point = max_int(cand.seed.base + first_lane - 2, 0);
-    high_point = min_int(cand.seed.base + last_lane + 2, NumGrid - 1);
+  function bit fits_phi(wac_cand cand, wac_hit inner, int layer, wac_hit hit);
+    if (cand.pair == int'(PairP2)) return fits_grid(inner, layer, hit);
+    return fits_window(cand, inner, hit);
   endfunction
 
   // The widened copies of the layer-5 hit and the inner hit are compatible at
-  // some point of the neighbor's pair between the two test points. Both are
-  // widened because the neighbor can form its own hits from other row
-  // merges. The constants rise with the grid point, so the two test points
-  // bound every point between them.
-  function bit fits_phi(wac_hit inner, int layer, wac_hit hit, int low_point, int high_point);
+  // some point of the neighbor's pair. Both are widened because the neighbor
+  // can form its own hits from other row merges. The constants rise with the
+  // grid point, so points 0 and 31 bound the whole grid.
+  function bit fits_grid(wac_hit inner, int layer, wac_hit hit);
     int pair = (layer == 0) ? int'(PairP0) : int'(PairP1);
     int width = tables.max_width(layer);
     int anchor_width = tables.max_width(5);
     int lead_trail = (hit.trail - anchor_width) - (inner.lead + width);
     int trail_lead = (hit.lead + anchor_width) - (inner.trail - width);
-    return lead_trail <= tables.seed_const(pair, high_point) &&
-           trail_lead >= tables.seed_const(pair, low_point);
+    return lead_trail <= tables.seed_const(pair, NumGrid - 1) &&
+           trail_lead >= tables.seed_const(pair, 0);
+  endfunction
+
+  // P0 and P1 use the candidate's own layer-5 window, widened on both sides
+  // by the inner hit's width. The wide bit plays no part.
+  function bit fits_window(wac_cand cand, wac_hit inner, wac_hit hit);
+    int width = inner.trail - inner.lead;
+    return hit.lead <= cand.road.win_hi[5] + width && hit.trail >= cand.road.win_lo[5] - width;
   endfunction
 
   // Layer-5 z range of every straight line through the inner hit and the

@@ -193,7 +193,6 @@ class wac_road;
   int cot_lo[NumLanes];  // z0 interval of each cot(theta) lane, from the seed hits
   int cot_hi[NumLanes];
   bit [NumLanes-1:0] cot_live;
-  bit [NumLanes-1:0] entry_live;  // r-phi lanes live at entry, from the two seed hits
   bit read[NumLayers];
   int win_lo[NumLayers];
   int win_hi[NumLayers];

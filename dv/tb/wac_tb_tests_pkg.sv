@@ -3634,53 +3634,19 @@ package wac_tb_tests_pkg;
       min_events = num_events;
     endfunction
 
-    // Test points of a P0 or P1 candidate: its seed's live lanes and two
-    // points beyond them, or the whole grid for a wide seed.
-    function void test_points(wac_table_set set, int pair, int lead[6], int trail[6],
-                              output int point_lo, output int point_hi);
-      int       inner = inner_of(pair);
-      int       base, mx[8], mn[8];
-      int       first = -1;
-      int       last = -1;
-      int       points = 0;
-      bit [7:0] live;
-      point_lo = 0;
-      point_hi = NumGrid - 1;
-      if (!seed_lanes(set, pair, lead[inner], trail[inner], lead[5], trail[5], base, mx, mn, live))
-        return;
-      for (int c = 0; c < NumGrid; c++) begin
-        int d = int'($signed(set.words[TblSeed][32*pair+c][15:0]));
-        if (lead[5] - trail[inner] <= d && d <= trail[5] - lead[inner]) points++;
-      end
-      if (points > NumLanes) return;
-      for (int k = 0; k < NumLanes; k++) begin
-        if (!live[k]) continue;
-        if (first < 0) first = k;
-        last = k;
-      end
-      if (first < 0) return;
-      point_lo = (base + first - 2 < 0) ? 0 : base + first - 2;
-      point_hi = (base + last + 2 > NumGrid - 1) ? NumGrid - 1 : base + last + 2;
-    endfunction
-
-    // The ownership fit of a neighbor's layer-5 hit to an inner hit: in phi
-    // both hits widened by their maxw against the constants of the pair P0
-    // or P1 at the candidate's two test points, and in z the layer-5 range
-    // of every straight line through the inner hit and the luminous window,
-    // with a 4 mm margin.
+    // The ownership fit of a neighbor's layer-5 hit to an inner hit of a P0
+    // or P1 candidate: in phi the candidate's layer-5 window widened on both
+    // sides by the inner hit's width, and in z the layer-5 range of every
+    // straight line through the inner hit and the luminous window, with a
+    // 4 mm margin.
     function bit inner_fit(wac_table_set set, int layer, int lead[6], int trail[6], int z_lo[6],
                            int z_hi[6], int hit_lead, int hit_trail, int hit_lo, int hit_hi,
-                           int point_lo, int point_hi);
-      int width = set.param_field(ParMaxW0 + layer, 11, 0);
-      int anchor_width = set.param_field(ParMaxW0 + 5, 11, 0);
-      int lowest = int'($signed(set.words[TblSeed][32*layer+point_lo][15:0]));
-      int highest = int'($signed(set.words[TblSeed][32*layer+point_hi][15:0]));
+                           int win_lo, int win_hi);
+      int width = trail[layer] - lead[layer];
       int scale = (layer == 0) ? 16384 : 11070;
       int low = set.z0_max() + ((scale * (z_lo[layer] - set.z0_max())) >>> 12) - 4;
       int high = set.z0_min() + ((scale * (z_hi[layer] - set.z0_min())) >>> 12) + 4;
-      if ((hit_trail - anchor_width) - (lead[layer] + width) > highest ||
-          (hit_lead + anchor_width) - (trail[layer] - width) < lowest)
-        return 0;
+      if (hit_lead > win_hi + width || hit_trail < win_lo - width) return 0;
       return hit_hi >= low && hit_lo <= high;
     endfunction
 
@@ -3695,7 +3661,8 @@ package wac_tb_tests_pkg;
       int           lead[6], trail[6], z_lo[6], z_hi[6];
       int           x_lead[6], x_trail[6], x_lo[6], x_hi[6];
       int           base, mx[8], mn[8];
-      int           point_lo, point_hi;
+      int           p0_lo = 0;
+      int           p0_hi = 0;
       bit [5:0]     kept;
       bit [7:0]     live;
       bit           seeded = 0;
@@ -3727,6 +3694,10 @@ package wac_tb_tests_pkg;
         if (!z_window(right_set, inner, anchor, z_lo, z_hi, 5, zwin_lo, zwin_hi)) continue;
         seeded |= (pair == 0);
         road_window(right_set, base, mx, mn, live, 5, win_lo, win_hi);
+        if (pair == 0) begin
+          p0_lo = win_lo;
+          p0_hi = win_hi;
+        end
         if ((win_lo >= home_lo) != window_inside) return 0;
         if (x_lead[5] > win_hi || x_trail[5] < win_lo) return 0;
         if ((x_hi[5] >= zwin_lo && x_lo[5] <= zwin_hi) != z_fits) return 0;
@@ -3740,11 +3711,10 @@ package wac_tb_tests_pkg;
                             x_lead[5] - home_lo, x_trail[5] - home_lo, x_lo[5], x_hi[5]);
 
       // the right sector's P0 candidate, the one that can yield
-      test_points(right_set, 0, lead, trail, point_lo, point_hi);
       if ((inner_fit(right_set, 0, lead, trail, z_lo, z_hi, x_lead[5], x_trail[5], x_lo[5],
-                     x_hi[5], point_lo, point_hi) ||
+                     x_hi[5], p0_lo, p0_hi) ||
            inner_fit(right_set, 1, lead, trail, z_lo, z_hi, x_lead[5], x_trail[5], x_lo[5],
-                     x_hi[5], point_lo, point_hi)) != z_fits)
+                     x_hi[5], p0_lo, p0_hi)) != z_fits)
         return 0;
 
       // left sector: the cluster and the track's hits 0 to 4 make the track

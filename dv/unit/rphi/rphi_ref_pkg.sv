@@ -222,8 +222,8 @@ package rphi_ref_pkg;
     int    hit_b[NumLayers];
     int    zwin_lo[NumLayers];
     int    zwin_hi[NumLayers];
-    int    point_lo;             // grid points of the ownership test in phi
-    int    point_hi;
+    int    own_lo;               // layer-5 window of P0 and P1, for the ownership test
+    int    own_hi;
   } outcome_t;
 
   typedef struct {
@@ -298,6 +298,14 @@ package rphi_ref_pkg;
     trail_lead   = (int'(hit.lead) + anchor_width) - (int'(inner.trail) - width);
     return lead_trail <= int'(seed_tab[bank][pair][point_hi])
         && trail_lead >= int'(seed_tab[bank][pair][point_lo]);
+  endfunction
+
+  // the layer-5 hit overlaps the candidate's layer-5 window widened on both
+  // sides by the inner hit's width
+  function automatic bit window_fit(hit_t inner, hit_t hit, int win_lo, int win_hi);
+    int width;
+    width = int'(inner.trail) - int'(inner.lead);
+    return int'(hit.lead) <= win_hi + width && int'(hit.trail) >= win_lo - width;
   endfunction
 
   // layer-5 z reach of every line through an inner hit and the luminous
@@ -518,23 +526,6 @@ package rphi_ref_pkg;
         any_live |= hyp.live[k];
       end
 
-      // ownership test points, the whole grid for P2 and wide seeds
-      out.point_lo = 0;
-      out.point_hi = NumGrid - 1;
-      if (seed.pair != PairP2 && !seed.wide && any_live) begin
-        int first_lane;
-        int last_lane;
-        first_lane = -1;
-        last_lane  = -1;
-        for (int k = 0; k < NumLanes; k++) begin
-          if (!hyp.live[k]) continue;
-          if (first_lane < 0) first_lane = k;
-          last_lane = k;
-        end
-        out.point_lo = max(int'(seed.base) + first_lane - 2, 0);
-        out.point_hi = min(int'(seed.base) + last_lane + 2, NumGrid - 1);
-      end
-
       // cot(theta) lanes
       if (z_windows) begin
         bit any_cot;
@@ -563,6 +554,10 @@ package rphi_ref_pkg;
         end
         out.road[layer]   = 1;
         out.lookup[layer] = clip16(win_lo[layer] - int'(p.max_width[layer]));
+        if (layer == 5) begin
+          out.own_lo = win_lo[layer];
+          out.own_hi = win_hi[layer];
+        end
 
         out.zwin_lo[layer] = 1 << 30;
         out.zwin_hi[layer] = -(1 << 30);
@@ -729,7 +724,8 @@ package rphi_ref_pkg;
       end
 
       // ownership: P2 yields to either neighbor, P0 and P1 to the left one,
-      // over the neighbor's whole layer-5 list
+      // over the neighbor's whole layer-5 list, P2 at the whole grid and P0
+      // and P1 against their layer-5 window
       begin
         bit   cut  [2];
         src_e side [2];
@@ -758,11 +754,14 @@ package rphi_ref_pkg;
           for (int addr = first[s]; addr < last[s]; addr++) begin
             hit_t nbr;
             nbr = store[buffer][5][addr];
-            for (int layer = 0; layer < 2; layer++)
-              if (received[layer] && phi_fit(bank, layer, inner_hit[layer], nbr, out.point_lo,
-                                             out.point_hi) &&
-                  z_reach(p, layer, inner_hit[layer], nbr))
-                can_report = 1;
+            for (int layer = 0; layer < 2; layer++) begin
+              bit in_phi;
+              if (!received[layer]) continue;
+              in_phi = (seed.pair == PairP2) ? phi_fit(bank, layer, inner_hit[layer], nbr, 0,
+                                                       NumGrid - 1)
+                     : window_fit(inner_hit[layer], nbr, out.own_lo, out.own_hi);
+              if (in_phi && z_reach(p, layer, inner_hit[layer], nbr)) can_report = 1;
+            end
           end
           if (can_report) begin
             out.xsec_drop = 1;

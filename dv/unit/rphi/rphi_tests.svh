@@ -38,11 +38,9 @@ typedef struct {
   int    road_width;    // half width of the road hits, 0 for the seed's
   int    base;
   bit    wide;
-  int    point_lo;      // test points the rule gives the candidate
-  int    point_hi;
-  bit    upper;         // limit above the inner hit, else below it
-  int    point;         // grid point whose constant sets the limit
+  bit    upper;         // limit above the track, else below it
   int    past;          // units past the limit
+  bit    unread;        // hit below the first road read
   bit    kept;
   string what;
 } point_case_t;
@@ -942,17 +940,18 @@ task automatic test_ownership_edges();
 endtask
 
 // A neighbor layer-5 hit compatible with the candidate's layer-0 hit at one
-// grid point far outside the candidate's lanes, and far outside its layer-5
-// window widened by the inner hit's width. A P2 track at the right bound
-// tests the whole grid and is dropped. A P0 track at the left one tests only
-// two points beyond its live lanes and is kept.
+// grid point outside the candidate's lanes, and outside its layer-5 window
+// widened by the inner hit's width. A P2 track at the right bound tests the
+// whole grid and is dropped. P0 tracks at the left bound test only the
+// widened window and are kept, with the point far from the lanes or one and
+// two points below the single live lane.
 task automatic test_ownership_outside_lanes();
-  pair_e pairs   [2] = '{PairP2, PairP0};
-  bit    rights  [2] = '{1, 0};
-  real   grids   [2] = '{8.0, 23.0};
-  int    bases   [2] = '{4, 20};
-  int    far_grid[2] = '{30, 1};
-  bit    kept    [2] = '{0, 1};
+  pair_e pairs   [4] = '{PairP2, PairP0, PairP0, PairP0};
+  bit    rights  [4] = '{1, 0, 0, 0};
+  real   grids   [4] = '{8.0, 23.0, 8.0, 8.0};
+  int    bases   [4] = '{4, 20, 4, 4};
+  int    far_grid[4] = '{30, 1, 6, 7};
+  bit    kept    [4] = '{0, 1, 1, 1};
 
   begin_test("ownership_outside_lanes");
   params[0].pair_enable = 3'b110;
@@ -970,6 +969,8 @@ task automatic test_ownership_outside_lanes();
     int          trail;
     int          points;
     int          point;
+    int          mx           [NumLanes];
+    int          mn           [NumLanes];
     src_e        side;
     seed_t       s;
     test_track_t t;
@@ -1000,7 +1001,7 @@ task automatic test_ownership_outside_lanes();
                     pairs[i].name(), far_grid[i], bases[i], bases[i] + 7, out.has_cand));
 
     // the stimulus: one compatible point of the inner hit itself, outside
-    // the lanes and outside the widened window
+    // the live lanes and outside the widened window
     points = 0;
     point  = -1;
     for (int c = 0; c < NumGrid; c++) begin
@@ -1013,6 +1014,11 @@ task automatic test_ownership_outside_lanes();
     end
     check(points == 1 && point == far_grid[i],
           $sformatf("%s: %0d compatible points, the last at %0d", pairs[i].name(), points, point));
+    seed_bounds(s, mx, mn);
+    if (far_grid[i] >= bases[i] && far_grid[i] < bases[i] + NumLanes) begin
+      check(mn[far_grid[i]-bases[i]] < mx[far_grid[i]-bases[i]],
+            $sformatf("%s: grid point %0d is a live lane", pairs[i].name(), far_grid[i]));
+    end
     window_of(s, 5, win_lo, win_hi);
     width = int'(s.inner.trail) - int'(s.inner.lead);
     check(lead > win_hi + width || trail < win_lo - width,
@@ -1023,33 +1029,34 @@ task automatic test_ownership_outside_lanes();
 endtask
 
 // P0, P1 and P2 tracks inside the home range with one left layer-5 hit on
-// the phi limit that an inner hit gives at one grid point, or one unit past
-// it. P0 and P1 test their entry lanes and two points beyond them, clipped to
-// the grid, while P2 and wide seeds test the whole grid. In the P1 cases the
-// layer-1 seed hit never fits, so the layer-0 road hit decides. P0 seeds run
-// in bank 1 and the others in bank 0, where P0 is disabled. The last cases
-// have hits wider than the default maxw, so maxw is raised for them.
+// the phi limit of the ownership test, or one unit past it. For P0 and P1
+// the limits are the layer-5 window widened by the wider inner hit, and the
+// wide bit changes nothing. For P2 they are the outer of the two inner hits'
+// limits at grid points 0 and 31. In the P1 cases the layer-0 road hit is
+// wider than the layer-1 seed hit, so it sets the limit. Two P0 cases put
+// the hit below the first road read, where it must still count. P0 seeds run
+// in bank 1 and the others in bank 0, where P0 is disabled.
 task automatic test_ownership_points();
-  point_case_t cases[16] = '{
-    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 0, 0, "P0, left hit fits only at g_hi"},
-    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 1, 1, "P0, left hit fits only from g_hi + 1"},
-    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 0, 0, "P0, left hit fits only at g_lo"},
-    '{PairP0, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 1, 1, "P0, left hit fits only up to g_lo - 1"},
-    '{PairP0, 1.0, 170, 0, 0, 0, 0, 4, 0, 0, 0, 0, "P0, g_lo clipped to 0, left hit fits only at 0"},
-    '{PairP0, 1.0, 170, 0, 0, 0, 0, 4, 0, 0, 1, 1, "P0, g_lo clipped to 0, left hit below every point"},
-    '{PairP0, 30.0, 170, 0, 24, 0, 27, 31, 1, 31, 0, 0, "P0, g_hi clipped to 31, left hit fits only at 31"},
-    '{PairP0, 30.0, 170, 0, 24, 0, 27, 31, 1, 31, 1, 1, "P0, g_hi clipped to 31, left hit above every point"},
-    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 0, 0, "P1, left hit fits the layer-0 road hit only at g_hi"},
-    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 1, 15, 1, 1,
-      "P1, left hit fits the layer-0 road hit only from g_hi + 1"},
-    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 0, 0, "P1, left hit fits the layer-0 road hit only at g_lo"},
-    '{PairP1, 12.0, 170, 0, 8, 0, 9, 15, 0, 9, 1, 1,
-      "P1, left hit fits the layer-0 road hit only up to g_lo - 1"},
-    '{PairP2, 12.0, 170, 0, 8, 0, 0, 31, 1, 24, 0, 0, "P2, left hit fits only from grid point 24"},
-    '{PairP0, 12.0, 330, 60, 8, 0, 8, 16, 1, 16, 0, 0,
-      "P0, road hits narrow the lanes, left hit fits only at g_hi of the entry lanes"},
-    '{PairP0, 12.0, 900, 0, 8, 1, 0, 31, 1, 17, 1, 0, "P0 wide seed, left hit fits only from grid point 18"},
-    '{PairP0, 12.0, 900, 0, 8, 0, 6, 17, 1, 17, 1, 1, "the same seed without the wide bit"}
+  point_case_t cases[17] = '{
+    '{PairP0, 12.0, 60, 0, 8, 0, 1, 0, 0, 0, "P0, left hit on win_hi[5] + w"},
+    '{PairP0, 12.0, 60, 0, 8, 0, 1, 1, 0, 1, "P0, left hit one past win_hi[5] + w"},
+    '{PairP0, 12.0, 60, 0, 8, 0, 0, 0, 0, 0, "P0, left hit on win_lo[5] - w"},
+    '{PairP0, 12.0, 60, 0, 8, 0, 0, 1, 0, 1, "P0, left hit one past win_lo[5] - w"},
+    '{PairP1, 12.0, 60, 100, 8, 0, 1, 0, 0, 0, "P1, left hit on win_hi[5] + w of the layer-0 road hit"},
+    '{PairP1, 12.0, 60, 100, 8, 0, 1, 1, 0, 1,
+      "P1, left hit one past win_hi[5] + w of the layer-0 road hit"},
+    '{PairP1, 12.0, 60, 100, 8, 0, 0, 0, 0, 0, "P1, left hit on win_lo[5] - w of the layer-0 road hit"},
+    '{PairP1, 12.0, 60, 100, 8, 0, 0, 1, 0, 1,
+      "P1, left hit one past win_lo[5] - w of the layer-0 road hit"},
+    '{PairP0, 12.0, 60, 0, 8, 0, 0, 0, 1, 0, "P0, left hit on win_lo[5] - w, below the road reads"},
+    '{PairP0, 12.0, 60, 0, 8, 0, 0, 1, 1, 1, "P0, left hit one past win_lo[5] - w, below the road reads"},
+    '{PairP0, 12.0, 900, 0, 8, 1, 1, 0, 0, 0, "P0 wide seed, left hit on win_hi[5] + w"},
+    '{PairP0, 12.0, 900, 0, 8, 1, 1, 1, 0, 1, "P0 wide seed, left hit one past win_hi[5] + w"},
+    '{PairP0, 12.0, 900, 0, 8, 0, 1, 1, 0, 1, "the same seed without the wide bit"},
+    '{PairP2, 12.0, 60, 0, 8, 0, 1, 0, 0, 0, "P2, left hit on the limit at grid point 31"},
+    '{PairP2, 12.0, 60, 0, 8, 0, 1, 1, 0, 1, "P2, left hit one past the limit at grid point 31"},
+    '{PairP2, 12.0, 60, 0, 8, 0, 0, 0, 0, 0, "P2, left hit on the limit at grid point 0"},
+    '{PairP2, 12.0, 60, 0, 8, 0, 0, 1, 0, 1, "P2, left hit one past the limit at grid point 0"}
   };
 
   begin_test("ownership_points");
@@ -1065,9 +1072,16 @@ task automatic test_ownership_points();
     int                 lead;
     int                 trail;
     int                 road_width;
-    int                 next;
+    int                 win_lo;
+    int                 win_hi;
+    int                 width;
+    int                 lookup;
+    int                 addr;
+    int                 first;
+    bit                 grid_fit;
+    bit                 own_fit;
     bit [NumLayers-1:0] seed_layers;
-    hit_t               inner    [2];
+    hit_t               inner       [2];
     hit_t               nbr;
     seed_t              s;
     test_track_t        t;
@@ -1095,27 +1109,46 @@ task automatic test_ownership_points();
       lowest = min(lowest, track_bend(layer, cases[i].grid) - max(cases[i].half_width, road_width));
     phi0 = HomeLo + 100 - lowest;
 
-    // inner hits of the track alone
-    flush_steps();
-    clear_pending();
-    t    = track(phi0, cases[i].grid, cases[i].half_width, seed_layers);
-    road = track(phi0, cases[i].grid, road_width, ~seed_layers);
-    store_event(buffer);
-    foreach (t.lead[layer]) if (!seed_layers[layer]) t.lead[layer] = road.lead[layer];
+    // inner hits and window of the track alone
+    for (int pass = 0; pass < 2; pass++) begin
+      flush_steps();
+      clear_pending();
+      t    = track(phi0, cases[i].grid, cases[i].half_width, seed_layers);
+      road = track(phi0, cases[i].grid, road_width, ~seed_layers);
+      store_event(buffer);
+      foreach (t.lead[layer]) if (!seed_layers[layer]) t.lead[layer] = road.lead[layer];
+      s = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].base);
+      window_of(s, 5, win_lo, win_hi);
+      lookup = win_lo - int'(params[bank].max_width[5]);
+      if (!cases[i].unread || pass > 0) break;
+
+      // lookup point 8 units into its bin, so that a hit maxw[5] wide ending
+      // at win_lo[5] - w starts in the bin below
+      phi0 += (520 - (lookup % 512)) % 512;
+    end
     for (int layer = 0; layer < 2; layer++)
       inner[layer] = store[buffer][layer][find_hit(buffer, layer, t.lead[layer])];
+    width = max(int'(inner[0].trail) - int'(inner[0].lead),
+                int'(inner[1].trail) - int'(inner[1].lead));
 
-    // left hit on the outer of the two inner hits' limits
-    if (cases[i].upper) begin
-      limit = max(point_limit(bank, 0, inner[0], cases[i].point, 1),
-                  point_limit(bank, 1, inner[1], cases[i].point, 1));
-      trail = limit + cases[i].past;
-      lead  = trail - 40;
-    end else begin
-      limit = min(point_limit(bank, 0, inner[0], cases[i].point, 0),
-                  point_limit(bank, 1, inner[1], cases[i].point, 0));
-      lead  = limit - cases[i].past;
+    // left hit on the limit
+    if (cases[i].pair == PairP2) begin
+      if (cases[i].upper) begin
+        limit = max(point_limit(bank, 0, inner[0], NumGrid - 1, 1),
+                    point_limit(bank, 1, inner[1], NumGrid - 1, 1));
+        trail = limit + cases[i].past;
+        lead  = trail - 40;
+      end else begin
+        limit = min(point_limit(bank, 0, inner[0], 0, 0), point_limit(bank, 1, inner[1], 0, 0));
+        lead  = limit - cases[i].past;
+        trail = lead + 40;
+      end
+    end else if (cases[i].upper) begin
+      lead  = win_hi + width + cases[i].past;
       trail = lead + 40;
+    end else begin
+      trail = win_lo - width - cases[i].past;
+      lead  = trail - (cases[i].unread ? int'(params[bank].max_width[5]) : 40);
     end
 
     // event
@@ -1124,61 +1157,62 @@ task automatic test_ownership_points();
     void'(track(phi0, cases[i].grid, road_width, ~seed_layers));
     add_hit(5, lead, trail, SrcLeft);
     store_event(buffer);
-    nbr = store[buffer][5][find_hit(buffer, 5, lead)];
+    addr = find_hit(buffer, 5, lead);
+    nbr  = store[buffer][5][addr];
 
     // seed and verdict
     s      = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].base);
     s.wide = cases[i].wide;
     out    = add_one(s);
     check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
-    check(out.point_lo == cases[i].point_lo && out.point_hi == cases[i].point_hi,
-          $sformatf("%s: test points %0d to %0d", cases[i].what, out.point_lo, out.point_hi));
     check(out.cand.mask[0] && out.cand.mask[1],
           $sformatf("%s: mask %b holds both inner hits", cases[i].what, out.cand.mask));
 
-    // the stimulus: the hit fits at the point on the limit, and one unit
-    // past it only at the next point out
-    if (cases[i].past == 0) begin
-      check(phi_fit(bank, 0, inner[0], nbr, cases[i].point, cases[i].point) ||
-            phi_fit(bank, 1, inner[1], nbr, cases[i].point, cases[i].point),
-            $sformatf("%s: fits at grid point %0d", cases[i].what, cases[i].point));
+    // the stimulus: on the limit the hit fits, and one unit past it does
+    // not, while for P0 and P1 it still fits X's pair somewhere on the grid
+    grid_fit = phi_fit(bank, 0, inner[0], nbr, 0, NumGrid - 1)
+            || phi_fit(bank, 1, inner[1], nbr, 0, NumGrid - 1);
+    own_fit = 0;
+    for (int layer = 0; layer < 2; layer++) begin
+      int w;
+      w = int'(inner[layer].trail) - int'(inner[layer].lead);
+      own_fit |= int'(nbr.lead) <= win_hi + w && int'(nbr.trail) >= win_lo - w;
+    end
+    if (cases[i].pair == PairP2) begin
+      check(grid_fit == (cases[i].past == 0),
+            $sformatf("%s: fits the whole grid %0d", cases[i].what, grid_fit));
     end else begin
-      next = cases[i].upper ? cases[i].point + 1 : cases[i].point - 1;
-      check(!phi_fit(bank, 0, inner[0], nbr, cases[i].point, cases[i].point) &&
-            !phi_fit(bank, 1, inner[1], nbr, cases[i].point, cases[i].point),
-            $sformatf("%s: fits at grid point %0d", cases[i].what, cases[i].point));
-      if (next >= 0 && next < NumGrid) begin
-        check(phi_fit(bank, 0, inner[0], nbr, next, next),
-              $sformatf("%s: does not fit at grid point %0d", cases[i].what, next));
-      end
+      check(out.own_lo == win_lo && out.own_hi == win_hi,
+            $sformatf("%s: layer-5 window %0d to %0d, expected %0d to %0d", cases[i].what,
+                      out.own_lo, out.own_hi, win_lo, win_hi));
+      check(own_fit == (cases[i].past == 0),
+            $sformatf("%s: fits the widened window %0d", cases[i].what, own_fit));
+      check(grid_fit, $sformatf("%s: does not fit the whole grid", cases[i].what));
     end
-    if (cases[i].pair == PairP1) begin
-      check(!phi_fit(bank, 1, inner[1], nbr, cases[i].point_lo, cases[i].point_hi),
-            $sformatf("%s: the layer-1 seed hit fits too", cases[i].what));
-    end
-    if (cases[i].road_width > 0) begin
-      check(!out.cand.live[cases[i].point_hi - 2 - cases[i].base],
-            $sformatf("%s: road hits leave lanes %b live", cases[i].what, out.cand.live));
+    if (cases[i].unread) begin
+      first = idx(buffer, 5, out.lookup[5] >> BinShift);
+      check(addr < first,
+            $sformatf("%s: left hit at address %0d, reads from %0d", cases[i].what, addr, first));
     end
 
     // a wide seed as the seed generator makes it: more than eight
     // compatible points, lanes centred on them
     if (cases[i].half_width > 400) begin
-      int first;
-      int last;
-      first = -1;
-      last  = -1;
+      int low;
+      int high;
+      low  = -1;
+      high = -1;
       for (int c = 0; c < NumGrid; c++) begin
         int bound;
         bound = int'(seed_tab[bank][PairP0][c]);
         if (int'(s.anchor.lead) - int'(s.inner.trail) <= bound &&
             bound <= int'(s.anchor.trail) - int'(s.inner.lead)) begin
-          if (first < 0) first = c;
-          last = c;
+          if (low < 0) low = c;
+          high = c;
         end
       end
-      check(last - first + 1 > NumLanes && first + ((last - first + 1 - NumLanes) >> 1) == cases[i].base,
-            $sformatf("%s: compatible points %0d to %0d", cases[i].what, first, last));
+      check(high - low + 1 > NumLanes && low + ((high - low + 1 - NumLanes) >> 1) == cases[i].base,
+            $sformatf("%s: compatible points %0d to %0d", cases[i].what, low, high));
     end
   end
   end_test("ownership_points");
