@@ -438,15 +438,15 @@ redundant:
   with the layer-0 hit beyond the eight nearest. The track is dropped on
   the edge and kept past it.
 - ``ownership_outside_lanes`` places a neighbor layer-5 hit that is
-  compatible with the candidate's layer-0 hit at one grid point only, far
-  outside the candidate's lanes and its widened layer-5 window, for a P2
-  track at the right bound and a P0 track at the left one. The P2 track is
-  dropped, because P2 tests the whole grid, and the P0 track is kept.
-- ``ownership_points`` tests the grid points g_lo and g_hi of the phi fit.
-  Each case has one track inside the home range and one left layer-5 hit
-  whose edge lies on the limit that the outer inner hit gives at one grid
-  point, where the hit fits only at that point of the candidate's range, or
-  one unit past it, where it fits only at the next point out. The cases are
+  compatible with the candidate's layer-0 hit at one grid point only,
+  outside the candidate's live lanes and outside its layer-5 window widened
+  by the width of the layer-0 hit. A P2 track at the right bound is dropped,
+  because P2 tests the whole grid. Three P0 tracks at the left bound are
+  kept, because the P0 test does not cover such a point: one with the point
+  far from its lanes (point 1, lanes 20 to 27), and two at grid point 8,
+  whose single live lane is 8, with the point at 6 and at 7.
+- ``ownership_points`` places one left layer-5 hit on the limit of the phi
+  test or one unit past it, for tracks inside the home range. The cases are
   listed below.
 - ``ownership_inner_reach`` puts eight home hits between the layer-0 hit of
   a P2 track and the bound, so that the hit sits at address 16 on the left
@@ -454,66 +454,60 @@ redundant:
   nearest of the eight lies exactly maxw from the far edge of the inner
   hit, where the track is dropped, or one unit further, where it is kept.
 
-The cases of ``ownership_points`` use tracks on a grid point with seed hits
-340 units wide, which gives live lanes 11 to 13 at grid point 12, 0 to 2 at
-point 1 and 29 to 31 at point 30.
+The cases of ``ownership_points`` use tracks on grid point 12 with base 8.
+For P0 and P1 the limit is the candidate's layer-5 window, win_hi[5] + w
+above the track or win_lo[5] - w below it, with w the width of the wider
+inner hit. A hit one unit past that limit still fits the inner hits
+somewhere on the grid, so these cases also tell the window test from the
+whole-grid one. For P2 the limit is the outer of the two inner hits' limits
+at grid point 31 above the track and at grid point 0 below it.
 
 .. list-table::
    :header-rows: 1
 
    * - Seed
-     - Test points
      - Left hit
      - Verdict
-   * - P0 at grid point 12, base 8
-     - 9 to 15
-     - on the limit at 15, or at 9
+   * - P0, seed hits 120 units wide
+     - on win_hi[5] + w or on win_lo[5] - w
      - dropped
    * - the same
-     - 9 to 15
-     - one unit past the limit at 15, or at 9
+     - one unit past either limit
      - kept
-   * - P0 at grid point 1, base 0
-     - 0 to 4, clipped at 0
-     - on the limit at 0, or one unit below it
-     - dropped, kept
-   * - P0 at grid point 30, base 24
-     - 27 to 31, clipped at 31
-     - on the limit at 31, or one unit above it
-     - dropped, kept
-   * - P1 at grid point 12, base 8, P0 disabled
-     - 9 to 15
-     - on the limit of the layer-0 road hit at 15 or 9, where the layer-1
-       seed hit does not fit
+   * - P1 with P0 disabled, seed hits 120 units wide and road hits 200
+       wide, so that the layer-0 road hit sets w
+     - on either limit
      - dropped
    * - the same
-     - 9 to 15
-     - one unit past those limits
+     - one unit past either limit
      - kept
-   * - P2 at grid point 12, base 8
-     - 0 to 31
-     - on the limit at 24
+   * - P0, with the lookup point 8 units into its bin and a hit maxw[5]
+       wide, which starts in the bin below and lies before the first of the
+       eight road reads
+     - on win_lo[5] - w
      - dropped
-   * - P0 at grid point 12 with seed hits 660 units wide and road hits 120
-       wide, entry lanes 10 to 14
-     - 8 to 16
-     - on the limit at 16, which the candidate's final lanes alone would not
-       reach
-     - dropped
-   * - P0 at grid point 12 with hits 1,800 units wide, 11 compatible points,
-       base 8 and the wide bit
-     - 0 to 31
-     - one unit past the limit at 17
-     - dropped
+   * - the same
+     - one unit below win_lo[5] - w
+     - kept
+   * - P0 with hits 1,800 units wide, 11 compatible points, base 8 and the
+       wide bit
+     - on win_hi[5] + w, or one unit past it
+     - dropped, kept
    * - the same seed without the wide bit
-     - 6 to 17
-     - one unit past the limit at 17
+     - one unit past win_hi[5] + w
+     - kept
+   * - P2, seed hits 120 units wide
+     - on the limit at grid point 31 or at grid point 0
+     - dropped
+   * - the same
+     - one unit past either limit
      - kept
 
-The cases with hits wider than 400 units run with maxw raised to the width
-of their widest hit. A case is checked on its verdict, its ``xsec_drop``
-flag, its test points and its mask, which holds both inner hits, and the
-stimulus is checked against the limits it is meant to meet.
+The wide cases run with maxw raised to 1,800. A case is checked on its
+verdict, its ``xsec_drop`` flag and its mask, which holds both inner hits.
+For P0 and P1 the reference's layer-5 window is checked against the
+testbench's own, and the stimulus is checked against the limit it is meant
+to meet and, for the hit below the reads, against the first read address.
 
 Coverage
 --------
