@@ -42,8 +42,7 @@ Top-level tests
        each with one negative track whose layers 0 to 4 lie in sector 0 and
        whose layer-5 hit lies just past the boundary, beside eight home
        clusters of sector 0 in layer 5 below the boundary. No track may be
-       reported by both sectors, counted from the block's output. A known
-       failure
+       reported by both sectors, counted from the block's output
    * - ``arming_two_behind``, ``arming_stalled_share``
      - tags seen while the links arm never open an event: one link two
        events behind and another whose TLAST arms the links, or one link
