@@ -512,6 +512,8 @@ window widened on both sides by the width of I:
    w = I.trail - I.lead                                     (19-bit signed)
    fits_phi = (h.lead <= win_hi[5] + w) and (h.trail >= win_lo[5] - w)
 
+The sums are 19-bit signed and do not wrap.
+
 X's seed of I and h needs a point c with h.lead - I.trail <= D[p][c] <=
 h.trail - I.lead, so h overlaps I's interval projected to layer 5 at c.
 Let c be a lane at which the candidate is live at entry. There I overlaps
