@@ -415,13 +415,32 @@ strictly nearer X's boundary than every word of I, and X's list, which holds
 the eight nearest, has none of them. An I that came from the other neighbor
 is never received by X.
 
+A candidate reaches the left neighbor when win_lo[5] < home_lo, or when a
+hit of the left list overlaps its layer-5 window (h.lead <= win_hi[5] and
+h.trail >= win_lo[5]). It reaches the right neighbor when win_hi[5] >=
+home_hi, or when a hit of the right list overlaps the window. The modules of
+two sectors overlap at their boundary, so a neighbor's hit can lie inside
+home_lo to home_hi, and a window that stays inside can still hold a hit that
+the neighbor reports as its own.
+
 Neighbor X can report the track when either of these holds:
 
-- X's layer-5 list in this event was cut, and X can have received the
-  candidate's layer-0 hit or its layer-1 hit. X can then hold an anchor
-  that this sector does not see;
+- the candidate reaches X, X's layer-5 list in this event was cut, and X
+  can have received the candidate's layer-0 hit or its layer-1 hit. X can
+  then hold an anchor that this sector does not see;
 - a hit h of X's layer-5 list fits an inner hit I of the candidate that X
-  can have received, that is, both fits_z and fits_phi below hold.
+  can have received, that is, both fits_z and fits_phi below hold, and for
+  a P2 candidate the candidate also reaches X. A P0 or P1 hit that fits lies
+  within w of the window and needs no reach.
+
+When a P2 candidate holds the track's hits in layers 0 to 4, its window
+holds the track's layer-5 crossing, and so does X's cluster of the track,
+so the window passes the boundary or overlaps that cluster and the
+candidate reaches X. Without the reach, every P2 candidate would be tested
+over the whole grid against both lists, and noise clusters of the lists
+would drop P2 tracks far from either boundary. The reach is taken from the
+window and so from the candidate's live lanes, which leaves a P2 candidate
+whose lanes miss the track's curvature untested.
 
 A P2 candidate is dropped when either neighbor can report the track, because
 that neighbor's P0 owns it. A P0 or P1 candidate is dropped when its left

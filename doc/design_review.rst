@@ -351,9 +351,7 @@ test or run that covers the row, and says so where it does not exist yet.
      - Clusters pair only within one event, and a share end emits only a
        pending cluster of its own event.
      - ``row_merge_two_events``, ``row_merge_two_events_at_close`` and
-       ``row_merge_pending_at_end``. ``row_merge_two_events_right`` fails on
-       the hit store's assertion that right-neighbor shares arrive in
-       order.
+       ``row_merge_pending_at_end``.
    * - R7-4
      - An unarmed link or one with a recorded tag takes no step 2 or 4, so
        its older share that a newer tag would end is ended at the window
@@ -370,8 +368,26 @@ test or run that covers the row, and says so where it does not exist yet.
        candidate's lanes and a home hit past address 15 that holds one of
        the eight nearest cluster words after a row merge.
      - high
-     - Open. A rule over the neighbor's whole list at every grid point
-       reported no track twice but lost up to 9.6 % of the edge tracks,
-       because a P0 candidate yields to any noise cluster of the left list
-       that fits its inner hit anywhere on the grid.
-     - ``no_track_in_two_sectors_crowded_edge`` (a known failure).
+     - Every hit of the neighbor's layer-5 list is tested, and a neighbor
+       receives a home inner hit unless eight home hits lie nearer its
+       boundary than every cluster word the hit can come from. P2 tests
+       the widened copies over the whole grid. P0 and P1 keep the layer-5
+       window test, because the whole grid, or the live lanes with two more
+       points, cost up to 9.6 % of the edge tracks. A seed of the left
+       neighbor outside a P0 or P1 candidate's live lanes stays uncovered.
+     - ``no_track_in_two_sectors_crowded_edge``,
+       ``no_track_in_two_sectors_far_receive``, and
+       ``no_track_in_two_sectors_lane_edge`` for the uncovered case.
+   * - R7-6
+     - A link holding shares of two open events sends the older event's
+       hit after the newer event's. A right-neighbor hit of the older event
+       waited behind the newer one's in a first-in, first-out queue and was
+       written after its index was ready, and every order check compared
+       hits of the two events.
+     - high
+     - Right hits of one place wait in two slots chosen in any order, on
+       the barrel and disk ends, and every order check keeps its last lead
+       per event.
+     - ``row_merge_two_events_right``, ``row_merge_older_pending_after_newer``
+       and the hit store unit tests ``right_two_open``, ``home_two_open``,
+       ``left_two_open`` and ``disk_right_two_open``.

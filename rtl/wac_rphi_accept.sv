@@ -19,14 +19,15 @@ module wac_rphi_accept
 
   localparam int unsigned HypW = (NumHyp > 1) ? $clog2(NumHyp) : 1;
 
-  // Whether a neighbor can report the track of this hypothesis.
+  // Whether a neighbor can report the track of this hypothesis. A P0 or P1
+  // fit lies within w of the window and needs no reach.
   function automatic logic can_report(side_fit_t side, logic cut, logic inner_present,
-                                      logic [NumRoadHits-1:0] took);
+                                      logic [NumRoadHits-1:0] took, logic whole_grid);
     logic recv;
     logic fit;
     recv = (inner_present && side.seed_recv) || |(took & side.road_recv);
     fit  = (inner_present && side.seed_fit) || |(took & side.road_fit);
-    return (cut && recv) || fit;
+    return (side.reach && cut && recv) || (fit && (side.reach || !whole_grid));
   endfunction
 
   // ==========================================================================
@@ -67,8 +68,10 @@ module wac_rphi_accept
       end
 
       // P2 yields to either neighbor, P0 and P1 only to the left one.
-      left = can_report(info_i.own.left, info_i.cut_left, hyp_i[hyp].mask[inner], took);
-      right = can_report(info_i.own.right, info_i.cut_right, hyp_i[hyp].mask[inner], took);
+      left = can_report(info_i.own.left, info_i.cut_left, hyp_i[hyp].mask[inner], took,
+                        info_i.pair == PairP2);
+      right = can_report(info_i.own.right, info_i.cut_right, hyp_i[hyp].mask[inner], took,
+                         info_i.pair == PairP2);
       foreign_d[hyp] = left || (right && (info_i.pair == PairP2));
       home5_d[hyp]       = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= hit_addr_t'(HomeBase))
                          && (hyp_i[hyp].addr[5] < info_i.home_end5);

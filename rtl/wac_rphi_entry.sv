@@ -439,6 +439,7 @@ module wac_rphi_entry
   // verilator lint_on UNUSEDSIGNAL
   logic      [NumBanksCfg-1:0][     1:0][TolW-1:0] own_max_width;
   logic      [NumBanksCfg-1:0][TolW-1:0]           own_anchor_width;
+  phi_t      [NumBanksCfg-1:0][     1:0]           own_home;
   hit_addr_t [            1:0]                     seed_home_end;
   hit_addr_t [            1:0]                     road_home_end;
 
@@ -450,6 +451,7 @@ module wac_rphi_entry
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
       own_max_width[bank]    = params_i[bank].max_width[1:0];
       own_anchor_width[bank] = params_i[bank].max_width[5];
+      own_home[bank]         = {params_i[bank].home_hi, params_i[bank].home_lo};
     end
   end
 
@@ -460,6 +462,7 @@ module wac_rphi_entry
       .z0_max_i       (cot_z0_max),
       .max_width_i    (own_max_width),
       .anchor_width_i (own_anchor_width),
+      .home_i         (own_home),
       .seed_ends_i    (seed_ends_i),
       .seed_bank_i    (ctx_own.bank),
       .seed_pair_i    (ctx_own.pair),

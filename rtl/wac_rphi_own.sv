@@ -13,6 +13,7 @@ module wac_rphi_own
     input logic       [NumBanksCfg-1:0][     1:0][TolW-1:0] max_width_i,     // layers 0 and 1
     input logic       [NumBanksCfg-1:0][TolW-1:0]           anchor_width_i,  // layer 5
     input grid_ends_t [NumBanksCfg-1:0][     1:0]           seed_ends_i,     // pairs P0 and P1
+    input phi_t       [NumBanksCfg-1:0][     1:0]           home_i,          // home_lo, home_hi
 
     // Only the edges, z extents and source of a hit are used.
     // verilator lint_off UNUSEDSIGNAL
@@ -254,17 +255,21 @@ module wac_rphi_own
   // ==========================================================================
   // CYCLES 7 TO 10: SEED INNER HIT AND OFFSETS
   // ==========================================================================
-  logic                      seed_one;  // the seed's inner hit is in layer 1
-  logic                      seed_window_test;
-  inner_sum_t                seed_sum_d;
-  inner_sum_t                seed_sum_q;
-  logic                      seed_bank_q;
-  window_t                   seed_window_q;
-  logic                      sum_window_q;  // the window test, beside seed_sum_q
-  logic         [SeedWait:0] bound_window_q;  // and beside seed_bound_q
-  inner_bound_t [SeedWait:0] seed_bound_q;
-  offset_t      [       1:0] offset;  // layers 0 and 1
-  offset_t      [RoadWait:1] road_offset_q;
+  logic                                      seed_one;  // the seed's inner hit is in layer 1
+  logic                                      seed_window_test;
+  inner_sum_t                                seed_sum_d;
+  inner_sum_t                                seed_sum_q;
+  logic                                      seed_bank_q;
+  window_t                                   seed_window_q;
+  logic                                      sum_window_q;  // the window test, beside seed_sum_q
+  logic         [  SeedWait:0]               bound_window_q;  // and beside seed_bound_q
+  logic         [NumSides-1:0]               cross_d;  // the layer-5 window passes each boundary
+  logic         [NumSides-1:0]               cross_q;
+  logic         [  SeedWait:0][NumSides-1:0] bound_cross_q;
+  window_t      [  SeedWait:0]               bound_layer5_q;
+  inner_bound_t [  SeedWait:0]               seed_bound_q;
+  offset_t      [         1:0]               offset;  // layers 0 and 1
+  offset_t      [  RoadWait:1]               road_offset_q;
 
   assign seed_one = (inner_layer(seed_pair_i) == layer_t'(1));
   assign seed_window_test = window_test(seed_pair_i);
@@ -284,6 +289,9 @@ module wac_rphi_own
       z0_max_i[seed_bank_i]
   );
 
+  assign cross_d[0] = edge_of_phi0(seed_window_i.lo) < edge_of(home_i[seed_bank_i][0]);
+  assign cross_d[1] = edge_of_phi0(seed_window_i.hi) >= edge_of(home_i[seed_bank_i][1]);
+
   // Both layers' offsets are formed once per seed, because hits A and B share
   // the test and the layer. The other layer's offset waits for them.
   always_comb begin
@@ -297,6 +305,9 @@ module wac_rphi_own
     seed_bank_q       <= seed_bank_i;
     seed_window_q     <= seed_window_i;
     sum_window_q      <= seed_window_test;
+    cross_q           <= cross_d;
+    bound_cross_q[0]  <= cross_q;
+    bound_layer5_q[0] <= seed_window_q;
     seed_bound_q[0]   <= inner_bound(seed_sum_q, offset[seed_sum_q.layer_one]);
     bound_window_q[0] <= sum_window_q;
     road_offset_q[1]  <= offset[!seed_sum_q.layer_one];
@@ -306,6 +317,8 @@ module wac_rphi_own
     for (int stage = 1; stage <= SeedWait; stage++) begin
       seed_bound_q[stage]   <= seed_bound_q[stage-1];
       bound_window_q[stage] <= bound_window_q[stage-1];
+      bound_cross_q[stage]  <= bound_cross_q[stage-1];
+      bound_layer5_q[stage] <= bound_layer5_q[stage-1];
     end
   end
 
@@ -359,9 +372,14 @@ module wac_rphi_own
   inner_bound_t  [NumInner-1:0] bound;
   own_view_t                    view;
   inner_result_t [NumInner-1:0] result;
+  logic          [NumSides-1:0] meets;  // a list hit overlaps the layer-5 window
+  edge_t                        layer5_lo;
+  edge_t                        layer5_hi;
   own_fit_t                     own_d;
 
   assign bound = {road_bound_q, seed_bound_q[SeedWait]};
+  assign layer5_lo = edge_of_phi0(bound_layer5_q[SeedWait].lo);
+  assign layer5_hi = edge_of_phi0(bound_layer5_q[SeedWait].hi);
 
   // The window test compares h.lead with top and h.trail with bottom, so the
   // list hits' edges are swapped for it once, for all three inner hits.
@@ -382,8 +400,19 @@ module wac_rphi_own
       result[inner] = inner_test(bound[inner], view);
     end
 
+    for (int side = 0; side < NumSides; side++) begin
+      meets[side] = 1'b0;
+      for (int slot = 0; slot < NumBanks; slot++) begin
+        meets[side] |= view_i.list[side][slot].valid &&
+            (edge_of(view_i.list[side][slot].lead) <= layer5_hi) &&
+            (edge_of(view_i.list[side][slot].trail) >= layer5_lo);
+      end
+    end
+
     own_d                 = '0;
     own_d.road_addr       = road_addr_q[2];
+    own_d.left.reach      = bound_cross_q[SeedWait][0] || meets[0];
+    own_d.right.reach     = bound_cross_q[SeedWait][1] || meets[1];
     own_d.left.seed_recv  = result[0].recv[0];
     own_d.left.seed_fit   = result[0].fit[0];
     own_d.right.seed_recv = result[0].recv[1];

@@ -90,6 +90,7 @@ package wac_rphi_pkg;
   // what one neighbor can have received of the inner hits, and which of
   // them a hit of its layer-5 list fits
   typedef struct packed {
+    logic                   reach;      // the layer-5 window passes the boundary or meets the list
     logic                   seed_recv;  // the seed's inner hit
     logic                   seed_fit;
     logic [NumRoadHits-1:0] road_recv;  // hits A and B of the other inner layer

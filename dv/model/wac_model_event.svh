@@ -819,6 +819,19 @@ class wac_event_proc;
     return 1'b0;
   endfunction
 
+  // The layer-5 window passes the boundary or meets a hit of the list.
+  function bit reaches(wac_cand cand, src_e side);
+    int first = (side == SrcLeft) ? run_start[5] : home_end[5];
+    int last = (side == SrcLeft) ? HomeBase : run_stop[5];
+    if (side == SrcLeft && cand.road.win_lo[5] < tables.home_lo()) return 1'b1;
+    if (side == SrcRight && cand.road.win_hi[5] >= tables.home_hi()) return 1'b1;
+    for (int addr = first; addr < last; addr++) begin
+      wac_hit hit = store[5][addr];
+      if (hit.lead <= cand.road.win_hi[5] && hit.trail >= cand.road.win_lo[5]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // P2 yields to any neighbor that can report the track, P0 and P1 only to
   // the left one.
   function bit owned(wac_cand cand);
@@ -837,7 +850,8 @@ class wac_event_proc;
     for (int layer = 0; layer < 2; layer++)
       received[layer] = cand.mask[layer] && received_by(cand, layer, side);
     if (received == '0) return 1'b0;
-    if (cut[5][side]) return 1'b1;
+    if (cut[5][side] && reaches(cand, side)) return 1'b1;
+    if (cand.pair == int'(PairP2) && !reaches(cand, side)) return 1'b0;
 
     for (int addr = first; addr < last; addr++) begin
       wac_hit hit = store[5][addr];

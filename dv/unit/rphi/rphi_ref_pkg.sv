@@ -742,15 +742,23 @@ package rphi_ref_pkg;
         for (int s = 0; s < 2; s++) begin
           bit   received[2];
           bit   can_report;
+          bit   reach;
           hit_t inner_hit[2];
           if (s == 1 && seed.pair != PairP2) continue;
+          // the window passes the boundary or meets a hit of the list
+          reach = (s == 0) ? out.own_lo < int'(p.home_lo) : out.own_hi >= int'(p.home_hi);
+          for (int addr = first[s]; addr < last[s]; addr++) begin
+            hit_t nbr;
+            nbr = store[buffer][5][addr];
+            if (int'(nbr.lead) <= out.own_hi && int'(nbr.trail) >= out.own_lo) reach = 1;
+          end
           for (int layer = 0; layer < 2; layer++) begin
             received[layer] = 0;
             if (!hyp.mask[layer]) continue;
             inner_hit[layer] = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
             received[layer] = hit_reaches(buffer, bank, layer, inner_hit[layer], side[s]);
           end
-          can_report = cut[s] && (received[0] || received[1]);
+          can_report = reach && cut[s] && (received[0] || received[1]);
           for (int addr = first[s]; addr < last[s]; addr++) begin
             hit_t nbr;
             nbr = store[buffer][5][addr];
@@ -760,7 +768,9 @@ package rphi_ref_pkg;
               in_phi = (seed.pair == PairP2) ? phi_fit(bank, layer, inner_hit[layer], nbr, 0,
                                                        NumGrid - 1)
                      : window_fit(inner_hit[layer], nbr, out.own_lo, out.own_hi);
-              if (in_phi && z_reach(p, layer, inner_hit[layer], nbr)) can_report = 1;
+              if (in_phi && z_reach(p, layer, inner_hit[layer], nbr) &&
+                  (reach || seed.pair != PairP2))
+                can_report = 1;
             end
           end
           if (can_report) begin
