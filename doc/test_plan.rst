@@ -522,12 +522,17 @@ redundant:
   the layer-5 hit by maxw[5]. In z it overlaps the window and lies on the
   lower end of the layer-0 reach, or on the upper end of the layer-1 reach
   with the layer-0 hit beyond the eight nearest. The track is dropped on
-  the edge and kept past it.
+  the edge and kept past it. A hit outside the window in phi gives the
+  track no reach, so in those cases a second hit of the same list crosses
+  the middle of the window one unit above the z reach of both inner hits.
+  That hit is read but not usable, and it fits neither inner hit.
 - ``ownership_outside_lanes`` places a neighbor layer-5 hit that is
   compatible with the candidate's layer-0 hit at one grid point only,
   outside the candidate's live lanes and outside its layer-5 window widened
   by the width of the layer-0 hit. A P2 track at the right bound is dropped,
-  because P2 tests the whole grid. Three P0 tracks at the left bound are
+  because P2 tests the whole grid. Its window stays inside the home range,
+  so a second right hit crosses the window above the z reach, as in
+  ``ownership_edges``, to make the track reach the right list. Three P0 tracks at the left bound are
   kept, because the P0 test does not cover such a point: one with the point
   far from its lanes (point 1, lanes 20 to 27), and two at grid point 8,
   whose single live lane is 8, with the point at 6 and at 7.
@@ -539,6 +544,7 @@ redundant:
   or at home_end - 9 on the right, with a fitting neighbor layer-5 hit. The
   nearest of the eight lies exactly maxw from the far edge of the inner
   hit, where the track is dropped, or one unit further, where it is kept.
+- ``ownership_reach`` tests the reach itself. Its cases are listed below.
 
 The cases of ``ownership_points`` use tracks on grid point 12 with base 8.
 For P0 and P1 the limit is the candidate's layer-5 window, win_hi[5] + w
@@ -546,7 +552,9 @@ above the track or win_lo[5] - w below it, with w the width of the wider
 inner hit. A hit one unit past that limit still fits the inner hits
 somewhere on the grid, so these cases also tell the window test from the
 whole-grid one. For P2 the limit is the outer of the two inner hits' limits
-at grid point 31 above the track and at grid point 0 below it.
+at grid point 31 above the track and at grid point 0 below it. The P2 cases
+add a second left hit across the window above the z reach, so that the
+track reaches the left list and the limit alone decides.
 
 .. list-table::
    :header-rows: 1
@@ -594,6 +602,63 @@ verdict, its ``xsec_drop`` flag and its mask, which holds both inner hits.
 For P0 and P1 the reference's layer-5 window is checked against the
 testbench's own, and the stimulus is checked against the limit it is meant
 to meet and, for the hit below the reads, against the first read address.
+
+In ``ownership_reach`` every track has its six hits, on grid point 12 with
+base 8 at the left bound and on grid point 20 with base 16 at the right
+bound, so that its inner hits stay home hits when the window crosses the
+bound. The layer-5 window lies 1,000 units inside the bound unless the case
+moves it onto the bound. The drop can come from one list only, in one of
+two ways:
+
+- a list hit past the bound that fits the layer-0 hit at grid point 0 on
+  the left or 31 on the right, and lies outside the window, with no list
+  cut;
+- a cut list with received inner hits and no fitting hit.
+
+The reach comes from a second list hit above the z reach of both inner
+hits, whose trail is on win_lo[5] on the left or whose lead is on
+win_hi[5] on the right, or from the window's own edge on the bound. A gap
+of one unit removes the reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed and list
+     - Reach
+     - Verdict
+   * - P2, left or right hit that fits
+     - none
+     - kept
+   * - the same
+     - list hit on the window edge, or one unit off it
+     - dropped, kept
+   * - the same
+     - win_lo[5] = home_lo - 1 or win_hi[5] = home_hi
+     - dropped
+   * - the same
+     - win_lo[5] = home_lo or win_hi[5] = home_hi - 1
+     - kept
+   * - P2, left list cut
+     - none, list hit on win_lo[5], or win_lo[5] = home_lo - 1
+     - kept, dropped, dropped
+   * - P2, right list cut
+     - none, or win_hi[5] = home_hi
+     - kept, dropped
+   * - P0, left list cut
+     - none
+     - kept
+   * - the same
+     - list hit on win_lo[5], or one unit below it
+     - dropped, kept
+   * - the same
+     - win_lo[5] = home_lo - 1, or win_lo[5] = home_lo
+     - dropped, kept
+
+Each case is checked on its verdict and its ``xsec_drop`` flag. The
+stimulus checks are the reference's layer-5 window against the testbench's
+own, the window on its bound or inside the home range, home inner hits and
+layer-5 hit, received inner hits, the fitting hit past the bound and
+outside the window, and the reach hit outside the z reach.
 
 Coverage
 --------

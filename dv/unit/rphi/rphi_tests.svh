@@ -54,6 +54,22 @@ typedef struct {
   string what;
 } reach_case_t;
 
+typedef enum {
+  ReachNone,
+  ReachListHit,
+  ReachBound
+} reach_by_e;
+
+typedef struct {
+  pair_e     pair;
+  bit        right;
+  bit        cut;       // list cut and no fitting hit, else one fitting hit
+  reach_by_e reach_by;
+  int        gap;       // units short of the reach
+  bit        kept;
+  string     what;
+} window_case_t;
+
 // Adds the hits of a track to the pending lists and returns their leads.
 function automatic test_track_t track(int phi0, real grid, int half_width, bit [NumLayers-1:0] layers,
                                       real cot = 0.0, int z0 = 0);
@@ -815,19 +831,33 @@ function automatic int phi_limit(int layer, hit_t inner, bit upper);
 endfunction
 
 // Layer-5 z reach of an inner hit of layer 0 or 1, on its lower or upper end.
-function automatic int z_reach_end(int layer, hit_t inner, bit upper);
+function automatic int z_reach_end(int layer, hit_t inner, bit upper, int bank = 0);
   params_t p;
   int      scale;
-  p     = params[0];
+  p     = params[bank];
   scale = (layer == 0) ? 16384 : 11070;
   if (upper) return z_of(p.z0_min) + ((scale * (z_of(inner.z_hi) - z_of(p.z0_min))) >>> 12) + 4;
   return z_of(p.z0_max) + ((scale * (z_of(inner.z_lo) - z_of(p.z0_max))) >>> 12) - 4;
 endfunction
 
+// A list hit across the middle of the layer-5 window, one unit above the z
+// reach of both inner hits. The candidate then reaches that side, while the
+// hit fits neither inner hit and is not usable in the road.
+function automatic void add_reach_hit(int bank, src_e side, int win_lo, int win_hi,
+                                      hit_t inner_zero, hit_t inner_one);
+  int centre;
+  int z_lo;
+  centre = (win_lo + win_hi) >> 1;
+  z_lo   = max(z_reach_end(0, inner_zero, 1, bank), z_reach_end(1, inner_one, 1, bank)) + 1;
+  add_hit_z(5, centre - 40, centre + 40, z_lo, z_lo + 66, side);
+endfunction
+
 // P2 tracks whose layer-5 window stays inside the home range, with one
 // neighbor layer-5 hit placed on the edge of the fit or one step past it, in
 // phi on the pair constant at the far end of the grid or in z inside the
-// window. No list is cut, so only the fit can drop the track.
+// window. No list is cut, so only the fit can drop the track. A hit outside
+// the window in phi gives no reach, so a second hit of its list crosses the
+// window above the z reach.
 task automatic test_ownership_edges();
   reach_case_t cases[8] = '{
     '{0, 0, 0, 0, 0, "left hit on the fit at grid point 0"},
@@ -909,6 +939,7 @@ task automatic test_ownership_edges();
     clear_pending();
     t = track(phi0, grid, 60, 6'b111111);
     add_hit_z(5, lead, trail, z_lo, z_hi, side);
+    if (!cases[i].in_phi) add_reach_hit(0, side, win_lo, win_hi, s.inner, inner_one);
     if (cases[i].layer_one) begin
       for (int n = 0; n < 8; n++) add_hit(0, HomeLo + 100 + 50 * n, HomeLo + 110 + 50 * n);
     end
@@ -934,6 +965,9 @@ task automatic test_ownership_edges();
       check(lead > win_hi || trail < win_lo,
             $sformatf("%s: neighbor hit %0d to %0d outside the window %0d to %0d", cases[i].what,
                       lead, trail, win_lo, win_hi));
+      check(out.overlap[5] == 2,
+            $sformatf("%s: %0d reads overlap the window, with the second list hit",
+                      cases[i].what, out.overlap[5]));
     end
   end
   end_test("ownership_edges");
@@ -942,9 +976,10 @@ endtask
 // A neighbor layer-5 hit compatible with the candidate's layer-0 hit at one
 // grid point outside the candidate's lanes, and outside its layer-5 window
 // widened by the inner hit's width. A P2 track at the right bound tests the
-// whole grid and is dropped. P0 tracks at the left bound test only the
-// widened window and are kept, with the point far from the lanes or one and
-// two points below the single live lane.
+// whole grid and is dropped. A second right hit crosses its window above the
+// z reach, so that the track reaches the right list. P0 tracks at the left
+// bound test only the widened window and are kept, with the point far from
+// the lanes or one and two points below the single live lane.
 task automatic test_ownership_outside_lanes();
   pair_e pairs   [4] = '{PairP2, PairP0, PairP0, PairP0};
   bit    rights  [4] = '{1, 0, 0, 0};
@@ -993,6 +1028,13 @@ task automatic test_ownership_outside_lanes();
               (pairs[i] == PairP2) ? 6'b011111 : 6'b111111);
     add_hit(5, lead, trail, side);
     store_event(buffer);
+    if (pairs[i] == PairP2) begin
+      s = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
+      window_of(s, 5, win_lo, win_hi);
+      add_reach_hit(bank, side, win_lo, win_hi, s.inner,
+                    store[buffer][1][find_hit(buffer, 1, t.lead[1])]);
+      store_event(buffer);
+    end
 
     s   = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
     out = add_one(s);
@@ -1032,10 +1074,12 @@ endtask
 // the phi limit of the ownership test, or one unit past it. For P0 and P1
 // the limits are the layer-5 window widened by the wider inner hit, and the
 // wide bit changes nothing. For P2 they are the outer of the two inner hits'
-// limits at grid points 0 and 31. In the P1 cases the layer-0 road hit is
-// wider than the layer-1 seed hit, so it sets the limit. Two P0 cases put
-// the hit below the first road read, where it must still count. P0 seeds run
-// in bank 1 and the others in bank 0, where P0 is disabled.
+// limits at grid points 0 and 31, and a second left hit crosses the window
+// above the z reach, so that the track reaches the left list. In the P1
+// cases the layer-0 road hit is wider than the layer-1 seed hit, so it sets
+// the limit. Two P0 cases put the hit below the first road read, where it
+// must still count. P0 seeds run in bank 1 and the others in bank 0, where
+// P0 is disabled.
 task automatic test_ownership_points();
   point_case_t cases[17] = '{
     '{PairP0, 12.0, 60, 0, 8, 0, 1, 0, 0, 0, "P0, left hit on win_hi[5] + w"},
@@ -1156,6 +1200,7 @@ task automatic test_ownership_points();
     void'(track(phi0, cases[i].grid, cases[i].half_width, seed_layers));
     void'(track(phi0, cases[i].grid, road_width, ~seed_layers));
     add_hit(5, lead, trail, SrcLeft);
+    if (cases[i].pair == PairP2) add_reach_hit(bank, SrcLeft, win_lo, win_hi, inner[0], inner[1]);
     store_event(buffer);
     addr = find_hit(buffer, 5, lead);
     nbr  = store[buffer][5][addr];
@@ -1181,6 +1226,9 @@ task automatic test_ownership_points();
     if (cases[i].pair == PairP2) begin
       check(grid_fit == (cases[i].past == 0),
             $sformatf("%s: fits the whole grid %0d", cases[i].what, grid_fit));
+      check(int'(nbr.lead) > out.own_hi || int'(nbr.trail) < out.own_lo,
+            $sformatf("%s: left hit %0d to %0d outside the window %0d to %0d", cases[i].what,
+                      nbr.lead, nbr.trail, out.own_lo, out.own_hi));
     end else begin
       check(out.own_lo == win_lo && out.own_hi == win_hi,
             $sformatf("%s: layer-5 window %0d to %0d, expected %0d to %0d", cases[i].what,
@@ -1285,6 +1333,156 @@ task automatic test_ownership_inner_reach();
           $sformatf("inner hit at address %0d, home_end %0d", addr, run[buffer][0].home_end));
   end
   end_test("ownership_inner_reach");
+endtask
+
+// P2 and P0 tracks whose only cause of a drop is one side's layer-5 list: a
+// hit past the bound that fits the layer-0 hit at grid point 0 on the left or
+// 31 on the right, or a cut list with received inner hits. Tracks on grid
+// point 12 on the left and 20 on the right keep their inner hits inside the
+// bound when the window crosses it. The window
+// reaches that side through a list hit that ends on its edge, or through its
+// own edge on the home bound, or one unit short of either. The list hit lies
+// above the z reach of both inner hits, so it gives the reach and nothing
+// else.
+task automatic test_ownership_reach();
+  window_case_t cases[20] = '{
+    '{PairP2, 0, 0, ReachNone, 0, 1, "P2, left hit fits, no reach"},
+    '{PairP2, 0, 0, ReachListHit, 0, 0, "P2, left hit fits, a left hit ends on win_lo[5]"},
+    '{PairP2, 0, 0, ReachListHit, 1, 1, "P2, left hit fits, a left hit ends one below win_lo[5]"},
+    '{PairP2, 0, 0, ReachBound, 0, 0, "P2, left hit fits, win_lo[5] one below home_lo"},
+    '{PairP2, 0, 0, ReachBound, 1, 1, "P2, left hit fits, win_lo[5] on home_lo"},
+    '{PairP2, 1, 0, ReachNone, 0, 1, "P2, right hit fits, no reach"},
+    '{PairP2, 1, 0, ReachListHit, 0, 0, "P2, right hit fits, a right hit starts on win_hi[5]"},
+    '{PairP2, 1, 0, ReachListHit, 1, 1,
+      "P2, right hit fits, a right hit starts one above win_hi[5]"},
+    '{PairP2, 1, 0, ReachBound, 0, 0, "P2, right hit fits, win_hi[5] on home_hi"},
+    '{PairP2, 1, 0, ReachBound, 1, 1, "P2, right hit fits, win_hi[5] one below home_hi"},
+    '{PairP2, 0, 1, ReachNone, 0, 1, "P2, left list cut, no reach"},
+    '{PairP2, 0, 1, ReachListHit, 0, 0, "P2, left list cut, a left hit ends on win_lo[5]"},
+    '{PairP2, 0, 1, ReachBound, 0, 0, "P2, left list cut, win_lo[5] one below home_lo"},
+    '{PairP2, 1, 1, ReachNone, 0, 1, "P2, right list cut, no reach"},
+    '{PairP2, 1, 1, ReachBound, 0, 0, "P2, right list cut, win_hi[5] on home_hi"},
+    '{PairP0, 0, 1, ReachNone, 0, 1, "P0, left list cut, no reach"},
+    '{PairP0, 0, 1, ReachListHit, 0, 0, "P0, left list cut, a left hit ends on win_lo[5]"},
+    '{PairP0, 0, 1, ReachListHit, 1, 1, "P0, left list cut, a left hit ends one below win_lo[5]"},
+    '{PairP0, 0, 1, ReachBound, 0, 0, "P0, left list cut, win_lo[5] one below home_lo"},
+    '{PairP0, 0, 1, ReachBound, 1, 1, "P0, left list cut, win_lo[5] on home_lo"}
+  };
+
+  begin_test("ownership_reach");
+  params[0].pair_enable = 3'b110;
+  push_config();
+  foreach (cases[i]) begin
+    int                 seq;
+    int                 buffer;
+    int                 bank;
+    int                 base;
+    int                 phi0;
+    int                 win_lo;
+    int                 win_hi;
+    int                 centre;
+    int                 lead;
+    int                 trail;
+    int                 z_lo;
+    int                 z_hi;
+    int                 fit_lead;
+    real                grid;
+    src_e               side;
+    hit_t               inner       [2];
+    hit_t               nbr;
+    seed_t              s;
+    test_track_t        t;
+    outcome_t           out;
+
+    seq    = new_seq();
+    buffer = seq % NumBufs;
+    bank   = (cases[i].pair == PairP0) ? 1 : 0;
+    grid   = cases[i].right ? 20.0 : 12.0;
+    base   = cases[i].right ? 16 : 8;
+    side   = cases[i].right ? SrcRight : SrcLeft;
+    phi0   = (cases[i].right ? HomeHi - 1000 : HomeLo + 1000) - track_bend(5, grid);
+
+    // window and inner hits of the track alone, moved onto the bound
+    for (int pass = 0; pass < 2; pass++) begin
+      flush_steps();
+      clear_pending();
+      t = track(phi0, grid, 60, 6'b111111);
+      store_event(buffer);
+      s = track_seed(seq, buffer, bank, cases[i].pair, t, base);
+      window_of(s, 5, win_lo, win_hi);
+      if (cases[i].reach_by != ReachBound || pass > 0) break;
+      phi0 += cases[i].right ? HomeHi - cases[i].gap - win_hi : HomeLo - 1 + cases[i].gap - win_lo;
+    end
+    for (int layer = 0; layer < 2; layer++)
+      inner[layer] = store[buffer][layer][find_hit(buffer, layer, t.lead[layer])];
+
+    // event
+    clear_pending();
+    t = track(phi0, grid, 60, 6'b111111);
+    if (!cases[i].cut) begin
+      segment_z(5, 0.0, z_lo, z_hi);
+      centre   = ((int'(inner[0].lead) + int'(inner[0].trail)) >> 1)
+               + int'(seed_tab[bank][PairP0][cases[i].right ? NumGrid - 1 : 0]);
+      fit_lead = centre - 40;
+      add_hit_z(5, fit_lead, centre + 40, z_lo, z_hi, side);
+    end
+    if (cases[i].reach_by == ReachListHit) begin
+      z_lo = max(z_reach_end(0, inner[0], 1, bank), z_reach_end(1, inner[1], 1, bank)) + 1;
+      if (cases[i].right) begin
+        lead  = win_hi + cases[i].gap;
+        trail = lead + 40;
+      end else begin
+        trail = win_lo - cases[i].gap;
+        lead  = trail - 40;
+      end
+      add_hit_z(5, lead, trail, z_lo, z_lo + 66, side);
+    end
+    if (cases[i].right) pending_cut_right[5] = cases[i].cut;
+    else pending_cut_left[5] = cases[i].cut;
+    store_event(buffer);
+
+    // seed and verdict
+    s   = track_seed(seq, buffer, bank, cases[i].pair, t, base);
+    out = add_one(s);
+    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
+
+    // the stimulus: the window on its bound or inside, received inner
+    // hits, and a fitting hit outside the window
+    check(out.own_lo == win_lo && out.own_hi == win_hi,
+          $sformatf("%s: layer-5 window %0d to %0d, expected %0d to %0d", cases[i].what,
+                    out.own_lo, out.own_hi, win_lo, win_hi));
+    if (cases[i].reach_by == ReachBound) begin
+      check(cases[i].right ? win_hi == HomeHi - cases[i].gap : win_lo == HomeLo - 1 + cases[i].gap,
+            $sformatf("%s: layer-5 window %0d to %0d on the bound", cases[i].what, win_lo, win_hi));
+    end else begin
+      check(win_lo >= HomeLo && win_hi < HomeHi,
+            $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
+                      win_hi));
+    end
+    nbr = store[buffer][5][find_hit(buffer, 5, t.lead[5])];
+    check(nbr.src == SrcHome && inner[0].src == SrcHome && inner[1].src == SrcHome,
+          $sformatf("%s: track hits of layers 0, 1 and 5 are home hits", cases[i].what));
+    check(hit_reaches(buffer, bank, 0, inner[0], side)
+          && hit_reaches(buffer, bank, 1, inner[1], side),
+          $sformatf("%s: inner hits received", cases[i].what));
+    if (!cases[i].cut) begin
+      nbr = store[buffer][5][find_hit(buffer, 5, fit_lead)];
+      check(nbr.src == side && phi_fit(bank, 0, inner[0], nbr, 0, NumGrid - 1)
+            && z_reach(params[bank], 0, inner[0], nbr),
+            $sformatf("%s: neighbor hit fits the layer-0 hit", cases[i].what));
+      check((cases[i].right ? int'(nbr.lead) >= HomeHi : int'(nbr.trail) < HomeLo)
+            && (int'(nbr.lead) > win_hi || int'(nbr.trail) < win_lo),
+            $sformatf("%s: fitting hit %0d to %0d past the bound and outside the window %0d to %0d",
+                      cases[i].what, nbr.lead, nbr.trail, win_lo, win_hi));
+    end
+    if (cases[i].reach_by == ReachListHit) begin
+      nbr = store[buffer][5][find_hit(buffer, 5, lead)];
+      check(nbr.src == side && !z_reach(params[bank], 0, inner[0], nbr)
+            && !z_reach(params[bank], 1, inner[1], nbr),
+            $sformatf("%s: list hit above the z reach", cases[i].what));
+    end
+  end
+  end_test("ownership_reach");
 endtask
 
 // Windows at the ends of the phi range, where the lookup point saturates.
@@ -1561,6 +1759,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "ownership_outside_lanes") test_ownership_outside_lanes();
   if (only == "" || only == "ownership_points") test_ownership_points();
   if (only == "" || only == "ownership_inner_reach") test_ownership_inner_reach();
+  if (only == "" || only == "ownership_reach") test_ownership_reach();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();
   if (only == "" || only == "back_to_back") test_back_to_back();
