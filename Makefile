@@ -174,6 +174,9 @@ PNR_FLOW_wac_config     := CORE_UTILIZATION=30
 # laid out alone, because the representative parts of their units hold
 # neither.
 PNR_PARAMS_wac_hit_own  := Layer 5 BufDepth 21
+# The copy's 3,486 pins need a die perimeter of 335 um, more than its cells
+# give at 45 % utilization.
+PNR_FLOW_wac_hit_own    := CORE_UTILIZATION= DIE_AREA='0 0 90 90' CORE_AREA='2 2 88 88'
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
