@@ -25,9 +25,13 @@ module wac_rphi_accept
                                       logic [NumRoadHits-1:0] took, logic whole_grid);
     logic recv;
     logic fit;
-    recv = (inner_present && side.seed_recv) || |(took & side.road_recv);
-    fit  = (inner_present && side.seed_fit) || |(took & side.road_fit);
-    return (side.reach && cut && recv) || (fit && (side.reach || !whole_grid));
+    logic by_cut;
+    logic by_fit;
+    recv   = (inner_present && side.seed_recv) || |(took & side.road_recv);
+    fit    = (inner_present && side.seed_fit) || |(took & side.road_fit);
+    by_cut = side.reach && cut && recv;
+    by_fit = fit && (side.reach || !whole_grid);
+    return by_cut || by_fit;
   endfunction
 
   // ==========================================================================
