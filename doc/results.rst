@@ -54,7 +54,9 @@ Formal
 ``make formal`` runs every proof in ``dv/formal/`` and prints one line per
 proof. Each property is also bound into the top-level Verilator runs. The
 test plan gives the sizes and assumptions, and how the timer and output
-scheduler proofs together give the fixed latency.
+scheduler proofs together give the fixed latency. The times below are of
+one run of the RTL of version 1.0.5 beside a synthesis, a layout and the top-level
+tests. ``hit_writes`` assumes no order of the shares on any barrel link.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +68,7 @@ scheduler proofs together give the fixed latency.
    * - ``bank_switch``
      - ``wac_config`` with the ingest's bank register
      - prove, k = 3
-     - 8
+     - 5
    * - ``cand_fifo_count``
      - ``wac_cand_fifo``
      - prove, k = 4
@@ -74,39 +76,39 @@ scheduler proofs together give the fixed latency.
    * - ``cand_fifo_order``
      - ``wac_cand_fifo``
      - bmc, depth 10
-     - 22
+     - 12
    * - ``cand_fifo_reach``
      - ``wac_cand_fifo``
      - cover, depth 10
-     - 3
+     - 1
    * - ``event_timer``
      - ``wac_event_timer``
      - prove, k = 3
-     - 108
+     - 51
    * - ``hit_buffers``
      - ``wac_bin_index``
      - prove, k = 3
-     - 3
+     - 2
    * - ``hit_writes``
      - ``wac_hit_layer``
      - prove, k = 10
-     - 219
+     - 235
    * - ``minmax_lane``
      - ``wac_minmax_lane`` at 4 bits, and a walk of any length
      - prove, k = 3
-     - 2
+     - 1
    * - ``out_sched``
      - ``wac_out_sched``
      - prove, k = 4
-     - 20
+     - 10
    * - ``select_order``
      - ``wac_select``, 3 tracks, class limit 2
      - bmc, depth 10
-     - 23
+     - 12
    * - ``select_reach``
      - ``wac_select``, 3 tracks, class limit 2
      - cover, depth 10
-     - 4
+     - 2
 
 ``make formal-long`` holds two slower proofs outside CI. ``event_order`` (the
 timer's event order and hit-store buffer hand-out) passed at k = 3 in 592 s
@@ -266,7 +268,10 @@ the logic on the far side of every unit port fits in the rest of the cycle.
 
 ``make synth-unit`` gives 8,596 cells for ``wac_select``, 8,488 for
 ``wac_out_sched``, 16,397 for ``wac_dedupe``, 6,539 for the home-link
-``wac_edge_former`` and 18,095 for ``wac_ingest``, so these run at full size.
+``wac_edge_former``, 39,068 for ``wac_ingest``, 19,964 for ``wac_rphi_own``
+and 9,547 for ``wac_hit_own`` at ``Layer`` 5, so these run at full size. The
+last two are sub-modules of ``wac_rphi`` and ``wac_hit_store`` that the
+representative parts below do not hold.
 The neighbor formers (17,956 cells) and the disk formers were not laid out
 and have synthesis figures only. A unit past 40,000 cells runs as one
 representative sub-module, named in the Makefile (``PNR_TOP_<unit>``, with
@@ -326,6 +331,13 @@ Makefile (``PNR_FLOW_<unit>``):
   from flops on the same clock tree, so these buffers overstate what the
   full design needs. The edge former and the r-phi stage use the same
   repair, the stage because its inputs needed 13,652 hold buffers.
+- ``wac_ingest`` with the arming record of 256 tags first stopped in
+  clock-tree synthesis, where hold repair reached the default limit after
+  8,608 buffers. With the wider allowance of ``syn/cts_repair.tcl`` it passed
+  clock-tree synthesis, and global routing at 45 % utilization ended with an
+  overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean.
+- ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
+  runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
   RAM's write pins missed hold at BC by 5.9 ps without one. The macro models
   keep the same hold time at both corners while the flops are faster at BC.
@@ -395,14 +407,33 @@ fillers. Runtime is the sum of the flow's steps.
      - 514.7 / 22.5
      - 66 min
    * - ``wac_ingest``
-     - full size
-     - 24,200
+     - full size, with the arming record of 256 tags, at 35 % utilization
+     - 54,006
      - 0
-     - 23,595 (0 unrouted)
+     - 52,955 (0 unrouted)
      - 0
-     - 39.0 / 29.8
-     - 572.0 / 20.6
-     - 139 min
+     - 19.1 / 52.5
+     - 492.9 / 21.3
+     - 99 min
+   * - ``wac_rphi_own``
+     - full size, the ownership test of one r-phi entry
+     - 21,874
+     - 0
+     - 22,654 (0 unrouted)
+     - 0
+     - 255.6 / 29.8
+     - 852.1 / 27.7
+     - 44 min
+   * - ``wac_hit_own``
+     - full size, the layer-5 list copy (``Layer`` 5, ``BufDepth`` 21) on a
+       90 um die
+     - 15,217
+     - 0
+     - 14,511 (0 unrouted)
+     - 0
+     - 620.0 / 33.0
+     - 1,004.0 / 38.6
+     - 38 min
    * - ``wac_dedupe``
      - full size, second attempt with a hold margin of 20 ps
      - 20,073
@@ -879,79 +910,108 @@ give the limit.
 Ownership fit
 ~~~~~~~~~~~~~
 
-Rows 89 to 98 change the lines of ``wac_rphi_own.sv`` that decide the fit:
-the margin of 4 mm, the constants K[0] and K[1], the widening of the window
-by the inner hit's width, the comparisons at both ends of the phi and z
-reach, the choice of the road layer and the gate of the left road fit. The
-address rule for the eight home hits nearest the left edge and the cut rule
-are in ``wac_rphi_accept.sv``, and rows 99 and 100 change them. Row 4
-already covers the right-edge address rule.
-
-The existing ownership cases place every neighbor read well inside the
-window in phi and test z only at the upper end of the layer-0 reach, so the
-r-phi unit test ``ownership_edges`` was added. It puts one neighbor read on
-each edge of the fit and one step past it (see the test plan). Every row
-names the r-phi unit testbench.
+Rows 89 to 128, with gaps, change the ownership test of
+``wac_rphi_own.sv``, ``wac_rphi_accept.sv`` and ``wac_hit_own.sv``: the
+margin and the constants of the z reach, the receiving limits, the phi terms
+of the whole-grid test and of the window test, the choice between them, the
+reach, and the list copy. Rows 4, 5, 12, 74, 75, 92 to 96 and 98 to 100 left
+the table with the lines of the earlier rule, and rows 112 to 114 with the
+test points of a rule that was built and not taken in. The hit store rows
+name the hit store unit testbench and the others the r-phi unit testbench.
+The run below is of ``tools/mutants.py run --units rphi,hit`` on version
+1.0.5, and rows 101, 107, 120, 123 and 124 of a second run after their
+lines were rewritten.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Change
-     - Kind
      - Failing tests
    * - 89
      - margin 3 mm instead of 4
-     - data
      - ``ownership``, ``ownership_edges``
    * - 90
      - K[1] = 10070
-     - data
      - ``ownership_edges``
    * - 91
      - K[0] = 2 instead of 4
-     - data
      - ``ownership``, ``ownership_edges``, ``random_rz_tables``
-   * - 92
-     - width as trail + lead
-     - data
-     - ``ownership_edges`` and four random tests
-   * - 93
-     - upper phi edge narrowed by the width
-     - data
-     - ``ownership``, ``ownership_edges``
-   * - 94
-     - lower phi edge narrowed by the width
-     - data
-     - ``ownership``, ``ownership_edges``, ``random_config``
-   * - 95
-     - lower phi edge compared strictly
-     - data
-     - ``ownership_edges``
-   * - 96
-     - lower z reach compared strictly
-     - data
-     - ``ownership_edges``
    * - 97
      - road hits taken from the wrong inner layer
-     - control
+     - ``ownership_edges``, ``ownership_points``
+   * - 101
+     - every layer taken as holding eight home hits
+     - ``ownership``, ``ownership_edges``, ``ownership_points``,
+       ``ownership_reach``
+   * - 102
+     - lower offset subtracted
+     - every ownership test and five others
+   * - 103, 104
+     - left and right receiving limits compared loosely
+     - ``ownership_inner_reach``
+   * - 105
+     - lower phi edge compared strictly
+     - ``ownership_edges``, ``ownership_points``
+   * - 106
+     - lower z reach compared strictly
      - ``ownership_edges``
-   * - 98
-     - every valid road hit counts as a left fit
-     - control
-     - the first test, at the assertion ``OwnLeftWithoutRead``
-   * - 99
-     - address 16 counted as near the left edge
-     - data
-     - ``ownership``, ``ownership_edges``
-   * - 100
-     - left cut flag or a received inner hit, instead of both
-     - control
-     - ``ownership``, ``ownership_edges``, ``lookup_saturation``
+   * - 107
+     - every inner hit taken as received
+     - ``ownership``
+   * - 108
+     - the right neighbor's verdict taken for P0 and P1, not P2
+     - every ownership test but ``ownership_points``, and ``random_rz_tables``
+   * - 109 to 111
+     - home_end bounds and the nearest left address of the list copy
+     - every hit store test
+   * - 115
+     - whole-grid lower term without maxw[5]
+     - ``ownership_edges``, ``ownership_points``
+   * - 116
+     - D[p][31] one lower
+     - ``ownership_edges``, ``ownership_points``
+   * - 117
+     - window width w of zero
+     - ``ownership_points``
+   * - 118
+     - window edges swapped
+     - ``ownership_points``
+   * - 119
+     - every pair takes the whole-grid test
+     - ``ownership_outside_lanes``, ``ownership_points`` and six others
+   * - 120
+     - the window terms never taken
+     - ``ownership``, ``ownership_points``, ``random_config``
+   * - 121
+     - offsets of the other test
+     - every ownership test and three random tests
+   * - 122
+     - list edges swapped for the wrong test
+     - ``ownership_edges``, ``ownership_points``
+   * - 123
+     - a P2 fit counted without the reach
+     - ``ownership_reach`` and four random tests
+   * - 124
+     - a cut list counted without the reach
+     - ``ownership_reach`` and four random tests
+   * - 125, 126
+     - window against home_lo or home_hi compared loosely
+     - ``ownership_reach``
+   * - 127
+     - list hit against the window compared strictly
+     - ``ownership_reach``
+   * - 128
+     - left reach from the window alone
+     - ``ownership``, ``ownership_edges``, ``ownership_points``,
+       ``ownership_reach``
 
-Rows 89 and 90 change a parameter and run alone. Row 98 stops the
-simulation at an RTL assertion before any result is compared, which the
-tool counts as a kill.
+Rows 89 and 90 change a parameter and run alone. Row 101 first compared
+home_end strictly with 16, which cannot change a receiving limit: with
+exactly eight home hits the inner hit is one of them, so the lead at
+address 15 is at or above its lead and the lead at address 8 at or below
+it, and the row survived. It now
+takes every layer as full.
 
 Disk front end
 ~~~~~~~~~~~~~~

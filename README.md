@@ -121,8 +121,8 @@ says so. The results note holds the longer measurements behind the rows.
 | last r-z output to S_FIT | not negative (the specification's) | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
 | efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.98 % (10,000 of 10,002) at four tracks and a mean of three noise clusters per layer per event | `make test`, `efficiency_all_layers` |
 | the same, busier | 99.5 % over 10,000 tracks | 99.93 % (9,994 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
-| efficiency, one layer missing | 99 % over 10,000 tracks | 99.95 % (9,995 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
-| the same, busier | 99 % over 10,000 tracks | 99.83 % (9,983 of 10,000) at five tracks and eight noise clusters, 99.82 % (1,663 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
+| efficiency, one layer missing | 99 % over 10,000 tracks | 99.94 % (9,994 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
+| the same, busier | 99 % over 10,000 tracks | 99.84 % (9,984 of 10,000) at five tracks and eight noise clusters, 99.88 % (1,664 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
 | efficiency across a sector edge, all layers hit, above 3 GeV | 99.5 % (the all-layers target) | 99.87 % (5,992 of 6,000), 99.87 % at the left edge and 99.87 % at the right, with one track across each edge, two interior tracks and three noise clusters per layer per event, counted when this sector or the model of the neighbor on its side reports it | `make test`, `efficiency_boundary` |
 | the same, busier | 99.5 % | 99.68 % (3,987 of 4,000), 99.70 % at the left edge and 99.65 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.05 % of events | `make test`, `efficiency_boundary_busy` |
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
@@ -137,50 +137,61 @@ says so. The results note holds the longer measurements behind the rows.
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,034 to 5,318 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
-| no track reported twice | within a sector and across sectors | missed: `no_track_in_two_sectors_crowded_edge` reports 14 of its 60 tracks in both sectors (see Known issues). No duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` (each also at three and at eight noise clusters per layer), `ownership_z_compatible_left`, `ownership_z_incompatible_left`, `efficiency_boundary` and `efficiency_boundary_busy` | `make test` |
-| RTL against the reference model | bit-exact | 93 of 95 top-level tests pass, every beat and every counter compared, and `row_merge_two_events_right` and `no_track_in_two_sectors_crowded_edge` are known failures (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
+| no track reported twice | within a sector and across sectors | missed: `no_track_in_two_sectors_lane_edge` reports all 60 of its tracks in both sectors, the case the rule leaves uncovered (see Known issues). No duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in `no_track_in_two_sectors_crowded_edge` (57 of 60 tracks in sector 1, 3 in neither), `no_track_in_two_sectors_far_receive` (30 in each sector), `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` (each also at three and at eight noise clusters per layer), `ownership_z_compatible_left`, `ownership_z_incompatible_left`, `lowest_pt_crosses_neighbor`, `efficiency_boundary` and `efficiency_boundary_busy` | `make test` |
+| RTL against the reference model | bit-exact | 97 of 99 top-level tests pass, every beat and every counter compared, and `no_track_in_two_sectors_lane_edge` and `no_track_in_two_sectors_mirrored` are known failures on their own checks, with no scoreboard error in either (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
 | CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.4 with an empty HOME on eight cores, `.ci/run` passed in 33 min 8 s (`make mutants-ci` 814 s of it: 79 rows killed, 13 proved, 2 waived, none not killed). The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (3,981 of 4,012) and 98.0 % of branches (1,006 of 1,027), every unit at 94.4 % or more; 55 of 56 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
-| formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 2.5 minutes (see the results note, Formal) | `make formal` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,093 of 4,124) and 98.0 % of branches (1,018 of 1,039), every unit at 94.5 % or more; 51 of 52 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 5.5 minutes, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
-| unit testbenches | no target | seed generator 13 of 13, r-phi 26 of 26, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
+| unit testbenches | no target | seed generator 13 of 13, r-phi 30 of 30, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
 | mutants | every row killed, at most two waived | 94 rows: 79 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.4 by `make mutants-ci` in CI (814 s), with rows 89 to 100 on the ownership fit (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
-This is version 1.0.4 of the barrel block, and the `ID` register reads
-0x5741_0104. It differs from release 1.0 in the ownership rule across
+This is version 1.0.5 of the barrel block, and the `ID` register reads
+0x5741_0105. It differs from release 1.0 in the ownership rule across
 sectors, in the endcap disk front end, which is masked after reset, in the
 registered write port of the hit stores, in the record of tags seen while
-the links arm, in the row merge, which pairs clusters of one event only, and
-in the order-error count, which is taken a cycle later. Every barrel feature
-is built and passes its tests except as listed below. A track can still be
-reported by two sectors, which breaks an invariant of the requirements (the
-first item below). The misses of release 1.0 stand, each after at least two
-attempts: the gate-level top-level test and reset check on the whole design,
-and CI within half an hour. `bank_tables` has no verdict.
+the links arm, in the row merge, which pairs clusters of one event only, in
+the hit stores' handling of two open events on one link, and in the
+order-error count, which is taken a cycle later. Every barrel feature is
+built and passes its tests except as listed below. A track can still be
+reported by two sectors in the case of the first item below, which breaks
+an invariant of the requirements. The misses of release 1.0 stand, each
+after at least two attempts: the gate-level top-level test and reset check
+on the whole design, and CI within half an hour. `bank_tables` has no
+verdict.
 
-- The ownership rule across sectors tests only the up to eight layer-5 hits
-  read for the seed's road, at the candidate's live lanes, and takes a home
-  inner hit as received by a neighbor only by its address (below 16, or at
-  or above home_end - 8). `no_track_in_two_sectors_crowded_edge` puts eight
-  home clusters of the left sector just below the boundary in layer 5, so
-  the true hit of the right sector is never among the reads, and 14 of its
-  60 tracks are reported by both sectors (a known failure). The rule also
-  misses a neighbor's compatible curvature point outside the candidate's
-  lanes and a home hit at address 16 or above that holds one of the eight
-  cluster words nearest the boundary after a row merge. A rule over the
-  neighbor's whole list at every grid point, with both hits widened by
-  maxw, was built and run beside this tree but not taken in: it reported no
-  track twice, but it lost 3.7 % of the edge tracks of `efficiency_boundary`
-  (96.3 %) and 9.6 % of `efficiency_boundary_busy` (90.4 %), because a
-  right-sector P0 then yields to any noise cluster of the left sector's
-  list that fits its inner hit anywhere on the grid, while the left sector
-  has no seed for the track.
+- A track can still be reported by two sectors in one case that the
+  ownership rule leaves uncovered (algorithm note, "Ownership across
+  sectors"). The rule tests every hit of the neighbor's layer-5 list and
+  takes a home inner hit as received unless eight home hits lie nearer the
+  neighbor's boundary than every cluster word it can come from. A P2
+  candidate is tested with both hits widened by maxw over the whole grid,
+  against each neighbor its layer-5 window reaches. A P0 or P1 candidate
+  keeps the test against its own layer-5 window widened by the inner hit's
+  width, so a left-neighbor seed of the track at a grid point outside the
+  candidate's live lanes is not seen. `no_track_in_two_sectors_lane_edge`
+  builds that case (a displaced layer-5 cluster in sector 0 and widened
+  clusters in layers 2 and 3) and all 60 of its tracks are reported by both
+  sectors (a known failure). Two wider P0 and P1 tests were built and run
+  beside this tree: over the whole grid, `efficiency_boundary` fell to
+  96.3 % and `efficiency_boundary_busy` to 90.4 %, and at the live lanes
+  with two more grid points on each side to 98.92 % and 97.50 %, against the
+  target of 99.5 %, because the right sector's P0 then yields to noise
+  clusters of the left list that fit its inner hit while the left sector has
+  no seed for the track. `no_track_in_two_sectors_crowded_edge` reports 57
+  of its 60 tracks in sector 1 and 3 in neither sector.
+- `no_track_in_two_sectors_mirrored` cannot reach its case: sector 0's
+  layer-5 hit is sector 1's only left-neighbor hit, at address 7 below
+  every home hit, so the eight road reads always hold it. The test fails its
+  own stimulus check and is listed as a known failure. That a road cannot
+  miss the left neighbor's hit in this direction rests on that reasoning
+  alone.
 
 - The endcap disks are not finished. The front end frames, converts, stores
   and indexes disk clusters as the model does, but no seed engine reads the
@@ -225,11 +236,11 @@ and CI within half an hour. `bank_tables` has no verdict.
   one track twice once its noisy blocks were added (a P2 candidate with a
   noise layer-4 anchor whose layer-5 window missed the true hit by 2 to 6
   phi units).
-- The layout of `wac_ingest` with the arming record stopped in clock-tree
-  synthesis, where hold repair reached the resizer's default limit after
-  8,608 buffers with 1,286 endpoints left (`make pnr`). The unit now uses the
-  wider allowance of the edge former and the hit copy (`PNR_FLOW_wac_ingest`),
-  which has not been run, so the ingest's clean layout is of version 1.0.1.
+- The layout of `wac_ingest` with the arming record of 256 tags needed
+  three runs: the first stopped in clock-tree synthesis at the resizer's
+  hold-buffer limit, the second, with the wider allowance, ended global
+  routing with an overflow of 150 at 45 % utilization, and the third, at
+  35 %, routed clean (`make pnr`, results note, "Place and route").
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
