@@ -371,10 +371,11 @@ test or run that covers the row, and says so where it does not exist yet.
      - Every hit of the neighbor's layer-5 list is tested, and a neighbor
        receives a home inner hit unless eight home hits lie nearer its
        boundary than every cluster word the hit can come from. P2 tests
-       the widened copies over the whole grid. P0 and P1 keep the layer-5
-       window test, because the whole grid, or the live lanes with two more
-       points, cost up to 9.6 % of the edge tracks. A seed of the left
-       neighbor outside a P0 or P1 candidate's live lanes stays uncovered.
+       the widened copies over the whole grid, against a neighbor its
+       layer-5 window reaches. P0 and P1 keep the layer-5 window test,
+       because the whole grid, or the live lanes with two more points, cost
+       up to 9.6 % of the edge tracks. A seed of the left neighbor outside
+       a P0 or P1 candidate's live lanes stays uncovered.
      - ``no_track_in_two_sectors_crowded_edge``,
        ``no_track_in_two_sectors_far_receive``, and
        ``no_track_in_two_sectors_lane_edge`` for the uncovered case.

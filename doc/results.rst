@@ -821,7 +821,7 @@ which took about 3.5 h to write it with other jobs running.
 Mutants
 -------
 
-The mutant table ``dv/mutants.tsv`` holds 94 deliberate test bugs, each
+The mutant table ``dv/mutants.tsv`` holds 106 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
 Rows 16, 18, 24, 26 and 32 left the table because their lines are gone (the
@@ -829,10 +829,8 @@ ownership fit replaced the line of row 16), and row 87 because it does not
 build. Rows
 72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
 files added after the earlier draws (``wac_seed_cot.sv``,
-``wac_minmax_lane.sv``). Rows 74 and 75 change the two terms that a
-neighbor's layer-5 read adds to the ownership reach in
-``wac_rphi_entry.sv``. Rows 89 to 100 were written by hand for the
-ownership fit (see Ownership fit below).
+``wac_minmax_lane.sv``). Rows 89 to 128 were written by hand for the
+ownership test (see Ownership fit below).
 
 The rows are run in groups, one for the top-level testbench and one for each
 unit testbench, and each group is built once:
@@ -867,17 +865,6 @@ before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes two
 r-z lanes tie since the detector model draws the disk crossings too.
 ``many_tracks_noise`` and ``efficiency_smoke`` kill it, and the row now
 names ``many_tracks_noise``.
-
-Row 75 drops the right reach that a P2 candidate takes from an overlapping
-right-neighbor read. Under the ownership fit that reach changes the result
-only when the right neighbor's layer-5 list was cut, no right read fits an
-inner hit and the layer-5 window ends below home_hi. The r-phi unit test
-``ownership`` now has that case, with the inner hits among the eight nearest
-the bound (dropped with ``xsec_drop``) and beyond them (kept), and the same
-two cases on the left side. Row 75 fails the right-side case that expects
-the drop and nothing else. We also ran row 74's line with the left read's
-term removed, as a row of a scratch table, and it fails the left-side case
-that expects the drop and nothing else.
 
 After these changes we ran the 26 rows of ``rphi`` with
 ``tools/mutants.py run --units rphi --jobs 2``. It took 372 s, and 24 rows
