@@ -208,7 +208,9 @@ after their select. In cycle 11 the z reach gets its z0 and margin added.
 For P0 and P1 the lead and trail of the 16 list hits are swapped once in
 front of the compares, so that both tests share them, and each inner hit is
 compared with the 16 list hits (four compares each) and with the two home
-leads of its layer. The results are registered and join the seed's
+leads of its layer. The reach of each side is found beside them: in cycle 7
+the seed's layer-5 window is compared with home_lo and home_hi of its bank,
+and in cycle 11 with the 16 list hits. The results are registered and join the seed's
 info in cycle 12, as before, long before acceptance, so the pipeline latency
 is unchanged. Every inner hit is tested against both lists, so the test does
 not rest on an inner hit being received by one neighbor at most. That does
@@ -225,20 +227,20 @@ read after cycle 7 could meet the next event of the buffer.
 
 At acceptance the chosen hypothesis names its inner hits: the seed's inner
 hit and, in the other inner layer, the hit A or B whose address it holds. A
-neighbor can report the track when its list was cut and it can have
-received one of them, or when one of them is received and fitted. P2 is
-dropped when either neighbor can report it, and P0 and P1 when the left one
-can.
+neighbor can report the track when the candidate reaches it, its list was
+cut and it can have received one of them, or when one of them is received
+and fitted, for P2 only on a side that the candidate reaches. P2 is dropped
+when either neighbor can report it, and P0 and P1 when the left one can.
 
-``make synth-unit UNIT=wac_rphi_own`` gives 2,411 um2 in 19,216 cells, and
-the worst path before placement has 391.3 ps of slack, from ``road_pair_i``
-through the sums of hits A and B. The test of P0 and P1 at their live lanes
+``make synth-unit UNIT=wac_rphi_own`` gives 2,522 um2 in 19,964 cells, and
+the worst path before placement has 346.3 ps of slack, from ``road_pair_i``
+through the sums of hits A and B. Without the reach it gave 2,411 um2 in
+19,216 cells. The test of P0 and P1 at their live lanes
 and two more grid points gave 2,867 um2 in 25,028 cells with 377.1 ps of
 slack, and the test at D[p][0] and D[p][31] with an unwidened list hit gave
 1,871 um2 in 14,477 cells. ``wac_hit_own`` with
-``PARAMS='Layer 5'`` gives 1,596 um2 in 9,547 cells with 916.8 ps of slack. The list stages of
-``wac_rphi`` and the lead copies of stores 0 and 1 were not synthesized
-alone.
+``PARAMS='Layer 5 BufDepth 21'`` gives 1,596 um2 in 9,547 cells with
+916.8 ps of slack, and the lead copies of stores 0 and 1 580 and 570 um2. The list stages of ``wac_rphi`` were not synthesized alone.
 
 Both minmax views update a lane with the same module, ``wac_minmax_lane``.
 It compares the hit's edges with the lane bounds and picks the new width
