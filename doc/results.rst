@@ -857,19 +857,10 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row of its units, and
-``MUTANT_CI_SKIP`` is empty. On version 1.0.4, on eight cores, it ran all
-94 rows in 814 s: 79 killed, 13 proved and 2 waived. On version 1.0.3 the
-same took 719 s. On version 1.0.2 it
-took 851 s and left rows 46 and 75 not killed. Row 46 was killed
-before by ``rz_noise_fits_phi_not_z``, whose stimulus no longer makes two
-r-z lanes tie since the detector model draws the disk crossings too.
-``many_tracks_noise`` and ``efficiency_smoke`` kill it, and the row now
-names ``many_tracks_noise``.
-
-After these changes we ran the 26 rows of ``rphi`` with
-``tools/mutants.py run --units rphi --jobs 2``. It took 372 s, and 24 rows
-were killed and 2 proved. The other 68 rows were not run again, and their
-verdicts are those of the earlier runs.
+``MUTANT_CI_SKIP`` is empty. On version 1.0.5, on eight cores beside a
+synthesis and two gate-level builds, it ran all 106 rows in 1,351 s: 91
+killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
+and on version 1.0.3 in 719 s.
 
 .. list-table::
    :header-rows: 1
@@ -879,8 +870,8 @@ verdicts are those of the earlier runs.
      - Proved equivalent
      - Waived
      - Not killed
-   * - 94
-     - 79
+   * - 106
+     - 91
      - 13 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 84)
      - 2 (31, 35)
      - none
