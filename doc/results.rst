@@ -655,6 +655,39 @@ On version 1.0.4, with the arming record and the row merge, ``wac_ingest``
 wac_edge_former"`` passed both steps for both units. The rows of these two
 units below are of the earlier runs.
 
+On version 1.0.5 the changed sub-modules of ``wac_rphi`` and
+``wac_hit_store`` were synthesized with ``make synth-unit`` and given to
+``dv/gate/run_gate.sh`` as parts of their unit (``unit=netlist,...``), the
+rest of the unit staying RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlists
+     - Cells
+     - ``gate_top``
+     - ``gate_reset_x``
+   * - ``wac_rphi_own`` in ``wac_rphi``
+     - 19,964
+     - pass, build 331 s, 2,134 MB
+     - not run alone, covered by the entry below
+   * - ``wac_rphi_entry`` with its ownership test
+     - 189,865
+     - fail, the Verilator build ran out of its 7,200 s
+     - pass, build 59 s, run 26 s
+   * - ``wac_hit_own`` at ``Layer`` 0, 1 and 5 in ``wac_hit_store``
+     - 5,620, 5,583 and 9,547
+     - pass, build 611 s, 1,889 MB
+     - pass at ``Layer`` 5 (the lead copies hold no control state)
+   * - six ``wac_hit_layer`` and four ``wac_hit_copy`` parts
+     - 71,622 to 171,893 per layer
+     - no result, the build was stopped after 3,972 s at 9,006 MB when swap
+       ran low beside the synthesis
+     - pass, build 166 s at 9,714 MB, run 73 s
+
+The reset testbench has sections of its own for the entry and the list copy
+(``WAC_GATE_RPHI_ENTRY``, ``WAC_GATE_HIT_OWN``), named as a unit alone.
+
 The unit runs below were made with the machine heavily loaded, so build
 times are long. Synthesis is ``make synth-unit``, with its time and peak
 memory. The netlists of ``wac_edge_former``, ``wac_seed_gen`` and the r-phi

@@ -132,7 +132,7 @@ says so. The results note holds the longer measurements behind the rows.
 | clock | 533 MHz (1,875 ps) at the slow corner | missed before placement on version 1.0.3 by 53.3 ps (total negative slack 138.9 ps), in the hit store's order-error count, and every other unit met, the ingest with 83.2 ps. The count now takes a registered input, which has not been synthesized in the whole design. Of this version's changed units alone, the ingest meets with 72.2 ps and the home edge former with 825.3 ps (see Known issues) | `make synth`, `make synth-unit` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in this version. On this version's RTL the ingest has 54,006 cells at 35 % utilization, WC setup and hold slack 19.1 and 52.5 ps, BC 492.9 and 21.3 ps (see Known issues), the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` and `wac_edge_former` on this version, and with that of `wac_config` only on a model compiled by hand. On this version it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on this version (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 55 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` and `wac_edge_former` on this version, and with that of `wac_config` only on a model compiled by hand. On this version it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on this version (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 66 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit (`wac_ingest` and `wac_edge_former` on this version), nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules. On this version it passes on the r-phi entry with its ownership test, on the layer-5 list copy, and on the six `wac_hit_layer` and four `wac_hit_copy` parts of the hit store | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,034 to 5,318 roads per layer | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
@@ -325,7 +325,7 @@ verdict.
   was stopped in the Verilator front end at 7.1 GB after 71 min. On this
   version the entry of `wac_rphi` alone (189,865 cells) ran out of the two
   hours of its Verilator build, and the hit store with its ten part
-  netlists was stopped after 55 min at 9 GB, when the machine's swap fell
+  netlists was stopped after 66 min at 9 GB, when the machine's swap fell
   below 3 GB beside the synthesis. `gate_top` passes with the changed
   sub-modules `wac_rphi_own` and `wac_hit_own` as netlists, and
   `wac_hit_layer`, whose write path changed, was checked at gate level only
