@@ -222,20 +222,19 @@ verdict.
   six stores and their 18 copies and has not been synthesized (design note,
   "Writes").
 - Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
-  are reported by neither sector, against 10 before the ownership fit. 18
-  are lost to the ownership rule, all of negative charge: the inner hits lie
-  in the sector on the left of an edge and the layer-5 hit in the sector on
-  the right, and a noise cluster of the left sector among the eight
-  layer-5 reads fits the inner hit in phi (the window widened by the inner
-  hit's width) and in z (the reach of all straight lines through the inner
-  hit and the luminous window). The right sector's P0 yields, and the left
-  sector has no layer-5 hit of the track. The z reach from a layer-0 hit
-  spans over 1,000 mm of layer 5. Two more are tracks at 3.00 GeV whose fit
-  falls below the lowest selector limit, and one took a noise hit in layer 1
-  in r-phi, after which r-z dropped the candidate. Before the fit, `no_track_in_two_sectors_overlap` reported
-  one track twice once its noisy blocks were added (a P2 candidate with a
-  noise layer-4 anchor whose layer-5 window missed the true hit by 2 to 6
-  phi units).
+  are reported by neither sector, as on version 1.0.4, against 10 before the
+  ownership fit. On version 1.0.4 they were traced: 18 were lost to the
+  ownership rule, all of negative charge, with the inner hits in the sector
+  on the left of an edge and the layer-5 hit in the sector on the right,
+  where a noise cluster of the left sector fit the inner hit in phi (the
+  window widened by the inner hit's width) and in z (the reach of all
+  straight lines through the inner hit and the luminous window), so the
+  right sector's P0 yielded while the left sector had no layer-5 hit of the
+  track. The z reach from a layer-0 hit spans over 1,000 mm of layer 5. Two
+  more were tracks at 3.00 GeV whose fit falls below the lowest selector
+  limit, and one took a noise hit in layer 1 in r-phi, after which r-z
+  dropped the candidate. The losses of this version, whose rule reads the
+  neighbor's whole list, were counted but not traced one by one.
 - The layout of `wac_ingest` with the arming record of 256 tags needed
   three runs: the first stopped in clock-tree synthesis at the resizer's
   hold-buffer limit, the second, with the wider allowance, ended global
