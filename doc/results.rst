@@ -120,13 +120,17 @@ property is checked only in simulation.
 Area and timing
 ---------------
 
-Version 1.0.3, with the endcap disk front end and the ownership fit, was
-synthesized as a whole with the committed configuration and constraints
-(``make synth``, 2 h 46 min here with other jobs running, at most 11.1 GB).
-Timing is OpenSTA on the synthesized netlist at the slow corner, data pins
-only, before placement (``syn/sta_synth.tcl``), and a path is listed under
-the unit of its end point. Area is the synthesis cell area, macros included.
-Cells count the standard cells and macros of the unit.
+Version 1.0.5, with the endcap disk front end and the ownership test over
+the neighbor's whole layer-5 list, was synthesized as a whole with the
+committed configuration and constraints (``make synth``, 3 h 53 min here
+with CI and gate-level builds running, at most 10.8 GB). Timing is OpenSTA
+on the synthesized netlist at the slow corner, data pins only, before
+placement (``syn/sta_synth.tcl``), and a path is listed under the unit of
+its end point. Area is the synthesis cell area, macros included. Cells
+count the standard cells and macros of the unit. The run was made at the
+commit that set the version. One later commit splits a function of
+``wac_rphi_accept.sv`` into two lines with the same logic, and the others
+change documents and tests only.
 
 .. list-table::
    :header-rows: 1
@@ -138,26 +142,26 @@ Cells count the standard cells and macros of the unit.
      - Worst slack (ps)
      - Worst path
    * - ``wac_hit_store``
-     - 173,357
-     - 1,184,106
+     - 188,575
+     - 1,312,666
      - 144 fakeregfile_64x64
-     - -53.3
-     - disk neighbor former output to the order-error count
+     - 81.6
+     - right slot of a disk end to its live bit
    * - ``wac_rphi``
-     - 136,627
-     - 952,360
+     - 139,984
+     - 975,335
      - 12 fakeregfile_64x64
-     - 380.0
+     - 403.6
      - cot(theta) pick at entry
    * - ``wac_config``
-     - 92,468
-     - 646,235
+     - 92,470
+     - 646,219
      - 14 fakeram7_256x32
-     - 443.8
+     - 461.3
      - APB address to the disk r-phi table
    * - ``wac_seed_gen``
-     - 24,174
-     - 197,445
+     - 24,128
+     - 197,061
      -
      - 471.3
      - engine A item read to the left-drop flags
@@ -168,85 +172,68 @@ Cells count the standard cells and macros of the unit.
      - 122.9
      - ``token_q`` to the parameter stage
    * - ``wac_rz``
-     - 8,583
-     - 61,580
+     - 8,612
+     - 61,768
      -
-     - 706.7
+     - 687.7
      -
    * - ``wac_ingest``
-     - 4,356
-     - 29,908
+     - 5,239
+     - 38,637
      -
-     - 83.2
-     - framer slot to the event timer's late flag
+     - 119.9
+     - input word to the event timer's buffer
    * - ``wac_dedupe``
-     - 3,711
-     - 17,550
+     - 3,681
+     - 17,263
      - 4 fakeregfile_128x64
-     - 574.4
+     - 666.0
      -
    * - ``wac_out_sched``
-     - 2,333
-     - 9,147
+     - 2,308
+     - 8,892
      - 4 fakeregfile_128x64
-     - 594.3
+     - 609.8
      -
    * - 15 x ``wac_edge_former``
-     - 15,567
-     - 128,165
+     - 16,684
+     - 135,863
      -
-     - 820.3
+     - 801.6
      -
    * - ``wac_select``
-     - 1,647
-     - 8,662
+     - 1,646
+     - 8,743
      - 2 fakeregfile_64x64
-     - 678.8
+     - 633.4
      -
    * - ``wac_top`` (counter increments)
-     - 448
-     - 2,922
+     - 455
+     - 3,002
      -
-     - 770.7
+     - 598.0
      -
    * - ports
      -
      -
      -
-     - 276.2
+     - 274.2
      - APB address to read data
    * - total
-     - 475,148
-     - 3,344,397
+     - 495,660
+     - 3,511,766
      - 172
-     - -53.3 (total negative slack -138.9)
+     - 81.6 (no negative slack)
      -
 
 Macros: 158 fakeregfile_64x64 (36,233 um2), 8 fakeregfile_128x64
-(2,202 um2) and 14 fakeram7_256x32 (4,816 um2). Against version 1.0.1
-(307,831 um2) the hit store grew by 89,144 um2 and the configuration unit by
-65,038 um2, which is the disk front end. Only the hit store missed the
-clock: the order check of a disk neighbor hit and the sum of the 36 drop
-bits of one cycle took one cycle. The count now takes the drop bits from a
-register, a cycle later, and that change has not been synthesized as part
-of the whole design.
-
-The tree after this run changed the arming record, the row merge and the
-drop count. The first two were synthesized only unit by unit
-(``make synth-unit``), and the drop count not at all:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Area (um2)
-     - Worst slack (ps)
-   * - ``wac_ingest``
-     - 5,262
-     - 72.2
-   * - ``wac_edge_former`` (home link)
-     - 948
-     - 825.3
+(2,202 um2) and 14 fakeram7_256x32 (4,816 um2). Every unit meets the clock.
+Against version 1.0.3 (475,148 um2) the hit store grew by 15,218 um2 (the
+list copy of store 5, the lead copies of stores 0 and 1, the right-neighbor
+slots and the per-event order checks), the r-phi unit by 3,357 um2 (the
+ownership test), the edge formers by 1,117 um2 and the ingest by 883 um2.
+The order-error count, which missed by 53.3 ps on version 1.0.3, now takes
+registered drop bits and meets.
 
 Place and route
 ---------------

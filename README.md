@@ -128,8 +128,8 @@ says so. The results note holds the longer measurements behind the rows.
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.475 mm2 with macros on version 1.0.3, with the disk front end and before the disk track path (see the results note, Area and timing). In runs of the changed units alone, this version's arming record adds 918 um2 to the ingest and its row merge 57 um2 to the home edge former | `make synth`, `make synth-unit` |
-| clock | 533 MHz (1,875 ps) at the slow corner | missed before placement on version 1.0.3 by 53.3 ps (total negative slack 138.9 ps), in the hit store's order-error count, and every other unit met, the ingest with 83.2 ps. The count now takes a registered input, which has not been synthesized in the whole design. Of this version's changed units alone, the ingest meets with 72.2 ps and the home edge former with 825.3 ps (see Known issues) | `make synth`, `make synth-unit` |
+| area | below 0.5 mm2 | 0.496 mm2 (495,660 um2) with macros on this version, with the disk front end and before the disk track path (see Known issues and the results note, Area and timing) | `make synth` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement on this version, worst slack 81.6 ps in the hit store (a right slot of a disk end), no negative slack. Every layout above met setup and hold at both corners | `make synth`, `make pnr` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest`, `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in this version. On this version's RTL the ingest has 54,006 cells at 35 % utilization, WC setup and hold slack 19.1 and 52.5 ps, BC 492.9 and 21.3 ps (see Known issues), the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` and `wac_edge_former` on this version, and with that of `wac_config` only on a model compiled by hand. On this version it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on this version (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 66 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
@@ -200,27 +200,21 @@ verdict.
   the disk runs and changes nothing at the output. The efficiency, accuracy
   and turn-on of disk-family tracks, and every endcap target, are not
   measured.
-- Area with the disks is at risk. `make synth` gives version 1.0.3, with the
-  disk front end, 0.475 mm2 with macros, 0.167 mm2 more than version 1.0.1,
-  which leaves about 0.025 mm2 of the 0.5 mm2 target for the disk track
-  path. Most of the growth is the hit store (89,144 um2, the disk runs and
-  their bin indexes) and the disk tables of `wac_config` in flops
-  (65,038 um2).
-- `make synth` ran on version 1.0.3 and gave 0.475 mm2 with macros and a
-  worst slack of -53.3 ps, in the hit store's order-error count (results
-  note, "Area and timing"). That count now takes the drop bits from a
-  register, and this version's changes (that count, the arming record and
-  the row merge) were synthesized only unit by unit or not at all. The
-  whole design of this version has not been synthesized, so its clock is
-  not shown.
+- Area with the disks is at risk. `make synth` gives this version, with the
+  disk front end, 0.496 mm2 with macros, 0.188 mm2 more than version 1.0.1,
+  which leaves about 0.004 mm2 of the 0.5 mm2 target for the disk track
+  path, far less than a seed engine and the disk tables' readers need. Most
+  of the growth is the hit store (104,362 um2 since version 1.0.1: the disk
+  runs and their bin indexes, the ownership copies and the right-neighbor
+  slots) and the disk tables of `wac_config` in flops (65,038 um2).
 - The write port of a hit store with disks is now registered:
   `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives 894.9 ps of
   slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
   stage moves the last write of an event to s + 96, the first cycle in
   which the index is ready, so the read copies forward a write to a read of
   the same word in that cycle. The forward adds about 3,200 flops over the
-  six stores and their 18 copies and has not been synthesized (design note,
-  "Writes").
+  six stores and their 18 copies (design note, "Writes"), which the
+  synthesis of this version holds.
 - Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
   are reported by neither sector, as on version 1.0.4, against 10 before the
   ownership fit. On version 1.0.4 they were traced: 18 were lost to the
