@@ -55,6 +55,7 @@ module wac_ingest
   logic       [    NumLinks-1:0] link_on;
   logic       [    NumLinks-1:0] port_valid;
   logic       [    NumLinks-1:0] pass;
+  logic       [    NumLinks-1:0] armed_event;
   logic                          armed;
   logic       [    NumLinks-1:0] in_valid_q;
   link_word_t [    NumLinks-1:0] in_word_q;
@@ -74,15 +75,16 @@ module wac_ingest
   // that the framer reads its pass bits from a register. The armed status is
   // delayed by the same cycle.
   wac_ingest_arming u_arming (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (port_valid),
-      .word_i   (link_tdata_i),
-      .last_i   (link_tlast_i),
-      .enable_i (enable_i),
-      .enabled_i(link_on),
-      .pass_o   (pass),
-      .armed_o  (armed)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (port_valid),
+      .word_i       (link_tdata_i),
+      .last_i       (link_tlast_i),
+      .enable_i     (enable_i),
+      .enabled_i    (link_on),
+      .armed_event_i(armed_event),
+      .pass_o       (pass),
+      .armed_o      (armed)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,6 +191,7 @@ module wac_ingest
       .flag_entry_o    (flag_entry),
       .flag_bits_o     (flag_bits),
       .late_o          (late),
+      .armed_event_o   (armed_event),
       .fwd_valid_o     (fwd_valid),
       .fwd_seq_o       (fwd_seq),
       .fwd_buf_o       (fwd_buf),

@@ -42,6 +42,7 @@ module wac_ingest_framer
     output logic       [NumSlots-1:0][EntryW-1:0] flag_entry_o,
     output evt_flags_t [NumSlots-1:0]             flag_bits_o,
     output logic                                  late_o,
+    output logic       [NumLinks-1:0]             armed_event_o,  // event opened since arming
 
     // per link outcome, the last end applies after the word and the others before it
     output logic     [NumLinks-1:0]                   fwd_valid_o,
@@ -72,7 +73,8 @@ module wac_ingest_framer
   typedef struct packed {
     logic                open;
     logic                accepted;
-    logic [6:0]          left;      // window cycles still to come
+    logic                after_arming;  // opened since the links armed
+    logic [6:0]          left;          // window cycles still to come
     tag_t                tag;
     logic [EntryW-1:0]   entry;
     seq_t                seq;
@@ -367,6 +369,18 @@ module wac_ingest_framer
     end
   end
 
+  // A passing word that opens an event or joins one opened since the links
+  // armed ends the arming record for its link. A join of an event framed
+  // before a re-enable does not, because such a link can still be behind.
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      armed_event_o[k] = in_first[k] || in_second[k] || in_reopen[k];
+      for (int s = 0; s < NumSlots; s++) begin
+        armed_event_o[k] |= pass_i[k] && slot_join[k][s] && slot_q[s].after_arming;
+      end
+    end
+  end
+
   // ==========================================================================
   // CHECKS AND CAPS
   // ==========================================================================
@@ -629,8 +643,12 @@ module wac_ingest_framer
         slot_d[s].tag      = last_tag;
       end
       if (opened) begin
-        slot_d[s].ended = (members & last_i) | forced_here | ~enabled_i;
-        slot_d[s].open  = !(first_closes && first_slot == 1'(s) && !reopen);
+        slot_d[s].ended        = (members & last_i) | forced_here | ~enabled_i;
+        slot_d[s].open         = !(first_closes && first_slot == 1'(s) && !reopen);
+        slot_d[s].after_arming = 1'b1;
+      end
+      if (!enable_i) begin
+        slot_d[s].after_arming = 1'b0;
       end
     end
 
