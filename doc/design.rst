@@ -257,8 +257,8 @@ Arming
 
 ``wac_ingest_arming`` decides for every word at the ports whether it passes
 to framing steps 2 to 5, one cycle ahead of the framer, which reads the pass
-bits from its input register. A word passes when it is armed and its tag is
-not recorded.
+bits from its input register. A word passes when it is armed and either its
+tag is not recorded or the record no longer applies to its link.
 
 The record is a register of 256 bits, one per tag. Every word taken on an
 enabled link while not yet armed sets the bit of its tag, and a lower link's
@@ -268,22 +268,25 @@ The lookup is one 256:1 select per link on the tag at the port, beside the
 same-cycle tag compares, so nothing on the word path depends on how many
 tags were seen.
 
-The record's life is a 12-bit down counter. It is loaded with 4,095 in the
-cycle of the TLAST that arms the links and counts down once per cycle until
-it reaches zero. The record applies in the arming cycle itself and in every
-later cycle in which the counter is not zero. The last word it applies to is
-therefore taken 4,095 cycles after the arming TLAST, and a word taken 4,096
-cycles after it passes on its tag. ``armed_o`` is the registered armed bit as
-before, so ``STATUS.armed`` keeps its timing.
-
-In ``make synth-unit UNIT=wac_ingest`` the arming takes 1,397 um2, and its
-worst path, from a port through the lookup into the record, has 743.4 ps of
-slack before placement.
+Whether the record applies is kept as one bit per link (``stale_q``). Every
+bit is set while the block is disabled. The framer clears a link's bit with
+``armed_event_o`` when the link's passing word opens an event or joins a slot
+opened since the links armed. Each slot has a bit for that
+(``after_arming``), set when the slot opens and cleared while the block is
+disabled, so a slot that stays open across a disable and enable ends no
+record. The framer takes a word a cycle after the ports, so its outcome
+for a link's word reaches the arming in the cycle of the link's next word
+and masks the record for that word directly, ahead of ``stale_q``. The pass
+bits therefore depend on the framer's opening search, with a few gates
+between the search and the framer's input register. This path has not been
+synthesized. ``armed_o`` is the registered armed bit, so ``STATUS.armed``
+keeps its timing.
 
 The framer applies step 2 only to words that pass. A join by step 1, while
-the block is disabled, on an unarmed link or with a recorded tag, ends no
-older share. A link can then have unfinished shares in both slots and send
-words of the newer one first, and its older share ends later at its close.
+the block is disabled, on an unarmed link or with a tag that the record
+still holds for its link, ends no older share. A link can then have
+unfinished shares in both slots and send words of the newer one first, and
+its older share ends later at its close.
 
 Row merge
 ~~~~~~~~~

@@ -332,15 +332,18 @@ test or run that covers the row, and says so where it does not exist yet.
        with the real events after them.
      - high
      - The record holds every tag seen while arming, as a set of 256, and
-       no word clears it. It is cleared at disable and lapses 4,096 cycles
-       after the arming TLAST.
+       no word clears it. It is cleared at disable. It applies to a link
+       until the link's armed word with a tag outside the record opens an
+       event or joins one opened since the links armed, so a recurring tag
+       of a later event is framed as usual.
      - ``arming_two_behind``, ``arming_stalled_share`` and
        ``arming_record_lapse``.
    * - R7-2
      - A late word after a re-enable cleared the record, so a recorded tag
        opened an event and the next real event was early.
      - high
-     - As R7-1. A late word leaves the record as it is.
+     - As R7-1. A late word leaves the record as it is and does not end
+       it for its link.
      - ``arming_record_after_late_word``.
    * - R7-3
      - With the block disabled, a link's words of a newer event come while

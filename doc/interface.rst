@@ -206,12 +206,11 @@ cycle is that the lower link's tag is framed first.
 
 A word on link *k* with tag *T* is handled as follows, in order:
 
-#. Block not enabled, link *k* not yet armed, or *T* recorded while the
-   links were arming (see Enable below): the word is dropped and counted as
-   a disabled drop, unless *T* is the tag of an open slot in which link *k*
-   has not yet ended its share (step 3). While the block is disabled, or
-   link *k* is not yet armed, or *T* is recorded, steps 2, 4 and 5 do not
-   apply.
+#. Block not enabled, link *k* not yet armed, or *T* in the arming record
+   while the record still applies to link *k* (see "Enable and disable"):
+   the word is dropped and counted as a disabled drop, unless *T* is the tag
+   of an open slot in which link *k* has not yet ended its share (step 3).
+   In each of these cases steps 2, 4 and 5 do not apply.
 #. Link *k* has an unfinished share in an open slot that is older than the
    event of *T* (every open slot counts as older when *T* is not the tag of
    an open slot): that share is ended as if TLAST had come, the event gets
@@ -313,19 +312,35 @@ it are not yet armed. A tag that a lower link records in a cycle is already
 in the record for the words of higher links in that cycle.
 
 The block records the tag of every word that is not yet armed on an enabled
-link, as a set of all 256 tags. An armed word whose tag is in the record is
-handled by step 1 of the framing: it joins an open share of its tag on its
-link or is dropped as a disabled drop. So no tag seen while the links were
-arming ever opens an event, ends a share or counts as a late word, and a
-lagging link's older shares are dropped. The first event is opened by the
-first armed word with any other tag. It is whole on every link that sends
-its share inside the event's window, and a link that lags by more than the
-window cannot be. A late word, or any other word, leaves the record as it
-is. The record is cleared at disable, and it no longer applies to words
-taken 4,096 or more cycles after the cycle of the TLAST that arms the links.
-A link that lags by more than that can open an event with a stale share, and
-an arming that sees so many tags that a real event's tag is recorded drops
-that event's words.
+link, as a set of all 256 tags. No word removes a tag from the record. It is
+cleared at disable and starts again empty at enable.
+
+The record applies to the words of link *k* from enable until link *k*
+takes an armed word whose tag is not in the record and that opens an event
+or joins an event opened since the links armed. That word and every later
+word of link *k* are framed without the record, until the block is
+disabled. A link sends its shares in event order, so once it has sent a word
+of an event opened since the links armed, its stale shares (its shares of
+events that other links sent while arming) are behind it, and a later word
+with a recorded tag belongs to a new event whose tag recurs. A late word,
+or a word of an event opened before the enable, does not end the record,
+because it can come from a lagging link whose stale shares are still to
+come.
+
+An armed word whose tag is in the record, on a link to which the record
+still applies, is handled by step 1 of the framing: it joins an open share
+of its tag on its link or is dropped as a disabled drop. Such a word never
+opens an event, ends a share or counts as a late word, so a lagging link's
+stale shares are dropped. The first event is opened by the first armed word
+with any other tag. It is whole on every link that sends its share inside
+the event's window, and a link that lags by more than the window cannot be.
+Every link that sends a word of the first event inside its window ends its
+record there, so a later event is framed on those links as usual, even when
+its tag was seen while arming.
+
+The record does not cover a link that lags so far that it sends a stale
+share whose tag no link sent while the links were arming. Such a share can
+still open an event.
 
 On disable no new event opens. Words of events already open keep being
 framed, and every accepted event is released. Words that would open a new

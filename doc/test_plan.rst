@@ -53,9 +53,10 @@ Top-level tests
        recorded share is a disabled drop and the following event is the
        first, whole on all eight links
    * - ``arming_record_lapse``
-     - a recorded tag sent 4,095 cycles after the arming TLAST is a
-       disabled drop, and one sent at 4,096 opens the first event. The
-       disabled-drop and event counters and the released tags are checked
+     - a recorded tag is a disabled drop on a link until the link sends a
+       word of the first event, and a recorded tag that recurs after that
+       opens an event, which is released at t0 + 384. The disabled-drop and
+       event counters and the released tags are checked
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
      - a link's pending row-1 cluster of one event does not pair with the
        row-0 cluster of the next, with the older share still open while the
