@@ -57,8 +57,8 @@ class wac_model;
   // arming
   bit armed;
   bit [NumLinks-1:0] tlast_seen;
-  longint armed_cycle;  // cycle of the TLAST that armed the links
   bit [255:0] record;  // tags seen while arming
+  bit [NumLinks-1:0] record_links;  // links whose words the record still applies to
 
   // framing
   wac_frame slot[2];
@@ -105,8 +105,8 @@ class wac_model;
     link_en = '0;
     armed = 1'b0;
     tlast_seen = '0;
-    armed_cycle = 0;
     record = '0;
+    record_links = '0;
     slot[0] = null;
     slot[1] = null;
     last_close = -1;
@@ -162,8 +162,8 @@ class wac_model;
   // A CTRL write takes effect at the end of its access, so it is applied to
   // words of later cycles only. This also makes the model independent of
   // the order in which a testbench reports a write and a word of one cycle.
-  // Only a rising enable restarts the arming, and only a falling one clears
-  // the record. s_prev survives both.
+  // Only a rising enable restarts the arming and the record on every link,
+  // and only a falling one clears the record. s_prev survives both.
   function void apply_ctrl(longint last_cycle);
     while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
       bit [31:0] value = ctrl_value.pop_front();
@@ -175,6 +175,7 @@ class wac_model;
       if (value[0] && !enabled) begin
         armed = 1'b0;
         tlast_seen = '0;
+        record_links = '1;
       end
       if (!value[0] && enabled) record = '0;
       enabled = value[0];
@@ -212,27 +213,23 @@ class wac_model;
     if (!armed) begin
       record[tag] = 1'b1;
       if (last) tlast_seen[link] = 1'b1;
-      if ((tlast_seen | ~enabled_links()) == '1) begin
-        armed = 1'b1;
-        armed_cycle = cycle;
-      end
+      if ((tlast_seen | ~enabled_links()) == '1) armed = 1'b1;
       if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
 
-    if (record_active(tag, cycle)) begin
+    // The first armed word of a link with a tag outside the record ends the
+    // record on that link. That word and every later one are framed in full,
+    // recorded tags included, until the next enable.
+    if (record_links[link] && record[tag]) begin
       if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
+    record_links[link] = 1'b0;
 
     frame_word(cycle, link, tag, data, last);
-  endfunction
-
-  // No word clears the record, and it lapses ArmRecordSpan cycles after arming.
-  function bit record_active(bit [7:0] tag, longint cycle);
-    return record[tag] && cycle < armed_cycle + longint'(ArmRecordSpan);
   endfunction
 
   function wac_frame open_slot(bit [7:0] tag);

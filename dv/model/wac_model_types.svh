@@ -26,7 +26,6 @@ localparam int FlagDiskTrunc0 = 1;  // disk_trunc[4:0] in 5:1
 localparam int FlagDiskNbrTrunc = 0;
 
 localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
-localparam int ArmRecordSpan = 4096;  // the arming record lapses this many cycles after arming
 
 typedef bit [NumFlags-1:0] model_flags_t;
 typedef bit [OutW-1:0] beat_t;
