@@ -56,6 +56,12 @@ Top-level tests
      - a recorded tag sent 4,095 cycles after the arming TLAST is a
        disabled drop, and one sent at 4,096 opens the first event. The
        disabled-drop and event counters and the released tags are checked
+   * - ``arming_tag_recurs``
+     - the block is enabled before any word, and every link sends an empty
+       share of tag 0, which arms the links. Eighty events with noise on
+       every link follow, one per 64 cycles with tag 8n mod 256, so tag 0
+       comes back with events 32 and 64. Every event must be released at
+       t0 + 384, and the released tags are checked in order
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
      - a link's pending row-1 cluster of one event does not pair with the
        row-0 cluster of the next, with the older share still open while the

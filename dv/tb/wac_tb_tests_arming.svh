@@ -190,6 +190,115 @@
   endclass
 
   // ==========================================================================
+  // RECORDED TAG OF A LATER EVENT
+  // ==========================================================================
+  // The block is enabled before any word, and every link sends an empty share
+  // of tag 0 in cycle E, which arms the links. Event n (n = 1 to 80) starts at
+  // E + 64n with tag 8n mod 256 and noise on every link, so tag 0 comes back
+  // with events 32 and 64. Each link ends its record with its share of event
+  // 1, and all 80 events must be released.
+  class wac_test_arming_tag_recurs extends wac_test_placed;
+    localparam int NumEvents = 80;
+    localparam int TagStep = 8;
+    localparam int Tries = 200;
+
+    wac_sent_event events[NumEvents];
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 3;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = NumEvents;
+    endfunction
+
+    // an event with at least one cluster word on every barrel link
+    function wac_gen_event noisy_event(bit [7:0] tag);
+      for (int attempt = 0; attempt < Tries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        bit           every = 1;
+        for (int link = 0; link < NumBarrelLinks; link++) begin
+          bit cluster = 0;
+          foreach (ev.words[link][i]) cluster |= !ev.words[link][i][55];
+          every &= cluster;
+        end
+        if (every) return ev;
+      end
+      return null;
+    endfunction
+
+    virtual task body();
+      wac_sent_event arming;
+      longint        armed;
+
+      setup(0, 0);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ctrl(CtrlEnable);
+      armed = env.cycle + 8;
+      arming = env.send_empty(8'h00, armed);
+      for (int n = 1; n <= NumEvents; n++) begin
+        wac_gen_event ev = noisy_event(8'(TagStep * n));
+        if (ev == null) begin
+          fail($sformatf("stimulus: no event of tag 0x%02h with a cluster on every link",
+                         8'(TagStep * n)));
+          return;
+        end
+        events[n-1] = env.send(ev, armed + n * period, traffic);
+      end
+      env.drain();
+
+      // stimulus timing
+      for (int link = 0; link < NumBarrelLinks; link++)
+        check(arming.shares[link].first_cycle == armed,
+              $sformatf("stimulus: link %0d sent its tag-0 share at E + %0d", link,
+                        arming.shares[link].first_cycle - armed));
+      foreach (events[i]) begin
+        for (int link = 0; link < NumBarrelLinks; link++) begin
+          wac_link_share share = events[i].shares[link];
+          if (share.first_cycle != events[i].start ||
+              share.last_cycle != share.first_cycle + share.words.size() - 1) begin
+            fail($sformatf("stimulus: event %0d on link %0d taken from E + %0d to E + %0d", i + 1,
+                           link, share.first_cycle - armed, share.last_cycle - armed));
+            break;
+          end
+        end
+      end
+
+      // every event in order at its t0 + 384, events 32 and 64 with tag 0
+      check(env.rx.events.size() == NumEvents,
+            $sformatf("%0d headers, expected %0d", env.rx.events.size(), NumEvents));
+      foreach (events[i]) begin
+        wac_rx_event rx_event = (i < env.rx.events.size()) ? env.rx.events[i] : null;
+        if (rx_event == null) break;
+        if (rx_event.tag() != events[i].ev.tag) begin
+          fail($sformatf("header %0d carries tag 0x%02h, expected event %0d with tag 0x%02h",
+                         i + 1, rx_event.tag(), i + 1, events[i].ev.tag));
+          break;
+        end
+        if (rx_event.present_cycle != events[i].start + Latency || !rx_event.taken_in_slot) begin
+          fail($sformatf("event %0d (tag 0x%02h) released at E + %0d, expected E + %0d", i + 1,
+                         rx_event.tag(), rx_event.present_cycle - armed,
+                         events[i].start + Latency - armed));
+          break;
+        end
+      end
+
+      check_counter(CntDisabledDrop, NumBarrelLinks, "disabled drops");
+      check_counter(CntLateWord, 0, "late words");
+      check_counter(CntNoTlast, 0, "missing TLAST");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntOverrun, 0, "overrun events");
+      check_counter(CntLost, 0, "lost events");
+      check_counter(CntEvents, NumEvents, "accepted events");
+    endtask
+  endclass
+
+  // ==========================================================================
   // LATE WORD AFTER RE-ENABLE
   // ==========================================================================
   // CTRL.enable goes to 0 and back while A and A + 1 are in flight and
@@ -791,6 +900,10 @@
       end
       "arming_record_lapse": begin
         wac_test_arming_record_lapse test = new(name, vif, seed);
+        return test;
+      end
+      "arming_tag_recurs": begin
+        wac_test_arming_tag_recurs test = new(name, vif, seed);
         return test;
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin
