@@ -44,18 +44,23 @@ Top-level tests
        clusters of sector 0 in layer 5 below the boundary. No track may be
        reported by both sectors, counted from the block's output
    * - ``arming_two_behind``, ``arming_stalled_share``
-     - tags seen while the links arm never open an event: one link two
-       events behind and another whose TLAST arms the links, or one link
-       stalled 420 cycles inside its first share. The first event and the
-       disabled-drop, late-word and event counters are checked
+     - a lagging link's shares of tags seen while the links arm open no
+       event: one link two events behind and another whose TLAST arms the
+       links, or one link stalled 420 cycles inside its first share. The
+       first event and the disabled-drop, late-word and event counters are
+       checked
    * - ``arming_record_after_late_word``
-     - a late word after a re-enable leaves the tag record, so the next
-       recorded share is a disabled drop and the following event is the
-       first, whole on all eight links
+     - a late word after a re-enable ends the record on its own link, so
+       that link's next share, of a tag the other links sent while arming,
+       opens an event. The other links end its shares with the following
+       event (missing TLAST), which is whole on all eight links
    * - ``arming_record_lapse``
-     - a recorded tag sent 4,095 cycles after the arming TLAST is a
-       disabled drop, and one sent at 4,096 opens the first event. The
-       disabled-drop and event counters and the released tags are checked
+     - the record ends on each link with its first armed word of another
+       tag. A recorded tag sent again by a lagging link before its share of
+       the next event is a disabled drop and opens no event. The same tag
+       sent as an event after that link's share opens and is released whole.
+       The disabled-drop and event counters and the released tags are
+       checked
    * - ``arming_tag_recurs``
      - the block is enabled before any word, and every link sends an empty
        share of tag 0, which arms the links. Eighty events with noise on

@@ -304,8 +304,10 @@
   // CTRL.enable goes to 0 and back while A and A + 1 are in flight and
   // link 7 is inside its share of A. Links 0 to 6 send A + 2 while the links
   // arm, link 7's TLAST of A arms them, and its share of A + 1 is then a late
-  // word. The late word leaves the record, so link 7's A + 2 is a disabled
-  // drop and A + 3 is the first event, whole on all eight links.
+  // word. The late word ends the record on link 7 alone, so link 7's A + 2
+  // opens an event of its own, although A + 2 is recorded. Links 0 to 6 end
+  // that event's shares with A + 3 (missing TLAST), and A + 3 is whole on all
+  // eight links.
   class wac_test_arming_record_after_late_word extends wac_test_placed;
     localparam int NumTags = 4;
 
@@ -332,8 +334,8 @@
       wac_gen_event events[NumTags];
       longint       start;
       longint       on_cycle;
-      longint       home_cycle[NumTags] = '{0, 64, 128, 300};
-      int           drops, late, accepted;
+      longint       home_cycle[NumTags] = '{0, 64, 128, 340};
+      int           drops, late, missing, accepted;
       int           expected[$];
       bit [7:0]     first = next_tag;
       wac_rx_event  rx_event;
@@ -341,6 +343,7 @@
       setup();
       read_counter_value(CntDisabledDrop, drops);
       read_counter_value(CntLateWord, late);
+      read_counter_value(CntNoTlast, missing);
       read_counter_value(CntEvents, accepted);
       foreach (events[n]) events[n] = env.new_event(first + 8'(n));
       next_tag += 8'(NumTags);
@@ -352,7 +355,7 @@
       put_empty(first, LinkRight, start + 200);
       put_empty(first + 1, LinkRight, start + 210);
       put_empty(first + 2, LinkRight, start + 270);
-      put_empty(first + 3, LinkRight, start + 330);
+      put_empty(first + 3, LinkRight, start + 390);
 
       env.wait_until(start + 96);
       ctrl(0);
@@ -361,34 +364,51 @@
       check(on_cycle < start + 2 * period, "stimulus: enable written after A + 2 was sent");
       env.drain();
 
-      expected = '{first, first + 1, first + 3};
+      // The dropped words of links 0 to 6 gave A + 2 its t0 in the
+      // testbench, so it is moved to link 7's share, which opens the event.
+      check(placed[first+2].shares[LinkRight].first_cycle == start + 270,
+            $sformatf("stimulus: link 7 sent A + 2 at T + %0d",
+                      placed[first+2].shares[LinkRight].first_cycle - start));
+      placed[first+2].t0 = placed[first+2].shares[LinkRight].first_cycle;
+
+      expected = '{first, first + 1, first + 2, first + 3};
       check_released_tags(expected);
-      check(placed[first+3].t0 == start + 300, "stimulus: A + 3 did not start at T + 300");
+      rx_event = header_of(placed[first+2]);
+      if (rx_event != null)
+        check(rx_event.flags()[FlagBitNoTlast] && rx_event.ntracks() == 0,
+              $sformatf("A + 2 carries flags 0x%06h and %0d tracks, expected no_tlast and none",
+                        rx_event.flags(), rx_event.ntracks()));
+      check(placed[first+3].t0 == start + 340, "stimulus: A + 3 did not start at T + 340");
       rx_event = header_of(placed[first+3]);
       if (rx_event != null)
         check(!rx_event.flags()[FlagBitNoTlast] && !rx_event.flags()[FlagBitLateWord] &&
               !rx_event.flags()[FlagBitEarly],
               $sformatf("A + 3 carries flags 0x%06h", rx_event.flags()));
       check_alone(first + 3, "A + 3");
-      check_counter(CntDisabledDrop, drops + 9, "disabled drops");
+      check_counter(CntDisabledDrop, drops + 8, "disabled drops");
       check_counter(CntLateWord, late + 1, "late words");
-      check_counter(CntEvents, accepted + 3, "accepted events");
+      check_counter(CntNoTlast, missing + NumHome + 1, "missing TLAST");
+      check_counter(CntEvents, accepted + 4, "accepted events");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntLost, 0, "lost events");
-      min_events = 3;
+      min_events = 4;
     endtask
   endclass
 
   // ==========================================================================
-  // RECORD LAPSE
+  // RECORD END ON EACH LINK
   // ==========================================================================
-  // Links 0 to 6 send an empty share of A and link 7 one of B in cycle c, so
-  // link 7's TLAST arms the links and both tags are recorded. Link 7 sends B
-  // again at c + 4,095, a disabled drop, and A comes on all eight links at
-  // c + 4,096, where the record no longer applies and A opens the first event.
+  // Every link sends an empty share of A in cycle c, so link 7's TLAST arms
+  // the links and A is recorded. Event B starts at c + 64, on link 7 Lag
+  // cycles late. Link 7 sends A again at c + 96, before its share of B, and
+  // the word is a disabled drop because the record still applies to link 7.
+  // Event A then starts at c + 128, again Lag cycles late on link 7. Every
+  // link has ended its record with B, so A opens an event and is released
+  // whole.
   class wac_test_arming_record_lapse extends wac_test_placed;
-    localparam longint Span = 4096;
-    localparam longint ReadDelay = 32;
+    localparam longint Lag = 40;
+    localparam longint StaleAt = 96;
+    localparam longint ReadDelay = 20;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -411,65 +431,86 @@
       return share;
     endfunction
 
+    function void put_event(wac_gen_event ev, longint at);
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        bit [63:0] words[$] = ev.words[link];
+        if (words.size() == 0) words.push_back(stray_word(ev.tag, link));
+        void'(put(ev.tag, link, words, (link == LinkRight) ? at + Lag : at));
+      end
+    endfunction
+
     virtual task body();
-      bit [7:0]      tag_open = next_tag;
-      bit [7:0]      tag_drop = next_tag + 1;
-      wac_gen_event  ev;
+      bit [7:0]      tag_a = next_tag;
+      bit [7:0]      tag_b = next_tag + 1;
+      wac_gen_event  ev_a, ev_b;
       wac_link_share arming[NumBarrelLinks];
-      wac_link_share last_drop;
+      wac_link_share stale;
       longint        armed;
-      int            drops;
+      int            value;
       int            expected[$];
 
       setup(0, 0);
-      ev = env.new_event(tag_open);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ev_a = env.new_event(tag_a);
+      ev_b = env.new_event(tag_b);
       next_tag += 2;
       ctrl(CtrlEnable);
       armed = env.cycle + 8;
 
-      // arming
+      // arming, the stale A on link 7, then B
       for (int link = 0; link < NumBarrelLinks; link++)
-        arming[link] = push_word(link, stray_word((link == LinkRight) ? tag_drop : tag_open, link),
-                                 armed);
+        arming[link] = push_word(link, stray_word(tag_a, link), armed);
+      stale = push_word(LinkRight, stray_word(tag_a, LinkRight), armed + StaleAt);
+      put_event(ev_b, armed + period);
 
-      // last recorded cycle, then the first past the record
-      last_drop = push_word(LinkRight, stray_word(tag_drop, LinkRight), armed + Span - 1);
+      // event A, made once the arming words are taken so that they give it no t0
       env.wait_until(armed + 1);
-      for (int link = 0; link < NumBarrelLinks; link++) begin
-        bit [63:0] words[$] = ev.words[link];
-        if (words.size() == 0) words.push_back(stray_word(tag_open, link));
-        void'(put(tag_open, link, words, armed + Span));
-      end
+      put_event(ev_a, armed + 2 * period);
 
       // A counter may lag its word by a few cycles, so each is read well after.
       env.wait_until(armed + ReadDelay);
+      read_counter_value(CntDisabledDrop, value);
+      check(value == NumBarrelLinks,
+            $sformatf("%0d disabled drops while arming, expected %0d", value, NumBarrelLinks));
+      env.wait_until(armed + StaleAt + ReadDelay);
+      read_counter_value(CntDisabledDrop, value);
+      check(value == NumBarrelLinks + 1,
+            $sformatf("%0d disabled drops after the stale A on link 7, expected %0d", value,
+                      NumBarrelLinks + 1));
+      read_counter_value(CntEvents, value);
+      check(value == 1, $sformatf("%0d events accepted after the stale A on link 7, expected 1",
+                                  value));
+      check(env.cycle < armed + 2 * period, "stimulus: counters read after A started");
+      env.drain();
+
       foreach (arming[link])
         check(arming[link].first_cycle == armed,
               $sformatf("stimulus: link %0d sent its arming share at c + %0d", link,
                         arming[link].first_cycle - armed));
-      read_counter_value(CntDisabledDrop, drops);
-      check(drops == NumBarrelLinks, $sformatf("%0d disabled drops while arming, expected %0d", drops,
-                                               NumBarrelLinks));
-      env.wait_until(armed + Span + ReadDelay);
-      check(last_drop.first_cycle == armed + Span - 1,
-            $sformatf("stimulus: B sent again at c + %0d", last_drop.first_cycle - armed));
-      read_counter_value(CntDisabledDrop, drops);
-      check(drops == NumBarrelLinks + 1,
-            $sformatf("%0d disabled drops after c + 4,096, expected %0d with B at c + 4,095", drops,
-                      NumBarrelLinks + 1));
-      env.drain();
+      check(stale.first_cycle == armed + StaleAt &&
+            placed[tag_b].shares[LinkRight].first_cycle == armed + period + Lag,
+            $sformatf("stimulus: link 7 sent A at c + %0d and B at c + %0d",
+                      stale.first_cycle - armed,
+                      placed[tag_b].shares[LinkRight].first_cycle - armed));
 
-      expected = '{tag_open};
+      // The testbench gives t0 only to a tag unseen for 768 cycles, so A's is
+      // taken from its first word.
+      placed[tag_a].t0 = placed[tag_a].first_word();
+      check(placed[tag_a].t0 == armed + 2 * period,
+            $sformatf("stimulus: A taken at c + %0d", placed[tag_a].t0 - armed));
+      check(placed[tag_b].t0 == armed + period,
+            $sformatf("stimulus: B taken at c + %0d", placed[tag_b].t0 - armed));
+
+      expected = '{tag_b, tag_a};
       check_released_tags(expected);
-      check(placed[tag_open].t0 == armed + Span,
-            $sformatf("stimulus: A taken at c + %0d", placed[tag_open].t0 - armed));
-      check_alone(tag_open, "A");
+      check_alone(tag_b, "B");
+      check_alone(tag_a, "A");
       check_counter(CntDisabledDrop, NumBarrelLinks + 1, "disabled drops");
       check_counter(CntLateWord, 0, "late words");
       check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
-      check_counter(CntEvents, 1, "accepted events");
-      min_events = 1;
+      check_counter(CntEvents, 2, "accepted events");
+      min_events = 2;
     endtask
   endclass
 
