@@ -44,19 +44,29 @@ Top-level tests
        clusters of sector 0 in layer 5 below the boundary. No track may be
        reported by both sectors, counted from the block's output
    * - ``arming_two_behind``, ``arming_stalled_share``
-     - tags seen while the links arm never open an event: one link two
-       events behind and another whose TLAST arms the links, or one link
-       stalled 420 cycles inside its first share. The first event and the
-       disabled-drop, late-word and event counters are checked
+     - a lagging link's shares of tags seen while the links arm open no
+       event: one link two events behind and another whose TLAST arms the
+       links, or one link stalled 420 cycles inside its first share. The
+       first event and the disabled-drop, late-word and event counters are
+       checked
    * - ``arming_record_after_late_word``
-     - a late word after a re-enable leaves the tag record, so the next
-       recorded share is a disabled drop and the following event is the
-       first, whole on all eight links
+     - a late word after a re-enable leaves the tag record and does not end
+       it on its own link, so the next recorded share is a disabled drop and
+       the following event is the first, whole on all eight links
    * - ``arming_record_lapse``
-     - a recorded tag is a disabled drop on a link until the link sends a
-       word of the first event, and a recorded tag that recurs after that
-       opens an event, which is released at t0 + 384. The disabled-drop and
-       event counters and the released tags are checked
+     - the record ends on each link with its first armed word of another
+       tag that opens an event or joins one opened since the links armed. A
+       recorded tag sent again by a lagging link before its share of
+       the next event is a disabled drop and opens no event. The same tag
+       sent as an event after that link's share opens and is released whole.
+       The disabled-drop and event counters and the released tags are
+       checked
+   * - ``arming_tag_recurs``
+     - the block is enabled before any word, and every link sends an empty
+       share of tag 0, which arms the links. Eighty events with noise on
+       every link follow, one per 64 cycles with tag 8n mod 256, so tag 0
+       comes back with events 32 and 64. Every event must be released at
+       t0 + 384, and the released tags are checked in order
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
      - a link's pending row-1 cluster of one event does not pair with the
        row-0 cluster of the next, with the older share still open while the
