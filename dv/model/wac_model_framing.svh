@@ -59,6 +59,7 @@ class wac_model;
   bit [NumLinks-1:0] tlast_seen;
   bit [255:0] record;  // tags seen while arming
   bit [NumLinks-1:0] record_links;  // links whose words the record still applies to
+  longint armed_frames;  // frames opened before the links armed
 
   // framing
   wac_frame slot[2];
@@ -107,6 +108,7 @@ class wac_model;
     tlast_seen = '0;
     record = '0;
     record_links = '0;
+    armed_frames = 0;
     slot[0] = null;
     slot[1] = null;
     last_close = -1;
@@ -189,6 +191,7 @@ class wac_model;
   function void link_word(longint cycle, int link, bit [63:0] data, bit last);
     bit [7:0] tag = data[63:56];
     wac_frame share;
+    wac_frame frame;
 
     apply_ctrl(cycle - 1);
 
@@ -213,23 +216,28 @@ class wac_model;
     if (!armed) begin
       record[tag] = 1'b1;
       if (last) tlast_seen[link] = 1'b1;
-      if ((tlast_seen | ~enabled_links()) == '1) armed = 1'b1;
+      if ((tlast_seen | ~enabled_links()) == '1) begin
+        armed = 1'b1;
+        armed_frames = frames_opened;
+      end
       if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
 
-    // The first armed word of a link with a tag outside the record ends the
-    // record on that link. That word and every later one are framed in full,
-    // recorded tags included, until the next enable.
+    // recorded tag on a link still under the record
     if (record_links[link] && record[tag]) begin
       if (share != null) add_word(share, link, data, last, cycle);
       else count(CntDisabledDrop);
       return;
     end
-    record_links[link] = 1'b0;
 
-    frame_word(cycle, link, tag, data, last);
+    // The record ends on a link once one of its words with an unrecorded tag
+    // opens or joins an event opened since arming. A late word, or one of an
+    // event still open from before the enable, can come from a link whose
+    // stale shares are yet to come, so it keeps the record.
+    frame = frame_word(cycle, link, tag, data, last);
+    if (frame != null && frame.number >= armed_frames) record_links[link] = 1'b0;
   endfunction
 
   function wac_frame open_slot(bit [7:0] tag);
@@ -243,7 +251,9 @@ class wac_model;
     return null;
   endfunction
 
-  function void frame_word(longint cycle, int link, bit [7:0] tag, bit [63:0] data, bit last);
+  // Returns the event that took the word, or null for a late word.
+  function wac_frame frame_word(longint cycle, int link, bit [7:0] tag, bit [63:0] data,
+                                bit last);
     wac_frame frame = open_slot(tag);
     int free_slot = -1;
 
@@ -262,13 +272,13 @@ class wac_model;
     // step 3, word of an open share
     if (frame != null && !frame.ended[link]) begin
       add_word(frame, link, data, last, cycle);
-      return;
+      return frame;
     end
 
     // step 4, late words
     if (is_late_tag(tag, link, cycle)) begin
       late_word(cycle);
-      return;
+      return null;
     end
 
     // step 5, a new event
@@ -280,11 +290,12 @@ class wac_model;
     end
     if (free_slot < 0) begin
       late_word(cycle);
-      return;
+      return null;
     end
     frame = open_event(cycle, tag);
     slot[free_slot] = frame;
     add_word(frame, link, data, last, cycle);
+    return frame;
   endfunction
 
   // An event is in flight from t0 up to the cycle before its release.
