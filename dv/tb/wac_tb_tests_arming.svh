@@ -304,10 +304,8 @@
   // CTRL.enable goes to 0 and back while A and A + 1 are in flight and
   // link 7 is inside its share of A. Links 0 to 6 send A + 2 while the links
   // arm, link 7's TLAST of A arms them, and its share of A + 1 is then a late
-  // word. The late word ends the record on link 7 alone, so link 7's A + 2
-  // opens an event of its own, although A + 2 is recorded. Links 0 to 6 end
-  // that event's shares with A + 3 (missing TLAST), and A + 3 is whole on all
-  // eight links.
+  // word. A late word does not end the record, so link 7's A + 2 is still a
+  // disabled drop and A + 3 is the first event, whole on all eight links.
   class wac_test_arming_record_after_late_word extends wac_test_placed;
     localparam int NumTags = 4;
 
@@ -334,8 +332,8 @@
       wac_gen_event events[NumTags];
       longint       start;
       longint       on_cycle;
-      longint       home_cycle[NumTags] = '{0, 64, 128, 340};
-      int           drops, late, missing, accepted;
+      longint       home_cycle[NumTags] = '{0, 64, 128, 300};
+      int           drops, late, accepted;
       int           expected[$];
       bit [7:0]     first = next_tag;
       wac_rx_event  rx_event;
@@ -343,7 +341,6 @@
       setup();
       read_counter_value(CntDisabledDrop, drops);
       read_counter_value(CntLateWord, late);
-      read_counter_value(CntNoTlast, missing);
       read_counter_value(CntEvents, accepted);
       foreach (events[n]) events[n] = env.new_event(first + 8'(n));
       next_tag += 8'(NumTags);
@@ -355,7 +352,7 @@
       put_empty(first, LinkRight, start + 200);
       put_empty(first + 1, LinkRight, start + 210);
       put_empty(first + 2, LinkRight, start + 270);
-      put_empty(first + 3, LinkRight, start + 390);
+      put_empty(first + 3, LinkRight, start + 330);
 
       env.wait_until(start + 96);
       ctrl(0);
@@ -364,34 +361,21 @@
       check(on_cycle < start + 2 * period, "stimulus: enable written after A + 2 was sent");
       env.drain();
 
-      // The dropped words of links 0 to 6 gave A + 2 its t0 in the
-      // testbench, so it is moved to link 7's share, which opens the event.
-      check(placed[first+2].shares[LinkRight].first_cycle == start + 270,
-            $sformatf("stimulus: link 7 sent A + 2 at T + %0d",
-                      placed[first+2].shares[LinkRight].first_cycle - start));
-      placed[first+2].t0 = placed[first+2].shares[LinkRight].first_cycle;
-
-      expected = '{first, first + 1, first + 2, first + 3};
+      expected = '{first, first + 1, first + 3};
       check_released_tags(expected);
-      rx_event = header_of(placed[first+2]);
-      if (rx_event != null)
-        check(rx_event.flags()[FlagBitNoTlast] && rx_event.ntracks() == 0,
-              $sformatf("A + 2 carries flags 0x%06h and %0d tracks, expected no_tlast and none",
-                        rx_event.flags(), rx_event.ntracks()));
-      check(placed[first+3].t0 == start + 340, "stimulus: A + 3 did not start at T + 340");
+      check(placed[first+3].t0 == start + 300, "stimulus: A + 3 did not start at T + 300");
       rx_event = header_of(placed[first+3]);
       if (rx_event != null)
         check(!rx_event.flags()[FlagBitNoTlast] && !rx_event.flags()[FlagBitLateWord] &&
               !rx_event.flags()[FlagBitEarly],
               $sformatf("A + 3 carries flags 0x%06h", rx_event.flags()));
       check_alone(first + 3, "A + 3");
-      check_counter(CntDisabledDrop, drops + 8, "disabled drops");
+      check_counter(CntDisabledDrop, drops + 9, "disabled drops");
       check_counter(CntLateWord, late + 1, "late words");
-      check_counter(CntNoTlast, missing + NumHome + 1, "missing TLAST");
-      check_counter(CntEvents, accepted + 4, "accepted events");
+      check_counter(CntEvents, accepted + 3, "accepted events");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntLost, 0, "lost events");
-      min_events = 4;
+      min_events = 3;
     endtask
   endclass
 
