@@ -54,6 +54,23 @@
       return ev;
     endfunction
 
+    // As edge_track, with layers 0 to 4 in home and the layer-5 crossing in
+    // the other sector, where its strips do not fire.
+    function wac_gen_event bare_track(bit [7:0] tag, int charge, real past_mrad, real pt, real cot,
+                                      int home);
+      wac_gen_event ev = blank_event(tag);
+      real rho = -real'(charge) * 0.3 * FieldT / (2.0 * pt);
+      real phi5 = real'(Boundary - PhiCentre) / PhiScale + past_mrad / 1000.0;
+      env.detector.ineff[5] = 1.0;
+      env.detector.add_track(ev, pt, charge, phi5 - $asin(radius_mm(5) / 1000.0 * rho),
+                             (draw(100) - 50) * 1.0, cot);
+      env.detector.ineff[5] = 0.0;
+      for (int layer = 0; layer < 5; layer++)
+        if (!ev.truth[0].has_hit[layer] || ev.truth[0].sector_of_hit[layer] != home) return null;
+      if ((ev.truth[0].phi_units[5] >= real'(Boundary)) != (home == 0)) return null;
+      return ev;
+    endfunction
+
     // HITS AS A SECTOR STORES THEM
     function void layer_hits(wac_table_set set, bit [63:0] share[$], int link, int layer,
                              ref int lead[$], ref int trail[$], ref int z_lo[$], ref int z_hi[$]);
@@ -169,6 +186,59 @@
                                env.probe(right_tables, ev.right_words);
       foreach (result.tracks[k]) count += int'(beat_matches(result.tracks[k].beat, ev.truth[0], sector));
       return count;
+    endfunction
+
+    // as model_reports, counting only tracks that hold the cluster in the layer
+    function int anchored_reports(int sector, wac_gen_event ev, int layer, bit [31:0] cluster);
+      wac_result result;
+      int        count = 0;
+      probes++;
+      result = (sector == 0) ? env.probe(env.tables[0], ev.words) :
+                               env.probe(right_tables, ev.right_words);
+      foreach (result.tracks[k]) begin
+        wac_track_info track = result.tracks[k];
+        if (beat_matches(track.beat, ev.truth[0], sector) && track.has_hit[layer] &&
+            track.hit_word[layer][53:22] == cluster)
+          count++;
+      end
+      return count;
+    endfunction
+
+    // SECTORS BY NUMBER
+    function wac_table_set tables_of(int sector);
+      return (sector == 1) ? right_tables : env.tables[0];
+    endfunction
+
+    function word_queue_t share_of(wac_gen_event ev, int sector, int link);
+      return (sector == 1) ? ev.right_words[link] : ev.words[link];
+    endfunction
+
+    // cluster fields of a link word, bits 53:22
+    function bit [31:0] cluster_id(int layer, int module_id, int row, int strip, int width,
+                                   int zseg);
+      return {3'(layer), 6'(module_id), 1'(row), 12'(strip), 4'(width), 6'(zseg)};
+    endfunction
+
+    // Fires extra strips next to the track's crossed strip in both rows of a
+    // layer, upwards or downwards in phi, as a delta ray would.
+    function void widen_cluster(wac_gen_event ev, int sector, int layer, int extra, bit up);
+      for (int row = 0; row < 2; row++) begin
+        longint key = ev.truth[0].strip_key[layer][row];
+        int     strip = int'(key % longint'(Strips));
+        int     zseg = int'((key / longint'(Strips)) % longint'(NumZSegs));
+        int     module_id = int'((key / longint'(Strips * NumZSegs * 2)) % 8);
+        for (int k = 1; k <= extra; k++) begin
+          int next = up ? strip + k : strip - k;
+          if (next < 0 || next >= Strips) break;
+          env.detector.fire(ev, sector, layer, module_id, row, zseg, next);
+        end
+      end
+    endfunction
+
+    // z extent of a layer-5 segment as every sector stores it
+    function void segment_z(wac_table_set set, int zseg, output int z_lo, output int z_hi);
+      z_lo = ZOriginMm + zseg * SegLenMm - set.ztol(5);
+      z_hi = ZOriginMm + (zseg + 1) * SegLenMm + set.ztol(5);
     endfunction
 
     virtual task body();
@@ -653,6 +723,487 @@
     endfunction
   endclass
 
+  // A negative track of 4 to 8 GeV crosses layers 0 to 4 in sector 0 near its
+  // right edge and layer 5 0.3 to 2 mrad inside sector 1, with its layer-2 and
+  // layer-3 clusters 8 to 14 strips wider towards lower phi. A layer-4
+  // cluster of one to four strips lies 20 to 200 strips below the track's own
+  // in the same module and z segment, and sector 0's P2 seed of it with the
+  // track's layer-0 hit has live lanes apart from the points of the track's
+  // own P2 seed. Its layer-5 window then ends below home_hi and below the
+  // track's hit in sector 1's list, so the candidate does not reach sector 1,
+  // and it takes the track's hits of layers 1 to 3. The case is reached when
+  // sector 0's model run reports the track with that cluster and sector 1's
+  // model run reports it too.
+  class wac_test_p2_lanes extends wac_test_sector_pair;
+    localparam real PtLanes = 8.0;
+    localparam real PastLanesMrad = 2.0;
+    localparam int  GapMin = 20;  // strips below the track's layer-4 strip
+    localparam int  GapMax = 200;
+    localparam int  WideMin = 8;
+    localparam int  WideMax = 14;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      int sector_of[NumLayers] = '{0, 0, 0, 0, 0, 1};
+      wac_table_set set = env.tables[0];
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtLanes - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastLanesMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, -1, past, pt, cot, sector_of);
+        int lead[6], trail[6];
+        int l[$], t[$], low[$], high[$];
+        int right_lead[$], right_trail[$];
+        int row = int'($urandom_range(1));
+        int width = int'($urandom_range(3));
+        int strip, zseg, module_id;
+        int chosen = -1;
+        int cluster_lead, cluster_trail;
+        int base, mx[8], mn[8], win_lo, win_hi;
+        bit [7:0] live, kept;
+        bit [NumGrid-1:0] own, lanes;
+        bit ok = 1;
+        int reports[2] = '{0, 0};
+        longint key;
+        if (ev == null) continue;
+        widen_cluster(ev, 0, 2, int'($urandom_range(WideMax, WideMin)), 0);
+        widen_cluster(ev, 0, 3, int'($urandom_range(WideMax, WideMin)), 0);
+        env.detector.finish_event(ev);
+        for (int layer = 0; layer < 5 && ok; layer++) begin
+          layer_hits(set, ev.words[layer], layer, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            lead[layer] = l[0];
+            trail[layer] = t[0];
+          end
+        end
+        if (!ok) continue;
+        own = compatible_points(set, 2, lead[0], trail[0], lead[4], trail[4]);
+        if (own == '0) continue;
+        layer_hits(set, ev.words[LinkRight], LinkRight, 5, right_lead, right_trail, low, high);
+
+        // the displaced cluster, searched downwards from the track's strip
+        key = ev.truth[0].strip_key[4][row];
+        strip = int'(key % longint'(Strips));
+        zseg = int'((key / longint'(Strips)) % longint'(NumZSegs));
+        module_id = int'((key / longint'(Strips * NumZSegs * 2)) % 8);
+        for (int gap = GapMin; gap <= GapMax && chosen < 0; gap++) begin
+          int  strip_lead;
+          bit  reach;
+          if (strip - gap < 0) break;
+          strip_lead = env.detector.edge_lead(0, 4, module_id, row, strip - gap);
+          cluster_lead = strip_lead - set.tol(4);
+          cluster_trail = strip_lead + (((width + 1) * env.detector.pitch[4]) >>> 8) + set.tol(4);
+          if (!seed_lanes(set, 2, lead[0], trail[0], cluster_lead, cluster_trail, base, mx, mn,
+                          live) ||
+              live == '0)
+            continue;
+          lanes = '0;
+          for (int k = 0; k < NumLanes; k++) if (live[k]) lanes[base+k] = 1;
+          if ((lanes & own) != '0) continue;
+          road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
+          reach = win_hi >= HomeHi;
+          foreach (right_lead[i]) reach |= right_lead[i] <= win_hi && right_trail[i] >= win_lo;
+          if (reach) continue;
+          kept = live;
+          for (int layer = 1; layer < 4; layer++)
+            kept = take_lanes(set, base, mx, mn, kept, layer, lead[layer], trail[layer]);
+          if (kept != '0) chosen = strip - gap;
+        end
+        if (chosen < 0) continue;
+
+        env.detector.add_cluster(ev, 0, 4, module_id, row, chosen, width, zseg);
+        env.detector.finish_event(ev);
+        if (probes + 2 <= MaxProbes) begin
+          reports[0] = anchored_reports(0, ev, 4,
+                                        cluster_id(4, module_id, row, chosen, width, zseg));
+          reports[1] = model_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, layer-4 cluster of %0d strips %0d strips below the track's, track's P2 points 0x%08h, live lanes 0x%08h, %0d reports with it in sector 0's model run, %0d in sector 1's",
+                              pt, cot, past, width + 1, strip - chosen, own, lanes, reports[0],
+                              reports[1]);
+        found = ev;
+        hit = reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
+  // A positive track crosses layers 0 to 4 in sector 1 near its left edge and
+  // layer 5 0.3 to 4 mrad inside sector 0, where it leaves no cluster of its
+  // own. Its clusters of layers 0 to 4 are up to 14 strips wider on one side,
+  // as by delta rays. Below the boundary sector 0 holds three layer-5
+  // clusters in one module and the track's z segment: p2, two strips, and w,
+  // sixteen strips, in one row, and p1, three or four strips, in the other
+  // row, overlapping both. The home share sends p2, p1, w, so sector 0 merges
+  // p2 with p1 and leaves w alone. Six one-strip clusters above w, in a z
+  // segment that no straight line through the track's inner hits reaches,
+  // make p2 the ninth word within the margin, so sector 1's cut list carries
+  // w and p1 and sector 1 merges them. A one-strip cluster of sector 1 above
+  // the boundary anchors sector 1's P0 seed of the track. It and w are placed
+  // so that sector 0's P0 pairs w with the layer-0 hit at the lowest live lane
+  // of that seed, the note's test holds for w alone, the merged hit ends below
+  // the layer-5 window widened by either inner hit, and each sector holds five
+  // of the track's hits at one grid point of its seed. The case is reached
+  // when sector 0's model run reports the track with w and sector 1's model
+  // run reports it with its anchor.
+  class wac_test_paired_apart extends wac_test_sector_pair;
+    localparam int ChainModule = 7;
+    localparam int NumDecoys = 6;
+    localparam int WideMax = 14;
+    localparam int AnchorSearch = 200;  // strips of sector 1 above the boundary
+    localparam int PairTries = 2000;
+    localparam int PairProbes = 24;  // model runs per event
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    function int chain_edge(int row, int strip);
+      return env.detector.edge_lead(0, 5, ChainModule, row, strip);
+    endfunction
+
+    function int chain_span(int strips);
+      return (strips * env.detector.pitch[5]) >>> 8;
+    endfunction
+
+    // most of layers 1 to 4 that overlap layers 0 and 5 at one of the points
+    function int inner_layers(wac_table_set set, int lead[6], int trail[6],
+                              bit [NumGrid-1:0] points);
+      int best = 0;
+      for (int mask = 0; mask < 16; mask++) begin
+        bit [5:0] layers = 6'h21 | 6'(mask << 1);
+        if ((common_points(set, lead, trail, layers) & points) != '0 && $countones(mask) > best)
+          best = $countones(mask);
+      end
+      return best;
+    endfunction
+
+    // First strip of w, or -1. The raw trails are limited in sector 0's frame:
+    // the merged hit must end below below, and w must reach above.
+    function int chain_strip(int row, int span, int below, int above, int win_lo);
+      int tol = right_tables.tol(5);
+      int shift = right_tables.sector_width();
+      int guess = ((below - chain_edge(1 - row, 0)) * 256) / env.detector.pitch[5] + 2;
+      int top = (guess + 4 < Strips - 2 * NumDecoys) ? guess + 4 : Strips - 2 * NumDecoys;
+      for (int strip = top; strip >= 3 && strip > guess - 24; strip--) begin
+        int w_lead = chain_edge(row, strip);
+        int w_trail = w_lead + chain_span(16);
+        int p1_lead = chain_edge(1 - row, strip - 2);
+        int p1_trail = p1_lead + chain_span(span);
+        int p2_lead = chain_edge(row, strip - 3);
+        int p2_trail = p2_lead + chain_span(2);
+        int decoy_trail = chain_edge(row, strip + 2 * NumDecoys - 1) + chain_span(1);
+        if (!(p2_lead < p1_lead && p1_lead < w_lead)) continue;
+        if (!(p1_lead < p2_trail && w_lead < p1_trail && p1_trail < w_trail)) continue;
+        if (p1_trail >= below || w_trail < above) continue;
+        if (p2_lead < HomeHi - env.detector.margin[5]) continue;
+        if (decoy_trail + tol - shift >= win_lo) continue;
+        return strip;
+      end
+      return -1;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      wac_table_set set = right_tables;
+      int shift = set.sector_width();  // sector 0's frame minus sector 1's
+      int tol = set.tol(5);
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < PairTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = bare_track(tag, 1, -past, pt, cot, 1);
+        int lead[6], trail[6], z_lo[6], z_hi[6];  // sector 1's hits, its anchor in layer 5
+        int neighbor_lead[6], neighbor_trail[6];  // sector 0's copies, w in layer 5
+        int l[$], t[$], low[$], high[$];
+        int base, mx[8], mn[8], win_lo, win_hi, lowest;
+        int row = int'($urandom_range(1));
+        int anchor_row = int'($urandom_range(1));
+        int span = int'($urandom_range(4, 3));  // strips of p1
+        int zseg, decoy_zseg = -1;
+        int anchor = -1;
+        int chosen = -1;
+        int held[2] = '{0, 0};
+        int listed;
+        bit [7:0] live;
+        bit ok = 1;
+        bit cut, reach, missed, own_fits, at_lane;
+        int reports[2] = '{0, 0};
+        if (ev == null) continue;
+        for (int layer = 0; layer < 5; layer++)
+          widen_cluster(ev, 1, layer, int'($urandom_range(WideMax)), 1'($urandom_range(1)));
+        env.detector.finish_event(ev);
+        for (int layer = 0; layer < 5 && ok; layer++) begin
+          layer_hits(set, ev.right_words[layer], layer, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            lead[layer] = l[0];
+            trail[layer] = t[0];
+            z_lo[layer] = low[0];
+            z_hi[layer] = high[0];
+          end
+          layer_hits(env.tables[0], ev.words[LinkRight], LinkRight, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            neighbor_lead[layer] = l[0];
+            neighbor_trail[layer] = t[0];
+          end
+        end
+        if (!ok) continue;
+        zseg = zseg_of(ev.truth[0].z_mm[5]);
+
+        // a far z segment for the six clusters above w
+        for (int k = 0; k < 4 && decoy_zseg < 0; k++) begin
+          int candidate = (k % 2 == 0) ? k / 2 : NumZSegs - 1 - k / 2;
+          int seg_lo, seg_hi;
+          segment_z(set, candidate, seg_lo, seg_hi);
+          if (!fits_z(set, 0, z_lo[0], z_hi[0], seg_lo, seg_hi) &&
+              !fits_z(set, 1, z_lo[1], z_hi[1], seg_lo, seg_hi))
+            decoy_zseg = candidate;
+        end
+        if (decoy_zseg < 0) continue;
+
+        // sector 1's anchor from the boundary up, and w for it
+        for (int strip = 0; strip < AnchorSearch && chosen < 0; strip++) begin
+          int anchor_lead = env.detector.edge_lead(1, 5, 0, anchor_row, strip);
+          int inner_width, below, above, w_strip;
+          bit [NumGrid-1:0] points;
+          lead[5] = anchor_lead - tol;
+          trail[5] = anchor_lead + chain_span(1) + tol;
+          if (lead[5] < HomeLo) continue;
+          if (!seed_lanes(set, 0, lead[0], trail[0], lead[5], trail[5], base, mx, mn, live) ||
+              live == '0)
+            continue;
+          lowest = -1;
+          for (int k = NumLanes - 1; k >= 0; k--) if (live[k]) lowest = base + k;
+          road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
+          if (win_lo < HomeLo) continue;
+          inner_width = trail[0] - lead[0];
+          if (trail[1] - lead[1] > inner_width) inner_width = trail[1] - lead[1];
+          below = win_lo - inner_width - tol + shift;
+          above = lead[0] + seed_const(set, 0, lowest) - tol + shift;
+          w_strip = chain_strip(row, span, below, above, win_lo);
+          if (w_strip < 0) continue;
+          neighbor_lead[5] = chain_edge(row, w_strip) - tol;
+          neighbor_trail[5] = chain_edge(row, w_strip) + chain_span(16) + tol;
+          points = compatible_points(env.tables[0], 0, neighbor_lead[0], neighbor_trail[0],
+                                     neighbor_lead[5], neighbor_trail[5]);
+          held[0] = inner_layers(env.tables[0], neighbor_lead, neighbor_trail, points);
+          points = compatible_points(set, 0, lead[0], trail[0], lead[5], trail[5]);
+          held[1] = inner_layers(set, lead, trail, points);
+          if (held[0] >= 3 && held[1] >= 3) begin
+            anchor = strip;
+            chosen = w_strip;
+          end
+        end
+        if (chosen < 0) continue;
+
+        env.detector.add_cluster(ev, 1, 5, 0, anchor_row, anchor, 0, zseg);
+        env.detector.add_cluster(ev, 0, 5, ChainModule, row, chosen - 3, 1, zseg);
+        env.detector.add_cluster(ev, 0, 5, ChainModule, 1 - row, chosen - 2, span - 1, zseg);
+        env.detector.add_cluster(ev, 0, 5, ChainModule, row, chosen, 15, zseg);
+        for (int k = 0; k < NumDecoys; k++)
+          env.detector.add_cluster(ev, 0, 5, ChainModule, row, chosen + 1 + 2 * k, 0, decoy_zseg);
+        env.detector.finish_event(ev);
+
+        // sector 1's list against the note's P0 test, whether or not it reaches
+        listed = layer5_words(ev.right_words[LinkLeft], cut);
+        layer_hits(set, ev.right_words[LinkLeft], LinkLeft, 5, l, t, low, high);
+        reach = 0;
+        missed = 1;
+        foreach (l[i]) begin
+          reach |= l[i] <= win_hi && t[i] >= win_lo;
+          for (int layer = 0; layer < 2; layer++)
+            missed &= !(fits_z(set, layer, z_lo[layer], z_hi[layer], low[i], high[i]) &&
+                        old_fits_phi(lead[layer], trail[layer], win_lo, win_hi, l[i], t[i]));
+        end
+
+        // w as sector 0 holds it, moved into sector 1's frame
+        own_fits = 0;
+        at_lane = 0;
+        layer_hits(env.tables[0], ev.words[5], 5, 5, l, t, low, high);
+        foreach (l[i]) begin
+          bit [NumGrid-1:0] points;
+          if (l[i] != neighbor_lead[5] || t[i] != neighbor_trail[5]) continue;
+          own_fits = fits_z(set, 0, z_lo[0], z_hi[0], low[i], high[i]) &&
+                     old_fits_phi(lead[0], trail[0], win_lo, win_hi, l[i] - shift, t[i] - shift);
+          points = compatible_points(set, 0, lead[0], trail[0], l[i] - shift, t[i] - shift);
+          at_lane = points[lowest];
+        end
+
+        ok = listed == MaxNbr && cut && !reach && missed && own_fits && at_lane;
+        if (ok && probes + 2 <= PairProbes) begin
+          reports[0] = anchored_reports(0, ev, 5,
+                                        cluster_id(5, ChainModule, row, chosen, 15, zseg));
+          reports[1] = anchored_reports(1, ev, 5, cluster_id(5, 0, anchor_row, anchor, 0, zseg));
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 0, sector 1's anchor at strip %0d, w at strip %0d row %0d, p1 of %0d strips, lowest lane %0d, layers 1 to 4 held %0d and %0d, %0d listed words, cut %0b, reach %0b, list missed %0b, w fits %0b, w at the lane %0b, %0d reports with w in sector 0's model run, %0d with the anchor in sector 1's",
+                              pt, cot, past, anchor, chosen, row, span, lowest, held[0], held[1],
+                              listed, cut, reach, missed, own_fits, at_lane, reports[0], reports[1]);
+        found = ev;
+        hit = ok && reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
+  // A track crosses layers 0 to 4 in one sector near its edge and layer 5
+  // 15 to 18 mrad inside the neighbor, where it leaves no cluster. The
+  // neighbor holds a layer-5 cluster of one to four strips in the track's z
+  // segment just beyond its overlap margin, so its list carries no layer-5
+  // word. The track's clusters of layers 0 to 2 are 10 to 14 strips wider
+  // away from the neighbor, so that the neighbor's P0 pairs its copy of the
+  // layer-0 hit with the cluster at grid points next to the track's own and
+  // makes the track from its copies there. Even events use the left edge of
+  // sector 1, odd ones the right edge of sector 0. The case is reached when
+  // the track's sector reports it in its model run and the neighbor's model
+  // run reports it with the cluster, at no grid point where the track's hits
+  // of layers 0 to 4 overlap.
+  class wac_test_far_anchor extends wac_test_sector_pair;
+    localparam real PtFarLow = 3.35;  // the neighbor's points stay on the grid
+    localparam real PtFarHigh = 3.65;
+    localparam real DeepMinMrad = 15.0;
+    localparam real DeepMaxMrad = 18.0;
+    localparam int  WideMin = 10;
+    localparam int  WideMax = 14;
+    localparam int  AnchorSearch = 300;  // strips past the margin
+    localparam int  AnchorProbes = 40;  // model runs per event
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // layers 0 and 5 and three of layers 1 to 4 overlap at one of the points
+    function bit five_at(wac_table_set set, int lead[6], int trail[6], bit [NumGrid-1:0] points);
+      for (int skipped = 1; skipped < 5; skipped++)
+        if ((common_points(set, lead, trail, 6'h3f & ~(6'h1 << skipped)) & points) != '0) return 1;
+      return 0;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      bit  left = (index % 2 == 0);  // the neighbor lies on the left of the track's sector
+      int  home = left ? 1 : 0;
+      int  far = 1 - home;
+      int  charge = left ? 1 : -1;
+      int  from_far = left ? LinkLeft : LinkRight;  // links of home and of the neighbor
+      int  from_home = left ? LinkRight : LinkLeft;
+      int  module_id = left ? modules_of(5) - 1 : 0;
+      int  limit = left ? HomeHi - env.detector.margin[5] : HomeLo + env.detector.margin[5];
+      wac_table_set home_set = tables_of(home);
+      wac_table_set far_set = tables_of(far);
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtFarLow + (PtFarHigh - PtFarLow) * uniform_draw();
+        real past = DeepMinMrad + (DeepMaxMrad - DeepMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = bare_track(tag, charge, left ? -past : past, pt, cot, home);
+        int lead[6] = '{default: 0};
+        int trail[6] = '{default: 0};
+        int neighbor_lead[6] = '{default: 0};
+        int neighbor_trail[6] = '{default: 0};
+        int l[$], t[$], low[$], high[$];
+        int row = int'($urandom_range(1));
+        int width = int'($urandom_range(3));
+        int first = -1;
+        int chosen = -1;
+        int zseg, gap;
+        int base, mx[8], mn[8], win_lo, win_hi;
+        bit [7:0] live;
+        bit [NumGrid-1:0] own, points;
+        bit ok = 1;
+        bit cut, reach;
+        int listed, anchors;
+        int reports[2] = '{0, 0};
+        if (ev == null) continue;
+        for (int layer = 0; layer < 3; layer++)
+          widen_cluster(ev, home, layer, int'($urandom_range(WideMax, WideMin)), left);
+        env.detector.finish_event(ev);
+        for (int layer = 0; layer < 5 && ok; layer++) begin
+          layer_hits(home_set, share_of(ev, home, layer), layer, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            lead[layer] = l[0];
+            trail[layer] = t[0];
+          end
+          layer_hits(far_set, share_of(ev, far, from_home), from_home, layer, l, t, low, high);
+          if (l.size() != 1) ok = 0;
+          else begin
+            neighbor_lead[layer] = l[0];
+            neighbor_trail[layer] = t[0];
+          end
+        end
+        if (!ok) continue;
+        own = common_points(home_set, lead, trail, 6'h1f);
+        if (own == '0) continue;
+
+        // the neighbor's cluster, from the first strip past the margin outwards
+        for (int k = 0; k < Strips && first < 0; k++) begin
+          int strip = left ? Strips - 1 - k : k;
+          int strip_lead = env.detector.edge_lead(far, 5, module_id, row, strip);
+          if (left ? strip_lead < limit : strip_lead >= limit) first = strip;
+        end
+        if (first < 0) continue;
+        for (int k = 0; k < AnchorSearch && chosen < 0; k++) begin
+          int strip = left ? first - k : first + k;
+          int strip_lead;
+          if (strip < 0 || strip + width >= Strips) break;
+          strip_lead = env.detector.edge_lead(far, 5, module_id, row, strip);
+          neighbor_lead[5] = strip_lead - far_set.tol(5);
+          neighbor_trail[5] = strip_lead + (((width + 1) * env.detector.pitch[5]) >>> 8) +
+                              far_set.tol(5);
+          points = compatible_points(far_set, 0, neighbor_lead[0], neighbor_trail[0],
+                                     neighbor_lead[5], neighbor_trail[5]);
+          if (points != '0 && (points & own) == '0 &&
+              five_at(far_set, neighbor_lead, neighbor_trail, points))
+            chosen = strip;
+        end
+        if (chosen < 0) continue;
+
+        zseg = zseg_of(ev.truth[0].z_mm[5]);
+        env.detector.add_cluster(ev, far, 5, module_id, row, chosen, width, zseg);
+        env.detector.finish_event(ev);
+
+        // nothing of layer 5 in the neighbor's list, the cluster alone in its store
+        listed = layer5_words(share_of(ev, home, from_far), cut);
+        layer_hits(far_set, share_of(ev, far, 5), 5, 5, l, t, low, high);
+        anchors = l.size();
+        reach = 0;
+        if (seed_lanes(home_set, 2, lead[0], trail[0], lead[4], trail[4], base, mx, mn, live)) begin
+          road_window(home_set, base, mx, mn, live, 5, win_lo, win_hi);
+          reach = left ? win_lo < HomeLo : win_hi >= HomeHi;
+        end
+        gap = NumGrid;
+        for (int c = 0; c < NumGrid; c++)
+          for (int d = 0; d < NumGrid; d++)
+            if (points[c] && own[d] && (c > d ? c - d : d - c) < gap) gap = (c > d) ? c - d : d - c;
+        ok = listed == 0 && anchors == 1;
+        if (ok && probes + 2 <= AnchorProbes) begin
+          reports[home] = model_reports(home, ev);
+          reports[far] = anchored_reports(far, ev, 5,
+                                          cluster_id(5, module_id, row, chosen, width, zseg));
+        end
+        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, cluster of %0d strips %0d strips past the margin, track's points 0x%08h, neighbor's 0x%08h, %0d apart, P2 reach %0b, %0d reports in sector %0d's model run, %0d with the cluster in sector %0d's",
+                              left ? "left" : "right", pt, cot, past, far, width + 1,
+                              left ? first - chosen : chosen - first, own, points, gap, reach,
+                              reports[home], home, reports[far], far);
+        found = ev;
+        hit = ok && reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
   function automatic wac_test wac_make_own_pair_test(string name, virtual wac_tb_if vif,
                                                      int unsigned seed);
     case (name)
@@ -666,6 +1217,18 @@
       end
       "no_track_in_two_sectors_lane_edge": begin
         wac_test_lane_edge test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_p2_lanes": begin
+        wac_test_p2_lanes test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_paired_apart": begin
+        wac_test_paired_apart test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_far_anchor": begin
+        wac_test_far_anchor test = new(name, vif, seed);
         return test;
       end
       default: return null;
