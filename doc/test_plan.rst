@@ -334,13 +334,15 @@ checks that nothing is refused. The model's refusal rule is not exercised.
 Ownership cases in two sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three more tests run the block as sector 0 and then, reset and reloaded, as
+Six more tests run the block as sector 0 and then, reset and reloaded, as
 sector 1 on the same crossings, as ``no_track_in_two_sectors_crowded_edge``
 does. Each sends 60 events of one track, with no noise. Before an event is
-sent, the test applies the ownership rule of the algorithm note and the rule
-of version 1.0.4 to the hits as each sector stores them, and counts the
-event when it reaches the case. A track reported by both sectors fails, and
-so does a test in which no event reaches its case.
+sent, the test applies the ownership rule of the algorithm note to the hits
+as each sector stores them, the first three tests also the rule of version
+1.0.4, and all but the mirrored test run the model of the sectors that the
+case needs. An event counts when it reaches the case, and the placement
+search tries again until one does or its tries run out. A track reported by
+both sectors fails, and so does a test in which no event reaches its case.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +371,42 @@ so does a test in which no event reaches its case.
        width. The track's layer-2 and layer-3 clusters are 8 to 14 strips
        wider towards lower phi, so that sector 0's model run makes the track
        with the cluster
+   * - ``no_track_in_two_sectors_p2_lanes``
+     - a negative track of 4 to 8 GeV with layers 0 to 4 in sector 0 and
+       layer 5 from 0.3 to 2 mrad inside sector 1, its layer-2 and layer-3
+       clusters 8 to 14 strips wider towards lower phi, and a layer-4
+       cluster of one to four strips 20 to 200 strips below the track's own.
+       The case is that sector 0's P2 seed of that cluster and the track's
+       layer-0 hit is live at no point of the track's own P2 seed, that its
+       layer-5 window reaches neither home_hi nor a hit of sector 1's list,
+       and that both model runs report the track, sector 0's with that
+       cluster
+   * - ``no_track_in_two_sectors_paired_apart``
+     - a positive track of 4 to 15 GeV with layers 0 to 4 in sector 1 and
+       layer 5 from 0.3 to 4 mrad inside sector 0, where it leaves no
+       cluster, its clusters of layers 0 to 4 up to 14 strips wider on one
+       side. Sector 0 holds three layer-5 clusters in the track's z segment,
+       p2 (two strips) and w (16 strips) in one row and p1 (three or four
+       strips) in the other, overlapping both, and six one-strip clusters
+       above w in a z segment that no line through the inner hits reaches.
+       Sector 1 holds a one-strip layer-5 cluster above the boundary. The
+       case is that sector 0 merges p2 with p1 while sector 1, whose cut list
+       ends with w and p1, merges w with p1, that sector 0's seed of w is
+       compatible at the lowest live lane of sector 1's P0 seed and w alone
+       fits the note's P0 test while no hit of the list does, that sector 1's
+       window reaches no hit of the list, and that both model runs report
+       the track, sector 0's with w and sector 1's with its cluster
+   * - ``no_track_in_two_sectors_far_anchor``
+     - a track of 3.35 to 3.65 GeV with layers 0 to 4 in one sector and
+       layer 5 15 to 18 mrad inside the neighbor, where it leaves no
+       cluster, its clusters of layers 0 to 2 10 to 14 strips wider away
+       from the neighbor, and a neighbor layer-5 cluster of one to four
+       strips in the track's z segment beyond the overlap margin. The case
+       is that the neighbor's P0 pairs that cluster with its copy of the
+       layer-0 hit only at points where the track's hits of layers 0 to 4 do
+       not overlap, and that both model runs report the track, the
+       neighbor's with that cluster. Even events use the left edge of sector
+       1, odd ones the right edge of sector 0
 
 The mirrored case cannot be reached with legal input. Sector 0's hit is the
 only left-neighbor hit in sector 1's layer-5 run, at address 7, below every
@@ -394,6 +432,45 @@ inside its own hit, which is narrower than the window's widening by the
 layer-0 hit, so any neighbor hit that overlaps it fits the rule of version
 1.0.4 as well. The neighbor's cluster must lie more than one widening below
 the window, and is not the track's crossing.
+
+The P2-lanes case was set for a wide P2 seed, whose eight lanes are
+centred in its compatible range and can miss the track's own point, but no
+seed can be wide with the reference tables. A hit is at most maxw[L] wide,
+because the width field holds 16 strips and the row merge only narrows a
+hit, so the compatible range of a P2 seed spans at most maxw[0] + maxw[4] =
+544 units of D[2], whose points lie 240 to 242 units apart. At most three
+points are compatible, and a seed is wide with more than eight. P0 and P1
+seeds span at most 603 and 484 units, at steps of 316 and 266 units or
+more. The test gets lanes that miss the track's curvature from a displaced
+layer-4 anchor instead.
+
+The paired-apart case needs both sectors to hold five of the track's hits
+at seeds about one grid point apart. Sector 1's merged hit and w differ
+only by the part of w above the trail of p1, at most the 50 units of a
+16-strip word, while the P0 test widens the window by the whole inner hit,
+at least 188 units for layer 0. With sector 1 anchored on the track's own
+layer-5 cluster and w below it, a placement search found sector 0 holding
+at most two of layers 1 to 4 with w in 9,291 placements, with the clusters
+of layers 0 to 4 up to 14 strips wider on one side. The test therefore
+leaves the track's crossing in sector 0 to w and displaces sector 1's
+anchor above the boundary, which both sectors can follow in about 2 % of
+the placements. A p2 beyond the margin instead of the ninth word would put
+the chain 1,273 units below the boundary, about four P0 points from any
+anchor of sector 1.
+
+The far-anchor case needs a crossing that leaves no cluster. A layer-5
+cluster of the track in the neighbor lies within margin[5] of the boundary,
+so the neighbor's list carries it and the P2 test drops the track. With the
+crossing in the track's own sector, the far cluster lies at least 1,097
+units (margin[5] less both tolerances) from it, nearly three P0 points even
+with a 16-strip layer-0 cluster, where the track's layer-4 hit projects
+further from its layer-0 hit than the sum of their largest widths. The test therefore puts the crossing near the reach
+of margin[5] inside the neighbor and the far cluster just past the margin.
+The neighbor's seed points then lie next to the track's own, one point
+apart in every event.
+
+On this version's RTL the three tests reach their case in all 60 events,
+and every track is reported by both sectors. They are known failures.
 
 On the RTL of version 1.0.4 (commit a150041, with these tests added),
 ``no_track_in_two_sectors_far_receive`` and
