@@ -235,6 +235,15 @@ ownership test), the edge formers by 1,117 um2 and the ingest by 883 um2.
 The order-error count, which missed by 53.3 ps on version 1.0.3, now takes
 registered drop bits and meets.
 
+Version 1.0.6 changes only the ingest, whose arming record now ends per link
+instead of after 4,096 cycles. The whole design was not synthesized again,
+so the table above is of version 1.0.5. ``make synth-unit UNIT=wac_ingest``
+on version 1.0.6 gives 5,270.0 um2 in 38,892 cells, with a worst slack of
+38.0 ps from a framer slot to the event timer's buffer. Its arming takes
+1,408.6 um2 in 12,987 cells, and the new path from the framer's slots to the
+per-link record bits has 359.2 ps of slack. Inside the whole-design run of
+version 1.0.5 the ingest took 5,239 um2.
+
 Place and route
 ---------------
 
@@ -322,7 +331,9 @@ Makefile (``PNR_FLOW_<unit>``):
   clock-tree synthesis, where hold repair reached the default limit after
   8,608 buffers. With the wider allowance of ``syn/cts_repair.tcl`` it passed
   clock-tree synthesis, and global routing at 45 % utilization ended with an
-  overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean.
+  overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean, and
+  so did version 1.0.6, with the per-link end of the record, in its first
+  run.
 - ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
   runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
@@ -394,14 +405,14 @@ fillers. Runtime is the sum of the flow's steps.
      - 514.7 / 22.5
      - 66 min
    * - ``wac_ingest``
-     - full size, with the arming record of 256 tags, at 35 % utilization
-     - 54,006
+     - full size, version 1.0.6, at 35 % utilization
+     - 54,225
      - 0
-     - 52,955 (0 unrouted)
+     - 53,172 (0 unrouted)
      - 0
-     - 19.1 / 52.5
-     - 492.9 / 21.3
-     - 99 min
+     - 9.7 / 47.0
+     - 496.2 / 20.4
+     - 88 min
    * - ``wac_rphi_own``
      - full size, the ownership test of one r-phi entry
      - 21,874
@@ -641,6 +652,11 @@ On version 1.0.4, with the arming record and the row merge, ``wac_ingest``
 ``make synth-unit``, and ``make gate GATE_UNITS="wac_ingest
 wac_edge_former"`` passed both steps for both units. The rows of these two
 units below are of the earlier runs.
+
+On version 1.0.6 ``wac_ingest`` (38,892 cells) was synthesized again with
+``make synth-unit``, and ``make gate GATE_UNITS=wac_ingest`` passed both
+steps: ``smoke_single_track`` with the netlist in place of the RTL (build
+152 s, run 18 s) and the reset check from X in Icarus.
 
 On version 1.0.5 the changed sub-modules of ``wac_rphi`` and
 ``wac_hit_store`` were synthesized with ``make synth-unit`` and given to
