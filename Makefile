@@ -120,7 +120,7 @@ synth-shell:
 # configuration and constraints, and the report reads them all at the end
 # (make pnr PNR_UNITS=wac_select runs one).
 PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
-             wac_seed_gen wac_hit_store wac_rphi wac_config wac_rphi_own wac_hit_own
+             wac_seed_gen wac_hit_store wac_rphi wac_config
 
 # A unit past 40,000 cells is laid out as one representative sub-module
 # (PNR_TOP_<unit>, with PNR_PARAMS_<unit> for its parameters). PNR_FLOW_<unit>
@@ -170,13 +170,6 @@ PNR_PARAMS_wac_config   := Depth 176 Width 192
 # Six macros of 8.36 by 42 um with their 2 um halos need 74 um side by side,
 # more than the 68 um core of 45 % utilization, so the core is set to 30 %.
 PNR_FLOW_wac_config     := CORE_UTILIZATION=30
-# The ownership test of the r-phi entry and the list copy of store 5 are
-# laid out alone, because the representative parts of their units hold
-# neither.
-PNR_PARAMS_wac_hit_own  := Layer 5 BufDepth 21
-# The copy's 3,486 pins need a die perimeter of 335 um, more than its cells
-# give at 45 % utilization.
-PNR_FLOW_wac_hit_own    := CORE_UTILIZATION= DIE_AREA='0 0 90 90' CORE_AREA='2 2 88 88'
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\

@@ -191,13 +191,18 @@ The inner hits examined for anchor A under pair p are the addresses
    lo = sat16(A.lead - win[p] - maxw[inner layer])
    hi = sat16(A.trail + win[p])
 
-Anchors are home hits only, addresses 8 to home_end - 1 of the anchor layer.
+Home anchors are the addresses 8 to home_end - 1 of the anchor layer. The
+anchors of the neighbor regions give neighbor seeds (see Ownership across
+sectors).
 
 Seed order and budget
 ---------------------
 
-Two engines walk the anchors in address order. Engine A walks layer 5 for P0
-and P1, engine B walks layer 4 for P2. A disabled pair examines nothing, and
+Two engines walk the anchors. Engine A walks layer 5 for P0 and P1, engine B
+walks layer 4 for P2. Each walks the left region from run address 7 down to
+start, then the right region from home_end up to stop - 1, and then the home
+anchors in address order, so that a budget cut never leaves a neighbor anchor
+unexamined while a home anchor of the same engine was examined. A disabled pair examines nothing, and
 an engine whose pairs are all disabled has no work.
 
 For each anchor, each enabled pair's examined range is cut into chunks of
@@ -374,187 +379,153 @@ Redundant fallback candidates
 When P0 is enabled, a P1 candidate with a layer-0 hit and a P2 candidate with
 a home layer-5 hit (address 8 to home_end - 1) are dropped without a flag,
 because P0 finds those tracks. This keeps the candidate cap for distinct
-tracks. These drops come before the ownership rule, so such a candidate sets
-no ``xsec_drop`` and does not count in counter 13.
+tracks. For a neighbor candidate of X, the home layer-5 hit is a hit of X's
+region. These drops come before the cut drop of the ownership rule, so such
+a candidate sets no ``xsec_drop`` and does not count in counter 13.
 
 Ownership across sectors
 ------------------------
 
 A track belongs to the sector of its anchor hit, and two sectors must never
-report the same track. The rule in this sector decides whether a neighbor X
-will report the track, so it must hold whenever X's own seed generator would
-accept the track, and it may use only what X receives and tests. X seeds the
-track with its P0 from the track's layer-0 hit, or with its P1 from its
-layer-1 hit, and a layer-5 hit of its own as the anchor.
+report the same track. A neighbor X decides with all of its own hits, and
+this sector sees them only near the shared boundary, so no test of X's lists
+can tell the tracks that X reports from the noise that X builds nothing
+from. Each sector therefore runs X's own seeds on the anchors of X that it
+receives, through its seed generator, r-phi pipeline and r-z stage, and
+duplicate removal decides between a home candidate and X's candidate of the
+same hits by a rule that both sectors apply alike.
 
-The rule tests X's layer-5 list as this sector holds it: every hit of layer
-5 in the run's region of X (run addresses start to 7 for the left neighbor,
-home_end to stop - 1 for the right one), at most eight. These are X's home
-clusters nearest the shared boundary. The candidate's inner hits I are its
-layer-0 hit and its layer-1 hit, where the mask has them. For P0 and P1
-candidates the layer-5 window is still made at entry as for the other
-layers, for the phi test below, and its eight road reads only count
-``third_hit``.
+Neighbor seeds
+~~~~~~~~~~~~~~
 
-X holds its own copy of I. A hit that X forms from a cluster word of I lies
-inside that word's widened hit, which contains I and is at most maxw[L]
-wide, so it lies inside [I.trail - maxw[L], I.lead + maxw[L]], with L the
-layer of I. X can have received I in these cases:
+The anchors of the left neighbor are the hits of the left region of the
+anchor layer's run (run addresses start to 7), and those of the right
+neighbor the hits of the right region (home_end to stop - 1). Engine A walks
+the layer-5 anchors of both regions for P0 and P1 and engine B the layer-4
+anchors for P2, in the order given under Seed order and budget. A seed on
+such an anchor is a neighbor seed of that side, and its candidate is a
+neighbor candidate. A neighbor candidate is never fitted or reported. It
+stands for the candidate that X builds from the same two hits.
 
-- I came from X;
-- I is a home hit, and for the left neighbor the layer does not have 8 home
-  hits with lead below I.trail - maxw[L], that is, home_end < 16 or the
-  hit at address 15 has lead >= I.trail - maxw[L];
-- I is a home hit, and for the right neighbor the layer does not have 8
-  home hits with lead above I.lead + maxw[L], that is, home_end < 16 or the
-  hit at address home_end - 8 has lead <= I.lead + maxw[L].
+A neighbor seed of X pairs its anchor only with inner hits that X holds:
 
-Every cluster word of such a home hit J lies within maxw[L] of J, so when
-the second or third condition fails, at least eight cluster words lie
-strictly nearer X's boundary than every word of I, and X's list, which holds
-the eight nearest, has none of them. An I that came from the other neighbor
-is never received by X.
+- the hits of X's region of the inner layer's run;
+- the home hits J of the inner layer L that X can have received. For the
+  left neighbor these are the home hits with home_end < 16 or lead(15) >=
+  J.trail - maxw[L], for the right neighbor those with home_end < 16 or
+  lead(home_end - 8) <= J.lead + maxw[L], where lead(a) is the lead of the
+  hit at run address a.
 
-A candidate reaches the left neighbor when win_lo[5] < home_lo, or when a
-hit of the left list overlaps its layer-5 window (h.lead <= win_hi[5] and
-h.trail >= win_lo[5]). It reaches the right neighbor when win_hi[5] >=
-home_hi, or when a hit of the right list overlaps the window. The modules of
-two sectors overlap at their boundary, so a neighbor's hit can lie inside
-home_lo to home_hi, and a window that stays inside can still hold a hit that
-the neighbor reports as its own.
+A cluster word of a home hit J lies within maxw[L] of J, so when the
+condition fails for J, at least eight cluster words lie strictly nearer the
+boundary than every word of J, and X's list, which holds the eight nearest,
+holds none of J's words. Any other inner hit of the examined range (a home
+hit that X cannot have received, or a hit of the other neighbor's region)
+offers no neighbor seed, like a hit that is not compatible. Chunks and items
+are formed as for a home anchor.
 
-Neighbor X can report the track when either of these holds:
+In r-phi a neighbor seed reads its roads and forms its hypotheses exactly as
+a home seed does, with every hit of the run. A neighbor candidate can thus
+use a hit of this sector that X does not hold, which only adds to it. The
+redundant fallback drops take X's region as the home region of a neighbor
+candidate of X. Neighbor candidates count towards the event's 64 candidates
+and go through r-z like home candidates.
 
-- the candidate reaches X, X's layer-5 list in this event was cut, and X
-  can have received the candidate's layer-0 hit or its layer-1 hit. X can
-  then hold an anchor that this sector does not see;
-- a hit h of X's layer-5 list fits an inner hit I of the candidate that X
-  can have received, that is, both fits_z and fits_phi below hold, and for
-  a P2 candidate the candidate also reaches X. A P0 or P1 hit that fits lies
-  within w of the window and needs no reach.
+Candidates that a neighbor copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When a P2 candidate holds the track's hits in layers 0 to 4, its window
-holds the track's layer-5 crossing, and so does X's cluster of the track,
-so the window passes the boundary or overlaps that cluster and the
-candidate reaches X. Without the reach, every P2 candidate would be tested
-over the whole grid against both lists, and noise clusters of the lists
-would drop P2 tracks far from either boundary. The reach is taken from the
-window and so from the candidate's live lanes, which leaves a P2 candidate
-whose lanes miss the track's curvature untested.
-
-A P2 candidate is dropped when either neighbor can report the track, because
-that neighbor's P0 owns it. A P0 or P1 candidate is dropped when its left
-neighbor can report the track, so that of two sectors that both see a
-fitting layer-5 hit, the one on the left keeps the track. A dropped
-candidate sets ``xsec_drop`` and counts. The rule errs towards dropping,
-because a track reported twice is worse than one lost.
-
-The z test does not use the candidate's layer-5 z window, which comes from
-its anchor. A P2 candidate whose layer-4 anchor is a noise hit a few z
-segments from the true one has a window that can miss the true layer-5 hit
-across the edge, while X seeds the track from that hit. Instead h is tested
-against the layer-5 z values that any straight line through I and the
-luminous window can reach. With I of layer L (0 or 1), the z extents as the
-hit store holds them (12-bit signed, ztol included) and z0_min, z0_max the
-luminous window of the event's bank:
+X builds its copy of a home candidate only from hits that X holds. At the
+end of r-phi a home candidate records for each side whether that neighbor
+holds every hit of its mask for certain. The left neighbor holds a hit for
+certain when it lies in the left region, or when it is a home hit at run
+address r of layer L with
 
 .. code-block:: text
 
-   d_lo     = I.z_lo - z0_max                                (13-bit signed)
-   d_hi     = I.z_hi - z0_min
-   reach_lo = z0_max + ((K[L] * d_lo) >>> 12) - 4            (17-bit signed)
-   reach_hi = z0_min + ((K[L] * d_hi) >>> 12) + 4
-   fits_z   = (h.z_hi >= reach_lo) and (h.z_lo <= reach_hi)
+   r <= 11  and  lead + tol[L] < home_lo + margin[L]
 
-with K[0] = 16384 (r_5 / r_0 = 4 in units of 2^-12) and K[1] = 11070
-(round(2^12 r_5 / r_1) with r_1 = 370 mm, r_5 = 1000 mm). ``>>>`` is an
-arithmetic shift, so it rounds towards minus infinity. Products take 27
-bits, and no sum wraps. The constants are fixed by the reference geometry
-and are not loaded.
-
-The test is never narrower than X's cot(theta) test of the seed (I, h). That
-test passes at a point t only with an integer z0 in [z0_min, z0_max] for
-which z0 + R[L][t] lies in I's extent and z0 + R[5][t] in h's extent. With
-R[L][t] = r_L cot_t + e_L and \|e_L\| <= 1/2, as the table generator writes
-it, and k = r_5 / r_L:
+and the right neighbor when the hit lies in the right region, or when it is
+a home hit with
 
 .. code-block:: text
 
-   z0 + R[5][t] = k (z0 + R[L][t]) - (k - 1) z0 + e_5 - k e_L
+   r >= home_end - 4  and  trail - tol[L] >= home_hi - margin[L]
 
-so h must meet [k I.z_lo - (k - 1) z0_max - (k + 1)/2,
-k I.z_hi - (k - 1) z0_min + (k + 1)/2]. This holds for every cot(theta),
-on the grid or off it. The margin of 4 mm covers (k + 1)/2 (2.5 for layer
-0, 1.86 for layer 1), the shift, which can lower a product by up to 1, and
-the error of K[1], which moves a product by at most 0.28 for \|d\| <= 4095.
-The extents carry ztol on both sides in both sectors, because X converts
-and widens the same words with the same tables. An extent whose z_lo is
-above its z_hi fails X's test and can pass this one, which only adds drops.
-The bound assumes that X loads the same r-z table and luminous window as
-this sector.
+where margin[L] is the overlap margin of the reference geometry (5015,
+4202, 3322, 2316, 1235 and 1273 units for layers 0 to 5, fixed and not
+loaded) and tol[L] the loaded phi tolerance. At most three home hits lie
+nearer the boundary than such a hit, each from at most two cluster words, so
+with its own words at most eight lie nearer. Every word of the hit lies
+within tol[L] of its edge on the boundary side, so inside the margin. A
+candidate whose hits X all holds for certain is copied by X. A neighbor
+candidate is copied by nobody.
 
-In phi, the test depends on the candidate's pair. For a P2 candidate,
-fits_phi holds for I of layer L when the widened copies of h and I are
-compatible at some point of X's pair p (P0 for layer 0, P1 for layer 1),
-over the whole grid:
+When X's list of any layer was cut, X can hold an anchor, an inner hit or a
+road hit that this sector does not receive. A home candidate that is not
+copied by X is then dropped when at least N_SHARED of its hits may be held by
+X, that is, lie in X's region or are home hits of layer L with trail -
+maxw[L] < home_lo + margin[L] (left) or lead + maxw[L] >= home_hi -
+margin[L] (right). Every cluster word of a hit lies within maxw[L] of it, so
+a hit outside that range has no word inside X's margin. The drop comes after
+the redundant fallback drops and before the candidate cap, sets
+``xsec_drop`` and counts in counter 13. N_SHARED = 0 never drops.
 
-.. code-block:: text
+The decision
+~~~~~~~~~~~~
 
-   lt = (h.trail - maxw[5]) - (I.lead  + maxw[L])            (19-bit signed)
-   tl = (h.lead  + maxw[5]) - (I.trail - maxw[L])
-   fits_phi = (lt <= D[p][31]) and (tl >= D[p][0])
+In duplicate removal, a home candidate C and a neighbor candidate N of side
+X that share at least N_SHARED hits (same layer and same hit address, as in
+duplicate removal) are taken for one track built in two sectors. C yields
+to N when X is the left neighbor, or when C is not copied by X. Otherwise N
+has no effect on C.
 
-X's anchor A' for the track is its own layer-5 hit formed from cluster words
-of its list, and for the same reason as for I it lies inside [h.trail -
-maxw[5], h.lead + maxw[5]] for the hit h that holds such a word here. So X's
-seed needs a point c with A'.lead - I'.trail <= D[p][c] <= A'.trail -
-I'.lead, hence lt <= D[p][c] <= tl, and D[p][c] lies between D[p][0] and
-D[p][31] because the table generator writes the constants rising with the
-grid point. The test therefore covers every point of X. The width of
-[lt, tl] is at least maxw[5] + maxw[L] (484 units for layer 1), more than
-the step between two grid points (316 to 319 units for P0, 266 to 268 for
-P1), so the test is no wider than X's own test of the widened copies at the
-32 points. X's pair window adds nothing, because it holds every compatible
-pair. Both edges are converted in both sectors from the same words with the
-same origins, and the frame offset cancels in a difference. The argument
-assumes that X loads the same seed-pair constants as this sector, and that
-X anchors the track on its own layer-5 cluster of the track. That cluster
-lies within margin[5] of the boundary when this sector holds the track's
-hits in layers 0 to 4, so it is in X's list unless the list was cut, which
-the first case covers. A noise anchor far inside X is not covered.
+- A neighbor candidate removes every kept track that yields to it. Each
+  removal sets ``xsec_drop`` and counts in counter 13. The neighbor
+  candidate then takes a place in the event's neighbor list, which holds
+  16. When the list is full it takes none, sets ``xsec_drop`` and counts in
+  counter 13, and later home candidates are not compared with it.
+- A home candidate that yields to an entry of the neighbor list is dropped
+  before the kept-list compare, sets ``xsec_drop`` and counts in counter 13.
+- Neighbor candidates take no part in the ranking among home candidates and
+  are not compared with each other.
 
-For a P0 or P1 candidate, h fits I when it overlaps the candidate's layer-5
-window widened on both sides by the width of I:
+So of two sectors that both build a track, the left one keeps it, and a
+candidate that the other sector cannot copy yields to that sector's.
 
-.. code-block:: text
+Let sector S report C and its right neighbor R report C', two candidates
+that share at least N_SHARED hits:
 
-   w = I.trail - I.lead                                     (19-bit signed)
-   fits_phi = (h.lead <= win_hi[5] + w) and (h.trail >= win_lo[5] - w)
+- If R copies C, R holds both seed hits of C and builds the neighbor seed of
+  the same two hits. Its roads read every hit of C, so its candidate meets
+  the threshold, shares C's hits with C' and removes C' in R, because S is
+  R's left neighbor.
+- Otherwise S yields C to its copy of C', which it builds when the anchor of
+  C' lies in R's list and the inner hit of C' is one that R holds. Two
+  candidates that share three hits in three layers are compatible at points
+  at most five apart: the widest pair of such layers is layers 0 and 2, which
+  at their largest widths (377 and 170 units) are compatible over 5.2 points
+  of 106 units. Their anchors at layer 5 then lie at most 5 x 316 + 2 x 226 =
+  2032 units apart. So when C is not copied because its anchor lies beyond
+  margin[5] = 1273 units inside S, the anchor of C' lies within 759 units of
+  the boundary, inside R's margin. A track with a hit inside margin[m] of
+  layer m bends by less than margin[0] - margin[m] between layers 0 and m,
+  so the inner hit of C' lies inside R's margin of its layer too. Both are
+  in R's lists unless a list was cut, which the cut drop covers.
 
-The sums are 19-bit signed and do not wrap.
-
-X's seed of I and h needs a point c with h.lead - I.trail <= D[p][c] <=
-h.trail - I.lead, so h overlaps I's interval projected to layer 5 at c.
-Let c be a lane at which the candidate is live at entry. There I overlaps
-the seed's interval [mx, mn], and [mx + S[5][c], mn + S[5][c]] lies inside
-the window, so h lies within w of the window. The test therefore covers
-X's seeds of I and h at the candidate's live lanes. The window lies inside
-the candidate's own anchor, so the test holds when the two sectors anchor
-on clusters of one track in the module overlap, and not for a cluster of
-the left list that lies further from the anchor than w.
-
-The P0 and P1 test does not cover a seed of X at a point outside the
-candidate's live lanes, nor an anchor of X formed from cluster words that X
-pairs differently from this sector. Both would need a wider test, and with
-one a P0 or P1 of the right sector would also yield to noise clusters of the
-left list that fit its inner hit, while the left sector has no seed for the
-track, which costs more tracks than the boundary efficiency allows.
+The argument holds for N_SHARED >= 3 and assumes that both sectors load the
+same tables. The two sectors can still differ where one cut seeds or
+candidates, where a hit that one sector reads and the other does not
+changes which hypothesis is kept, or where the other sector lacks a hit of
+a candidate that it does not copy for certain, so that its copy falls below
+the hit threshold while this sector builds no copy of the other's candidate. The walk order puts the neighbor anchors
+first, so a neighbor seed or candidate is cut only in an event that also
+cuts home seeds or candidates.
 
 Candidate cap
 -------------
 
-The first 64 candidates of an event, in candidate order, go on. Later ones
-are dropped, set ``cand_cut`` and count.
+The first 64 candidates of an event, in candidate order, go on, neighbor
+candidates among them. Later ones are dropped, set ``cand_cut`` and count.
 
 r-z minmax
 ----------
@@ -628,6 +599,10 @@ Each candidate, in order:
   C takes the lowest slot among them.
 - A candidate with no kept duplicate takes the lowest free slot. With all 32
   slots in use it is dropped, sets ``kept_cut`` and counts in counter 15.
+
+These rules apply to home candidates. A neighbor candidate takes no slot and
+is handled by the ownership rule (see Ownership across sectors), before the
+compare with the kept list.
 
 A candidate changes the kept list two cycles after it reaches duplicate
 removal, and the fitter takes the list in the cycle of the event's S_FIT

@@ -46,13 +46,14 @@ Dataflow
      - two seeds per cycle for 64 cycles
    * - ``wac_rphi``
      - cot(theta) pick and z windows, lane intervals, road reads, six layer
-       stages, acceptance, ownership
+       stages, acceptance, copy bits and the cut drop
      - two seeds per cycle, never stalled
    * - ``wac_rz``
      - cot(theta) lane pick, six r-z steps, luminous window, hit drops
      - one candidate per cycle
    * - ``wac_dedupe``
-     - kept list of 32 per event, shared-hit compare, three payload buffers
+     - kept list of 32 and neighbor list of 16 per event, shared-hit
+       compare, three payload buffers
      - one candidate per cycle
    * - ``wac_fit``
      - linearised fit of both views, chi-square, 18-bit fixed point
@@ -161,86 +162,60 @@ grid point, a seed that passed the seed generator always has a live lane
 there. The drop at r-phi entry, which spends the seed step and counts in
 counter 22, is reached only with other tables.
 
-The ownership test (``wac_rphi_own``, one per seed slot) tests three inner
-hits, the seed's inner hit and hits A and B of the other inner layer,
-against both neighbors' layer-5 lists as this sector holds them. A P2 seed
-takes the whole-grid test and a P0 or P1 seed the window test (algorithm
-note, "Ownership across sectors"). An inner hit I of layer L takes its sums
-in one cycle, with every term of fits_phi except the pair constant or the
-window moved onto it:
+Each engine also walks the anchors of both neighbor regions of its anchor
+layer, the left region from address 7 down and then the right region
+upwards, before the home anchors. Anchors are numbered in walk order from
+HomeBase, so the arbiter counts the anchors not examined from these
+positions exactly as it did from addresses. The first anchor read leaves in
+the start cycle, so each engine keeps the first anchor and the end position
+of every buffer in flops, taken from the run while it is final, and the
+start cycle only picks one of three.
+
+A seed on a neighbor anchor takes only the inner hits that the neighbor
+holds. ``wac_seed_held``, one per pair, sorts each address of the chunk into
+its region and forms the limit of its item in the cycle before the chunk
+arrives, from the hit store's leads at run addresses 15 and home_end - 8
+(``home_lead_i``) and the largest width of the item's bank. The limit
+saturates at 0 and 65535, so that the compare on arrival is a 16-bit compare
+of the hit's trail for the left neighbor or its lead for the right one. The
+result gates the hit's curvature and cot(theta) results, so a hit that the
+neighbor does not hold neither seeds nor counts in counter 22.
+
+Every hit of a hypothesis carries four hold bits, which tell whether the
+left and the right neighbor hold it for certain and whether they may hold
+it (algorithm note, "Ownership across sectors"). A hit of a neighbor's
+region, run addresses start to 7 or home_end to stop - 1, is held by that
+neighbor in both senses. For a home hit of layer L the tests are moved
+onto limits that depend on the bank alone:
 
 .. code-block:: text
 
-   top_term    = I.lead  + maxw[L] + maxw[5]     P2
-   bottom_term = I.trail - maxw[L] - maxw[5]
-   top_term    = I.trail - I.lead                P0 and P1 (w)
-   bottom_term = I.lead  - I.trail                          (-w)
-   far_left    = I.trail - maxw[L]               left limit of receiving
-   far_right   = I.lead  + maxw[L]               right limit of receiving
+   sure left    r <= 11            and  lead  <  home_lo + margin[L] - tol[L]
+   sure right   r >= home_end - 4  and  trail >= home_hi - margin[L] + tol[L]
+   may left                             trail <  home_lo + margin[L] + maxw[L]
+   may right                            lead  >= home_hi - margin[L] - maxw[L]
 
-in 19-bit signed arithmetic, so no sum wraps, and the z differences of the
-reach. The next cycle adds the offset of the seed's test,
+The 48 limits of both banks (18-bit signed, so that no sum wraps) are
+registered in ``wac_rphi`` from the parameters and follow a parameter write
+one cycle later, like the seed generator's spread constants. The entry
+forms the hold bits of the seed's two hits in cycle 8 from its context,
+which keeps home_end of every layer, and those of hits A and B of each
+read layer in cycle 9, from the registered selection. The second set is a
+compare on the select's flops, in parallel with the lane subtracts of the
+first layer stage, and the later stages receive the bits through the road
+delay. A stage records the bits of the hit it takes beside its address.
 
-.. code-block:: text
-
-   top    = top_term    + D[p][31]   (P2)   or  + win_hi[5]   (P0 and P1)
-   bottom = bottom_term + D[p][0]    (P2)   or  + win_lo[5]   (P0 and P1)
-
-beside the scaling of the z differences, with a shift for layer 0 and one
-constant multiply for layer 1. A list hit h fits in phi when h.trail <= top
-and h.lead >= bottom for P2, and when h.lead <= top and h.trail >= bottom
-for P0 and P1. These are the compares of fits_phi, rearranged so that only
-the list hit's edge is left on one side.
-
-The window is the layer-5 window that the entry forms in cycle 4 for every
-pair, taken from its window pipe in cycle 7. ``wac_rphi`` cuts D[p][0] and
-D[p][31] of P0 and P1 out of the seed-pair rows, so the constants need only
-a bank select. In cycle 8 the offsets of both layers are formed from the
-registered window, or from the constants of the seed's bank. The seed's
-inner hit takes the offset of its own layer at once. Hits A and B share the
-test and the layer, so the other layer's offset is registered and carried
-two cycles to meet their sums. The seed's wide bit and live lanes play no
-part.
-
-The seed's inner hit takes its sums and bounds in entry cycles 7 and 8 and
-then waits two cycles, and hits A and B take theirs in cycles 9 and 10,
-after their select. In cycle 11 the z reach gets its z0 and margin added.
-For P0 and P1 the lead and trail of the 16 list hits are swapped once in
-front of the compares, so that both tests share them, and each inner hit is
-compared with the 16 list hits (four compares each) and with the two home
-leads of its layer. The reach of each side is found beside them: in cycle 7
-the seed's layer-5 window is compared with home_lo and home_hi of its bank,
-and in cycle 11 with the 16 list hits. The results are registered and join the seed's
-info in cycle 12, as before, long before acceptance, so the pipeline latency
-is unchanged. Every inner hit is tested against both lists, so the test does
-not rest on an inner hit being received by one neighbor at most. That does
-not hold for a layer with fewer than eight home hits, whose home hits every
-neighbor can receive.
-
-Both seeds of a cycle belong to one event, and ``RphiOneEventPerStep``
-checks that they share the buffer, so ``wac_rphi`` keeps one copy of the
-event's lists and home leads (976 bits) for both slots. It reads them from
-the hit store in entry cycle 7, the last cycle of the seeds' hit-store reads
-(s + 175 for the last seed of an event), and carries them four cycles to the
-tests, in 3,904 flops. A read in cycle 0 would need eleven stages, and a
-read after cycle 7 could meet the next event of the buffer.
-
-At acceptance the chosen hypothesis names its inner hits: the seed's inner
-hit and, in the other inner layer, the hit A or B whose address it holds. A
-neighbor can report the track when the candidate reaches it, its list was
-cut and it can have received one of them, or when one of them is received
-and fitted, for P2 only on a side that the candidate reaches. P2 is dropped
-when either neighbor can report it, and P0 and P1 when the left one can.
-
-``make synth-unit UNIT=wac_rphi_own`` gives 2,522 um2 in 19,964 cells, and
-the worst path before placement has 346.3 ps of slack, from ``road_pair_i``
-through the sums of hits A and B. Without the reach it gave 2,411 um2 in
-19,216 cells. The test of P0 and P1 at their live lanes
-and two more grid points gave 2,867 um2 in 25,028 cells with 377.1 ps of
-slack, and the test at D[p][0] and D[p][31] with an unwidened list hit gave
-1,871 um2 in 14,477 cells. ``wac_hit_own`` with
-``PARAMS='Layer 5 BufDepth 21'`` gives 1,596 um2 in 9,547 cells with
-916.8 ps of slack, and the lead copies of stores 0 and 1 580 and 570 um2. The list stages of ``wac_rphi`` were not synthesized alone.
+At acceptance, cycle 0 forms for each hypothesis and side the copy bit (the
+mask holds no hit that the side does not hold for certain, for a home
+candidate only) and the number of hits that the side may hold. A home
+candidate is dropped when a side whose list of any layer was cut does not
+copy it and may hold at least N_SHARED of its hits, N_SHARED not zero. The
+cut bits are ORed over the six runs at entry. The P2 fallback drop looks
+for a layer-5 hit in its owner's region, home or the neighbor's, and the
+P1 drop is unchanged. Both come first, so a redundant candidate sets no
+flag. The chosen hypothesis's bits reach the candidate as ``owner`` and
+``copied`` in cycle 2, and a neighbor candidate leaves with ``copied``
+clear. Neither the entry nor the acceptance adds a cycle.
 
 Both minmax views update a lane with the same module, ``wac_minmax_lane``.
 It compares the hit's edges with the lane bounds and picks the new width
@@ -520,34 +495,19 @@ word's buffer ahead of the compare. A disk neighbor list covers both ends
 of its disk, so a word with ``cut`` sets the cut bit of both end runs of
 its disk and buffer.
 
-Ownership copies
-~~~~~~~~~~~~~~~~
+Home leads
+~~~~~~~~~~
 
-The ownership rule reads two things of an event that no read copy can give
-to two seeds in one cycle, so ``wac_hit_own`` keeps them in flops beside the
-macros:
-
-- store 5 keeps its two neighbor regions, left run addresses start to 7
-  and right addresses home_end to stop - 1, with the edges, z extents and a
-  valid bit of each hit;
-- stores 0 and 1 keep the leads of their home hits at run addresses 15 and
-  home_end - 8.
-
-The copies take the store's bank writes, so they follow the write stage and
-land with the macros. The macro word of a write gives its buffer and row
-(buffer x D + row), and rows 0 to 9 hold the barrel run. A write to row 0 is
-a left hit. A barrel write at or above home_end is a right hit, because
-right hits wait for the end of the home share, so home_end is final when
-they are written. Each takes the slot of its bank, which is unique because
-either region spans at most eight consecutive addresses. The valid bits are
-cleared when the buffer opens. Every barrel home write is also kept by bank,
-and the lead at home_end - 8 is the entry of bank home_end mod 8, the last
-home write of that bank, since home hits are written in address order. The
-two leads are meaningful only when home_end >= 16, which is the only case
-in which the rule reads them.
-
-Once a buffer is ready, ``ListLeftMatchesRun`` and ``ListRightMatchesRun``
-check that the valid bits mark exactly the run's two neighbor regions.
+The leads of the home hits at run addresses 15 and home_end - 8 of stores
+0 and 1 decide which home inner hits a neighbor can have received (algorithm
+note, "Ownership across sectors"). ``wac_hit_lead`` keeps them in flops beside
+the macros, taken from the store's bank writes, so they follow the write
+stage and land with the macros. The macro word of a write gives its buffer
+and row (buffer x D + row), and rows 0 to 9 hold the barrel run. Every
+barrel home write is kept by bank, and the lead at home_end - 8 is the entry
+of bank home_end mod 8, the last home write of that bank, since home hits
+are written in address order. The two leads are meaningful only when
+home_end >= 16, which is the only case in which they are read.
 
 Reads
 ~~~~~
@@ -620,12 +580,6 @@ six barrel indexes alone, and an 8-bit entry would have added another
      - in, out
      - [5]
      - four-hit reads of stores 0, 0, 1, 4 and 5, response two cycles later
-   * - ``nbr_list_o``
-     - out
-     - ``nbr_list_t`` [3]
-     - layer-5 neighbor regions per buffer, left and right, each hit in the
-       slot of its bank, valid from the buffer's index ready until it opens
-       again
    * - ``home_lead_o``
      - out
      - ``home_lead_t`` [3][2]
@@ -817,9 +771,8 @@ Memories
    * - reciprocal seeds (table 15, words 128 to 383)
      - 2 banks x 256 words of 18 bits, one single-port RAM per bank
      - fakeram7_256x32, one per bank
-   * - ownership copies (store 5 neighbor regions, store 0 and 1 home leads)
-     - 3 buffers x 16 hits of 57 bits, and 3 buffers x 2 layers x 9 leads of
-       16 bits, 3,600 flops
+   * - home leads of stores 0 and 1
+     - 3 buffers x 2 layers x 9 leads of 16 bits, 864 flops
      - none, flops (see below)
    * - disk boundary constants (tables 10 and 11)
      - 2 tables x 2 banks x 928 words of 16 bits, 59,392 flops
@@ -843,12 +796,12 @@ to 16 lookups per cycle, so a macro with one or two ports would not serve
 them. The seed generator's spread constants (2 banks x 3 pairs x 32 points
 of 14 bits, 2,688 flops) are derived from table 4 and follow it one cycle
 later. The kept list's compare fields are flops too, because every candidate
-is compared with all 32 kept tracks in one pass. ``make synth`` reports the
-area of every unit and the macro count.
+is compared with all 32 kept tracks in one pass, and so is the neighbor list
+of duplicate removal (16 entries of 55 bits), which is compared beside them.
+``make synth`` reports the area of every unit and the macro count.
 
-The ownership copies are flops because both seed slots test a whole list
-of an event in every cycle, 16 hits at once, which no banked read copy gives,
-and they take fewer than 4,096 bits.
+The home leads are flops because each is one word that any anchor can need
+in any cycle, and they take fewer than 4,096 bits.
 
 The disk tables follow the same rule. Tables 10 and 11 stay in flops because
 every r-phi and r-z stage of the disk track path will read many boundary
@@ -885,12 +838,6 @@ of its rows.
        z0 limits of the parameters
    * - ``wac_seed_cot``
      - the r-z rows of its pair's inner layer and of the anchor layer
-   * - ``wac_rphi_own``
-     - the z0 limits and maxw[0], maxw[1] and maxw[5] from the parameters,
-       and the seed-pair constants (table 3) of P0 and P1 at grid points 0
-       and 31.
-       The z reach scales by the fixed radii of layers 0, 1 and 5 and reads
-       no r-z rows
    * - ``wac_edge_former``, home link
      - the geometry (table 1) of the link's layer, with that layer's phi and
        z tolerances

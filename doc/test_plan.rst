@@ -589,164 +589,84 @@ cycle before it, in its cycle and three cycles after it. They check that
 the first is kept and the others are dropped without a compare, with
 ``late_cand`` and counter 23.
 
-The r-phi testbench checks the ownership rule one track per event, with P0
-disabled in the bank of its P2 seeds so that no P2 candidate is dropped as
-redundant:
+The seed generator testbench checks the neighbor seeds against expected
+anchors and inner hits that each test writes out, besides its model:
 
-- ``ownership`` puts a P2, P0 or P1 track near a home bound, with the
-  neighbor's layer-5 list complete or cut, its inner hits among the eight
-  nearest the bound or beyond them, and a neighbor layer-5 hit that fits or
-  lies outside the z reach. In four of its cases the layer-5 window stays
-  inside the home range, the neighbor's list is cut, and the neighbor hit
-  overlaps the window in phi and lies above the z reach of both inner hits.
-  The track is dropped with ``xsec_drop`` when its inner hits are among the
-  eight nearest the bound and kept when they are beyond them, on the left
-  and on the right.
-- ``ownership_edges`` keeps the window inside the home range, cuts no list
-  and places one neighbor layer-5 hit either on the edge of the fit or one
-  step past it. In phi the hit lies outside the window. Its lead on the
-  left, or its trail on the right, is on the limit that the pair constant
-  at grid point 0 or 31 gives when the inner hit is widened by its maxw and
-  the layer-5 hit by maxw[5]. In z it overlaps the window and lies on the
-  lower end of the layer-0 reach, or on the upper end of the layer-1 reach
-  with the layer-0 hit beyond the eight nearest. The track is dropped on
-  the edge and kept past it. A hit outside the window in phi gives the
-  track no reach, so in those cases a second hit of the same list crosses
-  the middle of the window one unit above the z reach of both inner hits.
-  That hit is read but not usable, and it fits neither inner hit.
-- ``ownership_outside_lanes`` places a neighbor layer-5 hit that is
-  compatible with the candidate's layer-0 hit at one grid point only,
-  outside the candidate's live lanes and outside its layer-5 window widened
-  by the width of the layer-0 hit. A P2 track at the right bound is dropped,
-  because P2 tests the whole grid. Its window stays inside the home range,
-  so a second right hit crosses the window above the z reach, as in
-  ``ownership_edges``, to make the track reach the right list. Three P0 tracks at the left bound are
-  kept, because the P0 test does not cover such a point: one with the point
-  far from its lanes (point 1, lanes 20 to 27), and two at grid point 8,
-  whose single live lane is 8, with the point at 6 and at 7.
-- ``ownership_points`` places one left layer-5 hit on the limit of the phi
-  test or one unit past it, for tracks inside the home range. The cases are
-  listed below.
-- ``ownership_inner_reach`` puts eight home hits between the layer-0 hit of
-  a P2 track and the bound, so that the hit sits at address 16 on the left
-  or at home_end - 9 on the right, with a fitting neighbor layer-5 hit. The
-  nearest of the eight lies exactly maxw from the far edge of the inner
-  hit, where the track is dropped, or one unit further, where it is kept.
-- ``ownership_reach`` tests the reach itself. Its cases are listed below.
+- ``neighbor_walk_order`` gives every anchor of both engines one seed and
+  checks the order and owner of the seeds for five mixes of left, home and
+  right anchors, among them runs without home anchors.
+- ``neighbor_budget`` gives engine A eight left, 64 home and eight right
+  anchors of one seed each, so that the 64 steps examine every neighbor
+  anchor and leave the last 16 home anchors.
+- ``neighbor_inner_edges`` pairs one anchor of each region with inner hits of
+  layers 0 and 1 on both limits of what a neighbor holds (a home hit just
+  received and one unit beyond it, on each side), with hits of the other
+  region, with seven and eight home hits around the home_end = 16
+  exception, and with limits past both ends of the phi range. Below
+  home_end = 16 the testbench drives leads that would hold no home hit.
 
-The cases of ``ownership_points`` use tracks on grid point 12 with base 8.
-For P0 and P1 the limit is the candidate's layer-5 window, win_hi[5] + w
-above the track or win_lo[5] - w below it, with w the width of the wider
-inner hit. A hit one unit past that limit still fits the inner hits
-somewhere on the grid, so these cases also tell the window test from the
-whole-grid one. For P2 the limit is the outer of the two inner hits' limits
-at grid point 31 above the track and at grid point 0 below it. The P2 cases
-add a second left hit across the window above the z reach, so that the
-track reaches the left list and the limit alone decides.
+The r-phi testbench checks the candidate's copy bits, the fallback drops
+of neighbor seeds and the cut drop one track per event. Its tolerance is 90
+and its maxw 400 units in every layer, with N_SHARED 3 unless a case sets
+it:
 
-.. list-table::
+- ``redundancy_owner`` seeds P1 and P2 on tracks whose hits lie in a
+  neighbor's region in some layers and at home in the others, in a bank
+  with P0 enabled and in one without. A P2 candidate is dropped as
+  redundant, with no flag, when its layer-5 hit lies in the region of its
+  own anchor's side, and a P1 candidate with a layer-0 hit always, while P0
+  is enabled. A kept neighbor candidate carries its owner and no copy bit.
+- ``copied_edges`` builds home P0 candidates near one boundary whose hits
+  the neighbor holds for certain, save one probe hit. The cases are listed
+  below. Each case checks both copy bits, and the stimulus is checked: the
+  probe on its edge or at its run address, and every other hit held for
+  certain.
+- ``cut_drop`` builds home P0 candidates whose hits in layers 0 to 2 the
+  neighbor may hold, with the layer-2 hit on the limit (trail - maxw one
+  below home_lo + margin on the left, lead + maxw on home_hi - margin on
+  the right) or one unit past it, so that three or two hits count. The
+  cases vary the cut list (none, the near side's list of layer 0, 2, 3 or
+  5, or the other side's), N_SHARED (0, 2, 3, 4 and 7), a candidate that
+  the neighbor copies, a P1 candidate, which is redundant first and sets no
+  flag, and a neighbor's own candidate, which is never dropped. Each case
+  is checked on its verdict, its ``xsec_drop`` flag and the number of hits
+  that each neighbor may hold.
+
+.. list-table:: Cases of ``copied_edges``
    :header-rows: 1
 
-   * - Seed
-     - Left hit
-     - Verdict
-   * - P0, seed hits 120 units wide
-     - on win_hi[5] + w or on win_lo[5] - w
-     - dropped
-   * - the same
-     - one unit past either limit
-     - kept
-   * - P1 with P0 disabled, seed hits 120 units wide and road hits 200
-       wide, so that the layer-0 road hit sets w
-     - on either limit
-     - dropped
-   * - the same
-     - one unit past either limit
-     - kept
-   * - P0, with the lookup point 8 units into its bin and a hit maxw[5]
-       wide, which starts in the bin below and lies before the first of the
-       eight road reads
-     - on win_lo[5] - w
-     - dropped
-   * - the same
-     - one unit below win_lo[5] - w
-     - kept
-   * - P0 with hits 1,800 units wide, 11 compatible points, base 8 and the
-       wide bit
-     - on win_hi[5] + w, or one unit past it
-     - dropped, kept
-   * - the same seed without the wide bit
-     - one unit past win_hi[5] + w
-     - kept
-   * - P2, seed hits 120 units wide
-     - on the limit at grid point 31 or at grid point 0
-     - dropped
-   * - the same
-     - one unit past either limit
-     - kept
+   * - Probe
+     - Copied
+     - Not copied
+   * - layer-4 hit on the left, grid point 15
+     - lead + tol = home_lo + margin - 1
+     - lead + tol = home_lo + margin
+   * - anchor on the left, grid point 17
+     - the same
+     - the same
+   * - layer-4 hit on the right, grid point 16
+     - trail - tol = home_hi - margin
+     - trail - tol = home_hi - margin - 1
+   * - anchor on the right, grid point 14
+     - the same
+     - the same
+   * - layer-2 hit or inner hit on the left, behind three or four home hits
+     - run address 11
+     - run address 12
+   * - layer-3 hit or anchor on the right, behind three or four home hits
+     - home_end - 4
+     - home_end - 5
+   * - layers 0 and 1 in the neighbor's region, the others at home
+     - on either side
+     -
+   * - every hit in the neighbor's region, a neighbor candidate
+     -
+     - on either side
 
-The wide cases run with maxw raised to 1,800. A case is checked on its
-verdict, its ``xsec_drop`` flag and its mask, which holds both inner hits.
-For P0 and P1 the reference's layer-5 window is checked against the
-testbench's own, and the stimulus is checked against the limit it is meant
-to meet and, for the hit below the reads, against the first read address.
-
-In ``ownership_reach`` every track has its six hits, on grid point 12 with
-base 8 at the left bound and on grid point 20 with base 16 at the right
-bound, so that its inner hits stay home hits when the window crosses the
-bound. The layer-5 window lies 1,000 units inside the bound unless the case
-moves it onto the bound. The drop can come from one list only, in one of
-two ways:
-
-- a list hit past the bound that fits the layer-0 hit at grid point 0 on
-  the left or 31 on the right, and lies outside the window, with no list
-  cut;
-- a cut list with received inner hits and no fitting hit.
-
-The reach comes from a second list hit above the z reach of both inner
-hits, whose trail is on win_lo[5] on the left or whose lead is on
-win_hi[5] on the right, or from the window's own edge on the bound. A gap
-of one unit removes the reach.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Seed and list
-     - Reach
-     - Verdict
-   * - P2, left or right hit that fits
-     - none
-     - kept
-   * - the same
-     - list hit on the window edge, or one unit off it
-     - dropped, kept
-   * - the same
-     - win_lo[5] = home_lo - 1 or win_hi[5] = home_hi
-     - dropped
-   * - the same
-     - win_lo[5] = home_lo or win_hi[5] = home_hi - 1
-     - kept
-   * - P2, left list cut
-     - none, list hit on win_lo[5], or win_lo[5] = home_lo - 1
-     - kept, dropped, dropped
-   * - P2, right list cut
-     - none, or win_hi[5] = home_hi
-     - kept, dropped
-   * - P0, left list cut
-     - none
-     - kept
-   * - the same
-     - list hit on win_lo[5], or one unit below it
-     - dropped, kept
-   * - the same
-     - win_lo[5] = home_lo - 1, or win_lo[5] = home_lo
-     - dropped, kept
-
-Each case is checked on its verdict and its ``xsec_drop`` flag. The
-stimulus checks are the reference's layer-5 window against the testbench's
-own, the window on its bound or inside the home range, home inner hits and
-layer-5 hit, received inner hits, the fitting hit past the bound and
-outside the window, and the reach hit outside the z reach.
+Every candidate of the testbench, the random tests included, is compared
+field by field with the reference, owner and copy bits included. A fifth
+of the random seeds that do not follow a track anchor on any hit of the
+run, a neighbor's as well.
 
 Coverage
 --------
@@ -951,6 +871,23 @@ RTL. ``make coverage`` prints the hit count of each.
    * - ``DedupeCoverLate``
      - dedupe
      - a candidate arrives too late for its event's list and is dropped
+   * - ``DedupeCoverNbrRemove``
+     - dedupe
+     - a neighbor candidate removes a kept track that yields to it
+   * - ``DedupeCoverNbrSpares``
+     - dedupe
+     - a right neighbor candidate shares hits with a kept track that the
+       right neighbor copies, and the track stays
+   * - ``DedupeCoverNbrYield``
+     - dedupe
+     - a home candidate yields to an entry of the neighbor list and is dropped
+   * - ``DedupeCoverNbrForward``
+     - dedupe
+     - a home candidate is compared with a neighbor entry written in the
+       cycle before, through the forwarding path
+   * - ``DedupeCoverNbrCut``
+     - dedupe
+     - a neighbor candidate finds the neighbor list full
    * - ``FitResidSat``, ``FitErrorSat``, ``FitWeightedSat``
      - fit
      - a residual, an error term or a weighted residual saturates at 16 bits

@@ -16,16 +16,16 @@ ${WAC_ROOT}/rtl/wac_bin_index.sv
 ${WAC_ROOT}/rtl/wac_hit_ends.sv
 ${WAC_ROOT}/rtl/wac_hit_layer.sv
 ${WAC_ROOT}/rtl/wac_hit_copy.sv
-${WAC_ROOT}/rtl/wac_hit_own.sv
+${WAC_ROOT}/rtl/wac_hit_lead.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
 ${WAC_ROOT}/rtl/wac_seed_bound.sv
 ${WAC_ROOT}/rtl/wac_seed_cot.sv
+${WAC_ROOT}/rtl/wac_seed_held.sv
 ${WAC_ROOT}/rtl/wac_seed_engine.sv
 ${WAC_ROOT}/rtl/wac_seed_gen.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
 ${WAC_ROOT}/rtl/wac_minmax_lane.sv
 ${WAC_ROOT}/rtl/wac_rphi_select.sv
-${WAC_ROOT}/rtl/wac_rphi_own.sv
 ${WAC_ROOT}/rtl/wac_rphi_cot.sv
 ${WAC_ROOT}/rtl/wac_rphi_entry.sv
 ${WAC_ROOT}/rtl/wac_rphi_stage.sv

@@ -27,6 +27,7 @@ module wac_dedupe
   typedef logic [CountW-1:0] count_t;
   typedef logic [RankW-1:0] rank_t;
   typedef logic [MaxTracks-1:0] slots_t;
+  typedef logic [NbrListSize-1:0] nbr_slots_t;
   typedef logic signed [IntervalW-1:0] interval_t;
 
   // layers and hit addresses of one kept track or candidate
@@ -38,8 +39,15 @@ module wac_dedupe
   // compare fields
   typedef struct packed {
     hits_t hits;
-    rank_t rank;  // a larger key ranks higher
+    rank_t rank;          // a larger key ranks higher
+    logic  right_copied;  // the right neighbor holds every hit
   } entry_t;
+
+  // compare fields of a neighbor candidate
+  typedef struct packed {
+    hits_t hits;
+    logic  left;  // else the right neighbor's
+  } nbr_entry_t;
 
   function automatic count_t count_layers(logic [NumLayers-1:0] mask);
     count_t count;
@@ -150,6 +158,7 @@ module wac_dedupe
     cand_d.hits.mask = in_i.mask;
     cand_d.hits.addr = in_i.addr;
     cand_d.rank = rank_key(count_layers(in_i.mask), interval);
+    cand_d.right_copied = in_i.copied[1];
 
     // PAYLOAD
     phi0_sum = {in_i.phi0_max[Phi0W-1], in_i.phi0_max} + {in_i.phi0_min[Phi0W-1], in_i.phi0_min};
@@ -168,6 +177,11 @@ module wac_dedupe
   // the pair plays no part here
   logic unused_pair;
   assign unused_pair = ^in_i.pair;
+
+  // A home track always yields to a copy of its left neighbor, so the left
+  // copy bit is not needed here.
+  logic unused_left_copy;
+  assign unused_left_copy = in_i.copied[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,13 +202,17 @@ module wac_dedupe
   // The candidate is compared with every slot as the flops hold them and with
   // the candidate in the commit stage, whose write lands one cycle later. The
   // commit stage takes the pending result for the slot that write used.
-  entry_t [MaxTracks-1:0] entry_q;
-  logic                   valid_q1;
-  entry_t                 cand_q1;
-  slots_t                 dup_d;
-  slots_t                 beats_d;
-  logic                   pend_dup_d;
-  logic                   pend_beats_d;
+  entry_t     [  MaxTracks-1:0] entry_q;
+  nbr_entry_t [NbrListSize-1:0] nbr_q;
+  logic                         valid_q1;
+  entry_t                       cand_q1;
+  src_e                         owner_q1;
+  slots_t                       dup_d;
+  slots_t                       beats_d;
+  logic                         pend_dup_d;
+  logic                         pend_beats_d;
+  nbr_slots_t                   nbr_dup_d;  // a home candidate yields to the entry
+  logic                         pend_nbr_dup_d;
 
   always_comb begin
     for (int slot = 0; slot < MaxTracks; slot++) begin
@@ -203,18 +221,27 @@ module wac_dedupe
     end
     pend_dup_d   = is_duplicate(cand_d.hits, cand_q1.hits, threshold_d);
     pend_beats_d = cand_d.rank > cand_q1.rank;
+
+    // NEIGHBOR LIST
+    for (int index = 0; index < NbrListSize; index++) begin
+      nbr_dup_d[index] = is_duplicate(cand_d.hits, nbr_q[index].hits, threshold_d) &&
+          (nbr_q[index].left || !cand_d.right_copied);
+    end
+    pend_nbr_dup_d = pend_dup_d && ((owner_q1 == SrcLeft) || !cand_d.right_copied);
   end
 
-  logic   first_q1;
-  logic   late_q1;
-  seq_t   seq_q1;
-  buf_t   buffer_q1;
-  count_t threshold_q1;
-  kept_t  payload_q1;
-  slots_t dup_q1;
-  slots_t beats_q1;
-  logic   pend_dup_q1;
-  logic   pend_beats_q1;
+  logic       first_q1;
+  logic       late_q1;
+  seq_t       seq_q1;
+  buf_t       buffer_q1;
+  count_t     threshold_q1;
+  kept_t      payload_q1;
+  slots_t     dup_q1;
+  slots_t     beats_q1;
+  logic       pend_dup_q1;
+  logic       pend_beats_q1;
+  nbr_slots_t nbr_dup_q1;
+  logic       pend_nbr_dup_q1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,39 +253,54 @@ module wac_dedupe
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      first_q1      <= first_d;
-      late_q1       <= late_d;
-      seq_q1        <= in_i.seq;
-      buffer_q1     <= in_i.buffer;
-      threshold_q1  <= threshold_d;
-      cand_q1       <= cand_d;
-      payload_q1    <= payload_d;
-      dup_q1        <= dup_d;
-      beats_q1      <= beats_d;
-      pend_dup_q1   <= pend_dup_d;
-      pend_beats_q1 <= pend_beats_d;
+      first_q1        <= first_d;
+      late_q1         <= late_d;
+      seq_q1          <= in_i.seq;
+      buffer_q1       <= in_i.buffer;
+      threshold_q1    <= threshold_d;
+      cand_q1         <= cand_d;
+      payload_q1      <= payload_d;
+      dup_q1          <= dup_d;
+      beats_q1        <= beats_d;
+      pend_dup_q1     <= pend_dup_d;
+      pend_beats_q1   <= pend_beats_d;
+      owner_q1        <= in_i.owner;
+      nbr_dup_q1      <= nbr_dup_d;
+      pend_nbr_dup_q1 <= pend_nbr_dup_d;
     end
   end
 
   // ==========================================================================
   // COMMIT
   // ==========================================================================
-  logic   [        NumBufs-1:0][MaxTracks-1:0] kept_q;
-  slots_t                                      wrote_q;  // slot written by the previous commit
-  slots_t                                      list;
-  slots_t                                      dup;
-  slots_t                                      beats;
-  slots_t                                      slot_onehot;
-  slots_t                                      list_next;
-  slot_t                                       slot;
-  logic                                        late;
-  logic                                        commit;
-  logic                                        blocked;
-  logic                                        any_dup;
-  logic                                        full;
-  logic                                        keep;
-  logic                                        kept_cut;
-  logic   [$clog2(MaxTracks):0]                removed;
+  logic       [        NumBufs-1:0][MaxTracks-1:0] kept_q;
+  slots_t                                          wrote_q;  // written by the previous commit
+  slots_t                                          list;
+  slots_t                                          dup;
+  slots_t                                          beats;
+  slots_t                                          yields;
+  slots_t                                          gone;
+  slots_t                                          slot_onehot;
+  slots_t                                          list_next;
+  slot_t                                           slot;
+  logic                                            late;
+  logic                                            commit;
+  logic                                            home;
+  logic                                            blocked;
+  logic                                            any_dup;
+  logic                                            full;
+  logic                                            keep;
+  logic                                            kept_cut;
+  logic       [$clog2(MaxTracks):0]                removed;
+  nbr_slots_t                                      nbr_valid_q;
+  nbr_slots_t                                      nbr_wrote_q;  // written by the previous commit
+  nbr_slots_t                                      nbr_live;
+  nbr_slots_t                                      nbr_dup;
+  nbr_slots_t                                      nbr_onehot;
+  logic                                            yielded;
+  logic                                            nbr_commit;
+  logic                                            nbr_add;
+  logic                                            nbr_cut;
 
   always_comb begin
     late = valid_q1 && (late_q1 || (fit_start_i.valid && (fit_start_i.desc.buffer == buffer_q1)
@@ -280,24 +322,50 @@ module wac_dedupe
         beats[slot_index] = beats_q1[slot_index];
       end
     end
-    dup         = dup & list;
-    commit      = valid_q1 && !late;
+    dup      = dup & list;
+    commit   = valid_q1 && !late;
+    home     = owner_q1 == SrcHome;
 
+    // NEIGHBOR LIST
+    nbr_live = first_q1 ? '0 : nbr_valid_q;
+    for (int index = 0; index < NbrListSize; index++) begin
+      nbr_dup[index] = nbr_wrote_q[index] ? pend_nbr_dup_q1 : nbr_dup_q1[index];
+    end
+    nbr_dup     = nbr_dup & nbr_live;
+    yielded     = commit && home && |nbr_dup;
+    nbr_commit  = commit && !home;
+    nbr_onehot  = {nbr_live[NbrListSize-2:0], 1'b1} & ~nbr_live;
+    nbr_add     = nbr_commit && !nbr_live[NbrListSize-1];
+    nbr_cut     = nbr_commit && nbr_live[NbrListSize-1];
+
+    // KEPT LIST
     blocked     = |(dup & ~beats);
     any_dup     = |dup;
     full        = &list;
-    keep        = commit && !blocked && (any_dup || !full);
-    kept_cut    = commit && !any_dup && full;
+    keep        = commit && home && !yielded && !blocked && (any_dup || !full);
+    kept_cut    = commit && home && !yielded && !any_dup && full;
 
     // Both picks are made before any_dup is known, to keep the OR tree out of
     // the path to the slot.
     slot_onehot = any_dup ? lowest_one(dup) : lowest_one(~list);
     slot        = encode_slot(slot_onehot);
-    list_next   = keep ? ((list & ~dup) | slot_onehot) : list;
 
-    removed     = '0;
+    // kept tracks that yield to a neighbor candidate
     for (int slot_index = 0; slot_index < MaxTracks; slot_index++) begin
-      removed += ($clog2(MaxTracks) + 1)'(dup[slot_index]);
+      yields[slot_index] = (owner_q1 == SrcLeft) || !entry_q[slot_index].right_copied;
+    end
+    gone = home ? dup : (dup & yields);
+    if (keep) begin
+      list_next = (list & ~dup) | slot_onehot;
+    end else if (nbr_commit) begin
+      list_next = list & ~gone;
+    end else begin
+      list_next = list;
+    end
+
+    removed = '0;
+    for (int slot_index = 0; slot_index < MaxTracks; slot_index++) begin
+      removed += ($clog2(MaxTracks) + 1)'(gone[slot_index]);
     end
   end
 
@@ -336,6 +404,31 @@ module wac_dedupe
 
   assign kept_o = kept_q;
 
+  // NEIGHBOR LIST
+  // One list serves the three buffers. It starts empty with the first
+  // candidate of an event, as the kept list's compare fields do, and nothing
+  // reads it once the event's candidates have passed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nbr_valid_q <= '0;
+      nbr_wrote_q <= '0;
+    end else begin
+      if (commit) begin
+        nbr_valid_q <= nbr_add ? (nbr_live | nbr_onehot) : nbr_live;
+      end
+      nbr_wrote_q <= nbr_add ? nbr_onehot : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < NbrListSize; index++) begin
+      if (nbr_add && nbr_onehot[index]) begin
+        nbr_q[index].hits <= cand_q1.hits;
+        nbr_q[index].left <= owner_q1 == SrcLeft;
+      end
+    end
+  end
+
   // PAYLOAD RAM
   wac_ram_1r1w #(
       .Depth(RamDepth),
@@ -355,17 +448,26 @@ module wac_dedupe
   // ==========================================================================
   flag_report_t flag_d;
   cnt_inc_t     cnt_inc_d;
+  logic         xsec;
 
   always_comb begin
+    xsec                   = yielded || (nbr_commit && ((removed != '0) || nbr_cut));
+
     flag_d                 = '0;
-    flag_d.valid           = kept_cut || late;
+    flag_d.valid           = kept_cut || late || xsec;
     flag_d.seq             = seq_q1;
     flag_d.flags.kept_cut  = kept_cut;
     flag_d.flags.late_cand = late;
+    flag_d.flags.xsec_drop = xsec;
 
     cnt_inc_d              = '0;
-    if (commit) begin
+    if (commit && home && !yielded) begin
       cnt_inc_d[CntDupDrop] = blocked ? CntIncW'(1) : CntIncW'(removed);
+    end
+    if (nbr_commit) begin
+      cnt_inc_d[CntXsecDrop] = CntIncW'(removed) + CntIncW'(nbr_cut);
+    end else begin
+      cnt_inc_d[CntXsecDrop] = CntIncW'(yielded);
     end
     cnt_inc_d[CntKeptDrop] = CntIncW'(kept_cut);
     cnt_inc_d[CntLateCand] = CntIncW'(late);
@@ -399,22 +501,38 @@ module wac_dedupe
   // The fitter takes the list of the event three earlier before this buffer
   // gets its next event, and a candidate after the take is late.
   `WAC_ASSERT_NEVER(DedupeBufferNotTaken, commit && first_q1 && (kept_q[buffer_q1] != '0))
-  `WAC_ASSERT_NEVER(DedupeCandAfterTake, commit && !first_q1 && (kept_q[buffer_q1] == '0))
+  `WAC_ASSERT_NEVER(
+      DedupeCandAfterTake,
+      in_valid_i && !late_d && !first_d && clear_i.valid && (clear_i.buffer == in_i.buffer))
   `WAC_ASSERT_NEVER(DedupeClearWhileWriting,
                     commit && clear_i.valid && (clear_i.buffer == buffer_q1))
   `WAC_ASSERT_NEVER(DedupeReadWhileWriting, keep && req_i.valid && (req_i.buffer == buffer_q1))
 
   `WAC_ASSERT(DedupeSlotOneHot, keep |-> $onehot(slot_onehot))
-  `WAC_ASSERT(DedupeFirstKept, commit && first_q1 |-> keep && (slot == '0))
-  `WAC_ASSERT(DedupeRemovedFits, valid_q1 |-> removed < ($clog2(MaxTracks) + 1)'(2 ** CntIncW))
-  `WAC_ASSERT(DedupeOneFlag, flag_o.valid |-> $onehot(flag_o.flags)
-                             && (flag_o.flags.kept_cut || flag_o.flags.late_cand))
+  `WAC_ASSERT(DedupeFirstKept, commit && first_q1 && home |-> keep && (slot == '0))
+  `WAC_ASSERT(DedupeRemovedFits, valid_q1 |-> removed < ($clog2(MaxTracks) + 1)'(2 ** CntIncW - 1))
+  `WAC_ASSERT(DedupeOneFlag,
+              flag_o.valid |-> $onehot(flag_o.flags)
+              && (flag_o.flags.kept_cut || flag_o.flags.late_cand || flag_o.flags.xsec_drop))
+
+  // NEIGHBOR CANDIDATES
+  `WAC_ASSERT(DedupeInOwner, in_valid_i |-> in_i.owner inside {SrcHome, SrcLeft, SrcRight})
+  `WAC_ASSERT(DedupeNbrNotCopied, in_valid_i && (in_i.owner != SrcHome) |-> in_i.copied == '0)
+  `WAC_ASSERT(DedupeNbrListInOrder, (nbr_valid_q & (nbr_valid_q + 1'b1)) == '0)
+  `WAC_ASSERT(DedupeNbrAddOneHot, nbr_add |-> $onehot(nbr_onehot))
+  `WAC_ASSERT_NEVER(DedupeNbrKept, keep && !home)
 
   `WAC_COVER(DedupeCoverForward, valid_q1 && |(wrote_q & list) && pend_dup_q1)
   `WAC_COVER(DedupeCoverReplace, keep && any_dup)
   `WAC_COVER(DedupeCoverBlocked, valid_q1 && blocked)
   `WAC_COVER(DedupeCoverCut, kept_cut)
   `WAC_COVER(DedupeCoverLate, late)
+  `WAC_COVER(DedupeCoverNbrRemove, nbr_commit && (removed != '0))
+  `WAC_COVER(DedupeCoverNbrSpares, nbr_commit && (owner_q1 == SrcRight) && |(dup & ~yields))
+  `WAC_COVER(DedupeCoverNbrYield, yielded)
+  `WAC_COVER(DedupeCoverNbrForward,
+             valid_q1 && home && |(nbr_wrote_q & nbr_live) && pend_nbr_dup_q1)
+  `WAC_COVER(DedupeCoverNbrCut, nbr_cut)
 
 `ifndef SYNTHESIS
   // Reference compare of the committing candidate with the list as the flops
@@ -458,7 +576,19 @@ module wac_dedupe
     end
   end
 
+  // the same for the neighbor list
+  nbr_slots_t check_nbr_dup;
+
+  always_comb begin
+    for (int index = 0; index < NbrListSize; index++) begin
+      check_nbr_dup[index] = nbr_live[index] &&
+          is_duplicate(cand_q1.hits, nbr_q[index].hits, threshold_q1) &&
+          (nbr_q[index].left || !cand_q1.right_copied);
+    end
+  end
+
   `WAC_ASSERT(DedupeForwardDup, valid_q1 |-> dup == check_dup)
+  `WAC_ASSERT(DedupeForwardNbr, valid_q1 |-> nbr_dup == check_nbr_dup)
   `WAC_ASSERT(DedupeForwardRank, valid_q1 |-> ((beats ^ check_beats) & dup) == '0)
   `WAC_ASSERT_NEVER(DedupeKeptDuplicates, list_has_duplicate)
 `endif

@@ -30,7 +30,6 @@ module wac_hit_store
     output range_rsp_t   [   NumRanges-1:0]                             range_rsp_o,
     input  quad_req_t    [  NumSgQuads-1:0]                             quad_req_i,
     output quad_t        [  NumSgQuads-1:0]                             quad_rsp_o,
-    output nbr_list_t    [     NumBufs-1:0]                             nbr_list_o,
     output home_lead_t   [     NumBufs-1:0][          1:0]              home_lead_o,
     output flag_report_t                                                flag_o,
     output cnt_inc_t                                                    cnt_inc_o
@@ -43,7 +42,7 @@ module wac_hit_store
   localparam int unsigned NumRuns = 3;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned NumStreams = 6;
-  localparam int unsigned OwnLayer = NumLayers - 1;  // the ownership rule reads layer 5
+  localparam int unsigned OwnLayer = NumLayers - 1;  // the ownership read of the disk track path
 
   typedef logic [EntryW-1:0] entry_t;
   typedef entry_t [NumRuns-1:0][NumBufs-1:0][NumBins-1:0] store_idx_t;
@@ -171,42 +170,28 @@ module wac_hit_store
   end
 
   // ==========================================================================
-  // OWNERSHIP COPIES
+  // HOME LEADS
   // ==========================================================================
-  // Store 5 keeps its neighbor regions and stores 0 and 1 the leads of the
-  // home hits nearest each boundary, all written beside the macros.
-  for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_own
-    if (layer <= 1 || layer == OwnLayer) begin : gen_copy
-      // A store keeps either the lists or the leads.
-      /* verilator lint_off UNUSEDSIGNAL */
-      nbr_list_t  [NumBufs-1:0] list;
-      home_lead_t [NumBufs-1:0] lead;
-      /* verilator lint_on UNUSEDSIGNAL */
+  // Stores 0 and 1 keep the leads of their home hits at run addresses 15 and
+  // home_end - 8 in flops beside the macros.
+  for (genvar layer = 0; layer < 2; layer++) begin : gen_lead
+    home_lead_t [NumBufs-1:0] lead;
 
-      wac_hit_own #(
-          .Layer   (layer_t'(layer)),
-          .RamAddrW(RamAddrW),
-          .BufDepth((layer == 0) ? BankDepth : BankDepthDisk)
-      ) u_own (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .open_i   (evt_open_i),
-          .wr_data_i(wr_data[layer]),
-          .run_i    (layer_run[layer]),
-          .ready_i  (ready[layer]),
-          .wr_en_i  (wr_en[layer]),
-          .wr_addr_i(wr_addr[layer]),
-          .list_o   (list),
-          .lead_o   (lead)
-      );
+    wac_hit_lead #(
+        .RamAddrW(RamAddrW),
+        .BufDepth((layer == 0) ? BankDepth : BankDepthDisk)
+    ) u_lead (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_data_i(wr_data[layer]),
+        .run_i    (layer_run[layer]),
+        .wr_en_i  (wr_en[layer]),
+        .wr_addr_i(wr_addr[layer]),
+        .lead_o   (lead)
+    );
 
-      if (layer == OwnLayer) begin : gen_list
-        assign nbr_list_o = list;
-      end else begin : gen_lead
-        for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
-          assign home_lead_o[buffer][layer] = lead[buffer];
-        end
-      end
+    for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
+      assign home_lead_o[buffer][layer] = lead[buffer];
     end
   end
 
@@ -214,7 +199,8 @@ module wac_hit_store
   // ROAD READS
   // ==========================================================================
   // Request registered, then index lookup and bank read, then the rotation.
-  // Slot 2 of layer 5 is the ownership read, which has a port of its own.
+  // Slot 2 of layer 5 is the ownership read of the disk track path, which
+  // has a port of its own.
   localparam int unsigned NumRoadCopies = NumSlots + 1;
 
   road_req_t [NumRoadCopies-1:0][NumLayers-1:0] road_req;

@@ -197,6 +197,13 @@ package wac_pkg;
 
   typedef logic [GridW-1:0] grid_t;
 
+  // Overlap margins of the reference geometry, which both neighbors send by.
+  // They are fixed, like the layer radii, and not loaded.
+  localparam logic [NumLayers-1:0][PhiW-1:0] OverlapMargin = {
+    16'd1273, 16'd1235, 16'd2316, 16'd3322, 16'd4202, 16'd5015
+  };
+  localparam int unsigned NbrListSize = 16;  // neighbor candidates per event in duplicate removal
+
   typedef enum logic [3:0] {
     TblParam     = 4'd0,
     TblGeom      = 4'd1,
@@ -404,6 +411,7 @@ package wac_pkg;
     buf_t                buffer;
     logic                bank;
     pair_e               pair;
+    src_e                owner;        // home, or the neighbor whose anchor it is
     hit_addr_t           inner_addr;
     hit_addr_t           anchor_addr;
     hit_t                inner;
@@ -424,6 +432,8 @@ package wac_pkg;
     buf_t                        buffer;
     logic                        bank;
     pair_e                       pair;
+    src_e                        owner;
+    logic [1:0]                  copied;    // [0] the left neighbor holds every hit, [1] the right
     logic [NumLayers-1:0]        mask;
     hit_addr_t [NumLayers-1:0]   addr;
     cand_point_t [NumLayers-1:0] point;
@@ -486,6 +496,8 @@ package wac_pkg;
     buf_t                        buffer;
     logic                        bank;
     pair_e                       pair;
+    src_e                        owner;
+    logic [1:0]                  copied;
     logic [NumLayers-1:0]        mask;
     hit_addr_t [NumLayers-1:0]   addr;
     cand_point_t [NumLayers-1:0] point;

@@ -11,18 +11,12 @@ module wac_rphi
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       [            1:0]                             seed_valid_i,
-    input seed_t      [            1:0]                             seed_i,
-    input params_t    [NumBanksCfg-1:0]                             params_i,
-    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
-    input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
-    // Only grid points 0 and 31 of P0 and P1 are read.
-    // verilator lint_off UNUSEDSIGNAL
-    input const_t     [NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input run_t       [    NumBufs-1:0][NumLayers-1:0]              run_i,
-    input nbr_list_t  [    NumBufs-1:0]                             nbr_list_i,
-    input home_lead_t [    NumBufs-1:0][          1:0]              home_lead_i,   // layers 0 and 1
+    input logic    [            1:0]                             seed_valid_i,
+    input seed_t   [            1:0]                             seed_i,
+    input params_t [NumBanksCfg-1:0]                             params_i,
+    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
+    input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
+    input run_t    [    NumBufs-1:0][NumLayers-1:0]              run_i,
 
     output road_req_t [1:0][NumLayers-1:0] road_req_o,
     input  road_rsp_t [1:0][NumLayers-1:0] road_rsp_i,
@@ -41,44 +35,17 @@ module wac_rphi
   localparam int unsigned GapW = $clog2(GapMax + 1);
 
   // ==========================================================================
-  // NEIGHBOR LISTS
+  // HOLD LIMITS
   // ==========================================================================
-  // Both seeds of a cycle belong to one event, so one copy of its lists
-  // serves both slots. The lists are read in the last cycle of the seeds'
-  // hit-store reads, because the buffer can be reopened after that, and they
-  // travel beside the seeds to the list tests.
-  localparam int unsigned ViewDepth = OwnViewStage - OwnViewRead;
-
-  buf_t      [OwnViewRead:1] view_buf_q;
-  own_view_t [  ViewDepth:1] view_q;
-  own_view_t                 view_d;
+  // The limits of both banks are registered, so they follow a parameter
+  // write one cycle later, like the seed generator's spread constants.
+  hold_limit_t [NumBanksCfg-1:0][NumLayers-1:0] limit_q;
 
   always_ff @(posedge clk_i) begin
-    view_buf_q[1] <= seed_valid_i[0] ? seed_i[0].buffer : seed_i[1].buffer;
-    for (int d = 2; d <= OwnViewRead; d++) begin
-      view_buf_q[d] <= view_buf_q[d-1];
-    end
-  end
-
-  assign view_d.list = nbr_list_i[view_buf_q[OwnViewRead]];
-  assign view_d.lead = home_lead_i[view_buf_q[OwnViewRead]];
-
-  always_ff @(posedge clk_i) begin
-    view_q[1] <= view_d;
-    for (int d = 2; d <= ViewDepth; d++) begin
-      view_q[d] <= view_q[d-1];
-    end
-  end
-
-  // SEED-PAIR ENDS OF P0 AND P1
-  grid_ends_t [NumBanksCfg-1:0][1:0] own_ends;
-
-  always_comb begin
     for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      own_ends[bank][0].lo = seedc_i[bank][PairP0][0];
-      own_ends[bank][0].hi = seedc_i[bank][PairP0][NumGrid-1];
-      own_ends[bank][1].lo = seedc_i[bank][PairP1][0];
-      own_ends[bank][1].hi = seedc_i[bank][PairP1][NumGrid-1];
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        limit_q[bank][layer] <= hold_limits(params_i[bank], layer);
+      end
     end
   end
 
@@ -98,7 +65,6 @@ module wac_rphi
     logic                                        entry_hyp_valid;
     hyp_t                                        entry_hyp;
     road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] entry_road;
-    own_fit_t                                    entry_own;
 
     wac_rphi_entry u_entry (
         .clk_i       (clk_i),
@@ -109,16 +75,14 @@ module wac_rphi
         .rphi_i      (rphi_i),
         .rz_i        (rz_i),
         .run_i       (run_i),
-        .seed_ends_i (own_ends),
-        .view_i      (view_q[ViewDepth]),
+        .limit_i     (limit_q),
         .road_req_o  (road_req_o[slot]),
         .road_rsp_i  (road_rsp_i[slot]),
         .valid_o     (entry_valid),
         .info_o      (entry_info),
         .hyp_valid_o (entry_hyp_valid),
         .hyp_o       (entry_hyp),
-        .road_o      (entry_road),
-        .own_o       (entry_own)
+        .road_o      (entry_road)
     );
 
     // INFO DELAY
@@ -126,13 +90,11 @@ module wac_rphi
     logic       [InfoDepth:1] valid_q;
     seed_info_t               info    [InfoDepth+1];  // info[d] belongs to cycle RoadReady + d
 
-    // The ownership fits join the info OwnLatency cycles after the entry.
     always_ff @(posedge clk_i) begin
       info_q[1] <= entry_info;
       for (int d = 2; d <= InfoDepth; d++) begin
         info_q[d] <= info_q[d-1];
       end
-      info_q[OwnLatency+1].own <= entry_own;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,10 +194,6 @@ module wac_rphi
         .cand_o      (cand[slot]),
         .xsec_drop_o (xsec_drop[slot])
     );
-
-    if ((OwnLatency + 1 > AcceptStart - RoadReady) || (OwnLatency + 1 > InfoDepth)) begin : gen_own_timing
-      $error("ownership fits arrive after the acceptance");
-    end
 
     drop_count_t [AcceptLatency-1:0] drops_q;
 

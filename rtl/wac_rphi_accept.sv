@@ -1,4 +1,4 @@
-// Acceptance of the r-phi hypotheses, fallback drop and sector ownership.
+// Acceptance of the r-phi hypotheses, copy bits, fallback and cut drops.
 `include "wac_assert.svh"
 
 module wac_rphi_accept
@@ -19,42 +19,25 @@ module wac_rphi_accept
 
   localparam int unsigned HypW = (NumHyp > 1) ? $clog2(NumHyp) : 1;
 
-  // Whether a neighbor can report the track of this hypothesis. A P0 or P1
-  // fit lies within w of the window and needs no reach.
-  function automatic logic can_report(side_fit_t side, logic cut, logic inner_present,
-                                      logic [NumRoadHits-1:0] took, logic whole_grid);
-    logic recv;
-    logic fit;
-    logic by_cut;
-    logic by_fit;
-    recv   = (inner_present && side.seed_recv) || |(took & side.road_recv);
-    fit    = (inner_present && side.seed_fit) || |(took & side.road_fit);
-    by_cut = side.reach && cut && recv;
-    by_fit = fit && (side.reach || !whole_grid);
-    return by_cut || by_fit;
-  endfunction
-
   // ==========================================================================
-  // CYCLE 0: LIVE AND QUALIFYING LANES
+  // CYCLE 0: LIVE AND QUALIFYING LANES, HOLD OF THE MASK
   // ==========================================================================
   lanes_t [NumHyp-1:0]               width_d;
   logic   [NumHyp-1:0][NumLanes-1:0] live_d;
   logic   [NumHyp-1:0][NumLanes-1:0] qual_d;
-  logic   [NumHyp-1:0]               foreign_d;  // a neighbor can report the track
-  logic   [NumHyp-1:0]               home5_d;
+  logic   [NumHyp-1:0][NumSides-1:0] copied_d;
+  logic   [NumHyp-1:0]               cut_drop_d;
+  logic   [NumHyp-1:0]               own5_d;  // a layer-5 hit in the owner's region
 
   always_comb begin
-    layer_t inner;
-    layer_t other;
+    logic home;
+    logic [NumSides-1:0] cut;
 
-    inner = inner_layer(info_i.pair);
-    other = other_inner_layer(info_i.pair);
+    home = info_i.owner == SrcHome;
+    cut  = {info_i.cut_right, info_i.cut_left};
 
     for (int hyp = 0; hyp < NumHyp; hyp++) begin
-      hit_count_t                   hits;
-      logic       [NumRoadHits-1:0] took;
-      logic                         left;
-      logic                         right;
+      hit_count_t hits;
 
       hits = count_hits(hyp_i[hyp].mask);
 
@@ -66,19 +49,30 @@ module wac_rphi_accept
         qual_d[hyp][k]  = hyp_valid_i[hyp] && live_d[hyp][k] && (hits >= hit_count_t'(threshold));
       end
 
-      // The other inner layer's hit, if any, is hit A or B of its road.
-      for (int hit = 0; hit < NumRoadHits; hit++) begin
-        took[hit] = hyp_i[hyp].mask[other] && (hyp_i[hyp].addr[other] == info_i.own.road_addr[hit]);
+      // A neighbor copies a home candidate when it holds every hit for
+      // certain, and may build it when it may hold N_SHARED of them.
+      cut_drop_d[hyp] = 1'b0;
+      for (int side = 0; side < NumSides; side++) begin
+        logic       [NumLayers-1:0] sure;
+        logic       [NumLayers-1:0] may;
+        hit_count_t                 shared;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          sure[layer] = hyp_i[hyp].hold[layer].sure[side];
+          may[layer]  = hyp_i[hyp].hold[layer].may[side];
+        end
+        shared = count_hits(hyp_i[hyp].mask & may);
+        copied_d[hyp][side] = home && ((hyp_i[hyp].mask & ~sure) == '0);
+        cut_drop_d[hyp] |= home && cut[side] && !copied_d[hyp][side] && (info_i.n_shared != '0)
+            && (shared >= hit_count_t'(info_i.n_shared));
       end
 
-      // P2 yields to either neighbor, P0 and P1 only to the left one.
-      left = can_report(info_i.own.left, info_i.cut_left, hyp_i[hyp].mask[inner], took,
-                        info_i.pair == PairP2);
-      right = can_report(info_i.own.right, info_i.cut_right, hyp_i[hyp].mask[inner], took,
-                         info_i.pair == PairP2);
-      foreign_d[hyp] = left || (right && (info_i.pair == PairP2));
-      home5_d[hyp]       = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= hit_addr_t'(HomeBase))
-                         && (hyp_i[hyp].addr[5] < info_i.home_end5);
+      case (info_i.owner)
+        SrcLeft: own5_d[hyp] = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] < hit_addr_t'(HomeBase));
+        SrcRight: own5_d[hyp] = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= info_i.home_end5);
+        default:
+        own5_d[hyp] = hyp_i[hyp].mask[5] && (hyp_i[hyp].addr[5] >= hit_addr_t'(HomeBase))
+            && (hyp_i[hyp].addr[5] < info_i.home_end5);
+      endcase
     end
   end
 
@@ -87,16 +81,18 @@ module wac_rphi_accept
   lanes_t     [NumHyp-1:0]               width_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] live_q1;
   logic       [NumHyp-1:0][NumLanes-1:0] qual_q1;
-  logic       [NumHyp-1:0]               foreign_q1;
-  logic       [NumHyp-1:0]               home5_q1;
+  logic       [NumHyp-1:0][NumSides-1:0] copied_q1;
+  logic       [NumHyp-1:0]               cut_drop_q1;
+  logic       [NumHyp-1:0]               own5_q1;
 
   always_ff @(posedge clk_i) begin
-    info_q1    <= info_i;
-    hyp_q1     <= hyp_i;
-    width_q1   <= width_d;
-    live_q1    <= live_d;
-    foreign_q1 <= foreign_d;
-    home5_q1   <= home5_d;
+    info_q1     <= info_i;
+    hyp_q1      <= hyp_i;
+    width_q1    <= width_d;
+    live_q1     <= live_d;
+    copied_q1   <= copied_d;
+    cut_drop_q1 <= cut_drop_d;
+    own5_q1     <= own5_d;
   end
 
   // ==========================================================================
@@ -123,20 +119,22 @@ module wac_rphi_accept
 
   // verilator lint_off UNUSEDSIGNAL
   seed_info_t                info_q2;  // the stage fields are done with
-  hyp_t                      hyp_q2;  // the hit sources are done with
+  hyp_t                      hyp_q2;  // the hold bits are done with
   // verilator lint_on UNUSEDSIGNAL
   logic       [NumLanes-1:0] live_q2;
   pick_t      [         1:0] pick_q2;
-  logic                      foreign_q2;
-  logic                      home5_q2;
+  logic       [NumSides-1:0] copied_q2;
+  logic                      cut_drop_q2;
+  logic                      own5_q2;
 
   always_ff @(posedge clk_i) begin
-    info_q2    <= info_q1;
-    hyp_q2     <= hyp_q1[chosen];
-    live_q2    <= live_q1[chosen];
-    pick_q2    <= pick_d;
-    foreign_q2 <= foreign_q1[chosen];
-    home5_q2   <= home5_q1[chosen];
+    info_q2     <= info_q1;
+    hyp_q2      <= hyp_q1[chosen];
+    live_q2     <= live_q1[chosen];
+    pick_q2     <= pick_d;
+    copied_q2   <= copied_q1[chosen];
+    cut_drop_q2 <= cut_drop_q1[chosen];
+    own5_q2     <= own5_q1[chosen];
   end
 
   // ==========================================================================
@@ -157,6 +155,8 @@ module wac_rphi_accept
     cand_d.bank = info_q2.bank;
     cand_d.buffer = info_q2.buffer;
     cand_d.pair = info_q2.pair;
+    cand_d.owner = info_q2.owner;
+    cand_d.copied = copied_q2;
     cand_d.mask = hyp_q2.mask;
     cand_d.addr = hyp_q2.addr;
     cand_d.point = hyp_q2.point;
@@ -168,7 +168,7 @@ module wac_rphi_accept
 
     redundant = info_q2.p0_enable
               && (((info_q2.pair == PairP1) && hyp_q2.mask[0])
-                  || ((info_q2.pair == PairP2) && home5_q2));
+                  || ((info_q2.pair == PairP2) && own5_q2));
   end
 
   always_ff @(posedge clk_i) begin
@@ -189,8 +189,8 @@ module wac_rphi_accept
     end else begin
       qual_q1      <= qual_d;
       found_q2     <= found_d;
-      cand_valid_o <= found_q2 && !redundant && !foreign_q2;
-      xsec_drop_o  <= found_q2 && !redundant && foreign_q2;
+      cand_valid_o <= found_q2 && !redundant && !cut_drop_q2;
+      xsec_drop_o  <= found_q2 && !redundant && cut_drop_q2;
     end
   end
 
@@ -200,5 +200,8 @@ module wac_rphi_accept
   `WAC_ASSERT_NEVER(AcceptBothOutcomes, cand_valid_o && xsec_drop_o)
   `WAC_ASSERT(AcceptLaneLive, cand_valid_o |-> cand_o.phi0_min >= cand_o.phi0_max)
   `WAC_ASSERT(AcceptPickValid, found_q2 |-> (pick_q2[0].valid || pick_q2[1].valid))
+  `WAC_ASSERT(AcceptNeighborNotCopied,
+              cand_valid_o && (cand_o.owner != SrcHome) |-> cand_o.copied == '0)
+  `WAC_ASSERT_NEVER(AcceptCopiedDropped, found_q2 && cut_drop_q2 && (copied_q2 == '1))
 
 endmodule

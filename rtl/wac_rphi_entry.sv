@@ -17,8 +17,7 @@ module wac_rphi_entry
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t [NumBufs-1:0][NumLayers-1:0] run_i,
-    input grid_ends_t [NumBanksCfg-1:0][1:0] seed_ends_i,  // pairs P0 and P1
-    input own_view_t view_i,  // at OwnViewStage
+    input hold_limit_t [NumBanksCfg-1:0][NumLayers-1:0] limit_i,
 
     output road_req_t [NumLayers-1:0] road_req_o,
     input  road_rsp_t [NumLayers-1:0] road_rsp_i,
@@ -27,8 +26,7 @@ module wac_rphi_entry
     output seed_info_t                                  info_o,
     output logic                                        hyp_valid_o,  // the seed has a live lane
     output hyp_t                                        hyp_o,
-    output road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] road_o,
-    output own_fit_t                                    own_o         // OwnLatency after info_o
+    output road_hit_t  [NumLayers-1:0][NumRoadHits-1:0] road_o
 );
 
   localparam int unsigned CtxDepth = EntryLatency + RoadLatency;
@@ -38,15 +36,14 @@ module wac_rphi_entry
     buf_t                      buffer;
     logic                      bank;
     pair_e                     pair;
+    src_e                      owner;
     grid_t                     base;
     hit_addr_t                 inner_addr;
     hit_addr_t                 anchor_addr;
     hit_t                      inner;
     hit_t                      anchor;
     hit_addr_t [NumLayers-1:0] stop;
-    hit_addr_t                 home_end0;
-    hit_addr_t                 home_end1;
-    hit_addr_t                 home_end5;
+    hit_addr_t [NumLayers-1:0] home_end;
     logic                      cut_left;
     logic                      cut_right;
   } seed_ctx_t;
@@ -110,19 +107,20 @@ module wac_rphi_entry
     ctx_d.buffer      = seed_i.buffer;
     ctx_d.bank        = seed_i.bank;
     ctx_d.pair        = seed_i.pair;
+    ctx_d.owner       = seed_i.owner;
     ctx_d.base        = seed_i.base;
     ctx_d.inner_addr  = seed_i.inner_addr;
     ctx_d.anchor_addr = seed_i.anchor_addr;
     ctx_d.inner       = seed_i.inner;
     ctx_d.anchor      = seed_i.anchor;
+    ctx_d.cut_left    = 1'b0;
+    ctx_d.cut_right   = 1'b0;
     for (int layer = 0; layer < NumLayers; layer++) begin
-      ctx_d.stop[layer] = run_i[seed_i.buffer][layer].stop;
+      ctx_d.stop[layer]     = run_i[seed_i.buffer][layer].stop;
+      ctx_d.home_end[layer] = run_i[seed_i.buffer][layer].home_end;
+      ctx_d.cut_left |= run_i[seed_i.buffer][layer].cut_left;
+      ctx_d.cut_right |= run_i[seed_i.buffer][layer].cut_right;
     end
-    ctx_d.home_end0 = run_i[seed_i.buffer][0].home_end;
-    ctx_d.home_end1 = run_i[seed_i.buffer][1].home_end;
-    ctx_d.home_end5 = run_i[seed_i.buffer][5].home_end;
-    ctx_d.cut_left  = run_i[seed_i.buffer][5].cut_left;
-    ctx_d.cut_right = run_i[seed_i.buffer][5].cut_right;
   end
 
   seed_ctx_t [CtxDepth:1] ctx_q;
@@ -350,9 +348,10 @@ module wac_rphi_entry
   // ==========================================================================
   // The buffer is done with once the lookups are issued.
   // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t                 ctx8;
+  seed_ctx_t                                  ctx8;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NumLayers-1:0] third;
+  logic      [NumLayers-1:0]                  third;
+  road_hit_t [NumLayers-1:0][NumRoadHits-1:0] select_hit;
 
   assign ctx8 = ctx_q[CtxDepth];
 
@@ -372,7 +371,7 @@ module wac_rphi_entry
         .zwin_i  (zwin[layer_unit(layer)]),
         .stop_i  (ctx8.stop[layer]),
         .road_i  (road_rsp_i[layer]),
-        .hit_o   (road_o[layer]),
+        .hit_o   (select_hit[layer]),
         .third_o (third[layer])
     );
   end
@@ -382,6 +381,30 @@ module wac_rphi_entry
   // ==========================================================================
   seed_info_t info_d;
   hyp_t       hyp_d;
+  hold_t      inner_hold;
+  hold_t      anchor_hold;
+
+  always_comb begin
+    layer_t inner;
+    layer_t anchor;
+
+    inner = inner_layer(ctx8.pair);
+    anchor = anchor_layer(ctx8.pair);
+    inner_hold = hold_of(
+      ctx8.inner_addr,
+      ctx8.inner.lead,
+      ctx8.inner.trail,
+      ctx8.home_end[inner],
+      limit_i[ctx8.bank][inner]
+    );
+    anchor_hold = hold_of(
+      ctx8.anchor_addr,
+      ctx8.anchor.lead,
+      ctx8.anchor.trail,
+      ctx8.home_end[anchor],
+      limit_i[ctx8.bank][anchor]
+    );
+  end
 
   always_comb begin
     layer_t inner;
@@ -392,14 +415,14 @@ module wac_rphi_entry
     info_d.bank                = ctx8.bank;
     info_d.buffer              = ctx8.buffer;
     info_d.pair                = ctx8.pair;
+    info_d.owner               = ctx8.owner;
     info_d.base                = ctx8.base;
     info_d.high_pt             = high_pt_q[CtxDepth];
     info_d.nhit_high           = params_i[ctx8.bank].nhit_high;
     info_d.nhit_low            = params_i[ctx8.bank].nhit_low;
+    info_d.n_shared            = params_i[ctx8.bank].n_shared;
     info_d.p0_enable           = params_i[ctx8.bank].pair_enable[PairP0];
-    info_d.home_end0           = ctx8.home_end0;
-    info_d.home_end1           = ctx8.home_end1;
-    info_d.home_end5           = ctx8.home_end5;
+    info_d.home_end5           = ctx8.home_end[5];
     info_d.cut_left            = ctx8.cut_left;
     info_d.cut_right           = ctx8.cut_right;
     info_d.no_cot              = !cot_any_q[CtxDepth];
@@ -419,63 +442,19 @@ module wac_rphi_entry
     hyp_d.point[anchor].centre = centre(ctx8.anchor.lead, ctx8.anchor.trail);
     hyp_d.point[anchor].z_lo   = ctx8.anchor.z_lo;
     hyp_d.point[anchor].z_hi   = ctx8.anchor.z_hi;
-    hyp_d.src[inner]           = ctx8.inner.src;
-    hyp_d.src[anchor]          = ctx8.anchor.src;
+    hyp_d.hold[inner]          = inner_hold;
+    hyp_d.hold[anchor]         = anchor_hold;
   end
 
-  seed_info_t info_q;
-  hyp_t       hyp_q;
+  seed_info_t                 info_q;
+  hyp_t                       hyp_q;
+  hit_addr_t  [NumLayers-1:0] home_end_q;
 
   always_ff @(posedge clk_i) begin
-    info_q <= info_d;
-    hyp_q  <= hyp_d;
+    info_q     <= info_d;
+    hyp_q      <= hyp_d;
+    home_end_q <= ctx8.home_end;
   end
-
-  // ==========================================================================
-  // CYCLES 7 TO 12: OWNERSHIP TEST
-  // ==========================================================================
-  // verilator lint_off UNUSEDSIGNAL
-  seed_ctx_t                                       ctx_own;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [NumBanksCfg-1:0][     1:0][TolW-1:0] own_max_width;
-  logic      [NumBanksCfg-1:0][TolW-1:0]           own_anchor_width;
-  phi_t      [NumBanksCfg-1:0][     1:0]           own_home;
-  hit_addr_t [            1:0]                     seed_home_end;
-  hit_addr_t [            1:0]                     road_home_end;
-
-  assign ctx_own = ctx_q[OwnSeedStage];
-  assign seed_home_end = {ctx_own.home_end1, ctx_own.home_end0};
-  assign road_home_end = {info_q.home_end1, info_q.home_end0};
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      own_max_width[bank]    = params_i[bank].max_width[1:0];
-      own_anchor_width[bank] = params_i[bank].max_width[5];
-      own_home[bank]         = {params_i[bank].home_hi, params_i[bank].home_lo};
-    end
-  end
-
-  wac_rphi_own u_own (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .z0_min_i       (cot_z0_min),
-      .z0_max_i       (cot_z0_max),
-      .max_width_i    (own_max_width),
-      .anchor_width_i (own_anchor_width),
-      .home_i         (own_home),
-      .seed_ends_i    (seed_ends_i),
-      .seed_bank_i    (ctx_own.bank),
-      .seed_pair_i    (ctx_own.pair),
-      .seed_inner_i   (ctx_own.inner),
-      .seed_window_i  (window_q[OwnSeedStage][layer_unit(5)]),
-      .seed_home_end_i(seed_home_end),
-      .road_bank_i    (info_q.bank),
-      .road_pair_i    (info_q.pair),
-      .road_home_end_i(road_home_end),
-      .inner_road_i   (road_o[1:0]),
-      .view_i         (view_i),
-      .own_o          (own_o)
-  );
 
   // Third hits come straight from the layer selects, which register them in
   // the same cycle.
@@ -485,6 +464,25 @@ module wac_rphi_entry
   end
 
   assign hyp_o = hyp_q;
+
+  // HOLD OF THE ROAD HITS
+  always_comb begin
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int hit = 0; hit < NumRoadHits; hit++) begin
+        road_o[layer][hit] = select_hit[layer][hit];
+        road_o[layer][hit].hold = '0;
+        if (select_hit[layer][hit].valid) begin
+          road_o[layer][hit].hold = hold_of(
+            select_hit[layer][hit].addr,
+            select_hit[layer][hit].lead,
+            select_hit[layer][hit].trail,
+            home_end_q[layer],
+            limit_i[info_q.bank][layer]
+          );
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // VALID REGISTERS
@@ -534,14 +532,28 @@ module wac_rphi_entry
     end
   end
 
+  // A hit of a neighbor's region is held by that neighbor alone.
+  logic region_held;
+
+  always_comb begin
+    region_held = 1'b1;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int hit = 0; hit < NumRoadHits; hit++) begin
+        if (road_o[layer][hit].valid && (road_o[layer][hit].addr < hit_addr_t'(HomeBase))) begin
+          region_held &= road_o[layer][hit].hold == hold_t'{sure: 2'b01, may: 2'b01};
+        end
+        if (road_o[layer][hit].valid && (road_o[layer][hit].addr >= home_end_q[layer])) begin
+          region_held &= road_o[layer][hit].hold == hold_t'{sure: 2'b10, may: 2'b10};
+        end
+      end
+    end
+  end
+
   `WAC_ASSERT(EntryWindowsOrdered, valid_q[5] |-> windows_ordered)
+  `WAC_ASSERT(EntryRegionHeld, region_held)
   `WAC_ASSERT(EntryNoRoadWithoutSeed, road_any |-> valid_q[EntryLatency])
   `WAC_ASSERT(EntryNoRoadWithoutCot, road_any |-> cot_any)
   `WAC_ASSERT(EntryHypHasCot, hyp_valid_o |-> valid_o && !info_o.no_cot)
-
-  if ((OwnSeedStage + 2 != RoadReady) || (OwnViewStage + 1 != RoadReady + OwnLatency)) begin : gen_own_timing
-    $error("ownership test out of step with the road selection");
-  end
 
   if ((CotLive != EntryLatency) || (CotWindow != CtxDepth)) begin : gen_cot_timing
     $error("cot(theta) pick out of step with the road lookups");

@@ -16,10 +16,7 @@ package wac_rphi_pkg;
   localparam int unsigned SelectLatency = 1;  // road response to hits A and B
   localparam int unsigned StageLatency = 3;  // hypotheses in to out, per layer
   localparam int unsigned AcceptLatency = 3;
-  localparam int unsigned OwnSeedStage = 7;  // entry cycle that hands the seed's inner hit on
-  localparam int unsigned OwnLatency = 3;  // seed info to ownership fits
-  localparam int unsigned OwnViewRead = 7;  // entry cycle that reads the neighbor lists
-  localparam int unsigned OwnViewStage = 11;  // entry cycle that tests them
+  localparam int unsigned SureDepth = 4;  // home hits at each end that a neighbor can hold for certain
 
   localparam int unsigned RoadReady = EntryLatency + RoadLatency + SelectLatency;
   localparam int unsigned HypStart = RoadReady + 1;
@@ -40,6 +37,23 @@ package wac_rphi_pkg;
 
   typedef phi0_t [NumLanes-1:0] lanes_t;
 
+  // A phi limit can lie a margin and a width beyond either end of the range.
+  typedef logic signed [PhiW+1:0] limit_t;
+
+  // which neighbor holds a hit, [0] the left one and [1] the right one
+  typedef struct packed {
+    logic [NumSides-1:0] sure;  // for certain
+    logic [NumSides-1:0] may;   // can have received some word of it
+  } hold_t;
+
+  // limits of one layer against which a home hit's edges decide its hold
+  typedef struct packed {
+    limit_t sure_left;   // home_lo + margin - tol, above the lead
+    limit_t sure_right;  // home_hi - margin + tol, at or below the trail
+    limit_t may_left;    // home_lo + margin + maxw, above the trail
+    limit_t may_right;   // home_hi - margin - maxw, at or below the lead
+  } hold_limit_t;
+
   // hit kept from a road lookup
   typedef struct packed {
     logic      valid;
@@ -48,19 +62,13 @@ package wac_rphi_pkg;
     phi_t      trail;
     z_t        z_lo;
     z_t        z_hi;
-    src_e      src;
+    hold_t     hold;
   } road_hit_t;
 
   typedef struct packed {
     phi0_t lo;
     phi0_t hi;
   } window_t;
-
-  // seed-pair constants of one pair at grid points 0 and 31
-  typedef struct packed {
-    const_t lo;
-    const_t hi;
-  } grid_ends_t;
 
   typedef struct packed {
     z0_t lo;
@@ -84,30 +92,8 @@ package wac_rphi_pkg;
     logic [NumLayers-1:0]        mask;
     hit_addr_t [NumLayers-1:0]   addr;
     cand_point_t [NumLayers-1:0] point;
-    src_e [NumLayers-1:0]        src;
+    hold_t [NumLayers-1:0]       hold;
   } hyp_t;
-
-  // what one neighbor can have received of the inner hits, and which of
-  // them a hit of its layer-5 list fits
-  typedef struct packed {
-    logic                   reach;      // the layer-5 window passes the boundary or meets the list
-    logic                   seed_recv;  // the seed's inner hit
-    logic                   seed_fit;
-    logic [NumRoadHits-1:0] road_recv;  // hits A and B of the other inner layer
-    logic [NumRoadHits-1:0] road_fit;
-  } side_fit_t;
-
-  typedef struct packed {
-    side_fit_t                   left;
-    side_fit_t                   right;
-    hit_addr_t [NumRoadHits-1:0] road_addr;  // hits A and B of the other inner layer
-  } own_fit_t;
-
-  // the store fields of one event that the ownership test reads
-  typedef struct packed {
-    nbr_list_t        list;  // layer 5
-    home_lead_t [1:0] lead;  // layers 0 and 1
-  } own_view_t;
 
   // facts of one seed that travel beside its hypotheses
   typedef struct packed {
@@ -115,17 +101,16 @@ package wac_rphi_pkg;
     buf_t                 buffer;
     logic                 bank;
     pair_e                pair;
+    src_e                 owner;
     grid_t                base;
     logic [NumLanes-1:0]  high_pt;    // lane is in the high-pT class
     logic [2:0]           nhit_high;
     logic [2:0]           nhit_low;
+    logic [2:0]           n_shared;
     logic                 p0_enable;
-    hit_addr_t            home_end0;
-    hit_addr_t            home_end1;
     hit_addr_t            home_end5;
-    logic                 cut_left;   // layer-5 overlap lists
+    logic                 cut_left;   // a left list of any layer was cut
     logic                 cut_right;
-    own_fit_t             own;        // set OwnLatency + 1 cycles after entry
     logic [NumLayers-1:0] third_hit;
     logic                 no_cot;     // no live cot(theta) lane
   } seed_info_t;
@@ -259,6 +244,56 @@ package wac_rphi_pkg;
       count += hit_count_t'(mask[layer]);
     end
     return count;
+  endfunction
+
+  // The limits follow from one bank's parameters and the fixed margins.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic hold_limit_t hold_limits(params_t params, int unsigned layer);
+    limit_t      lo;
+    limit_t      hi;
+    limit_t      margin;
+    limit_t      tol;
+    limit_t      width;
+    hold_limit_t limit;
+    lo               = {2'b00, params.home_lo};
+    hi               = {2'b00, params.home_hi};
+    margin           = {2'b00, OverlapMargin[layer]};
+    tol              = {{(PhiW + 2 - TolW) {1'b0}}, params.tol[layer]};
+    width            = {{(PhiW + 2 - TolW) {1'b0}}, params.max_width[layer]};
+    limit.sure_left  = lo + margin - tol;
+    limit.sure_right = hi - margin + tol;
+    limit.may_left   = lo + margin + width;
+    limit.may_right  = hi - margin - width;
+    return limit;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Which neighbor holds the hit at a run address, from its region or, for
+  // a home hit, from its place and edges.
+  function automatic hold_t hold_of(hit_addr_t addr, phi_t lead, phi_t trail, hit_addr_t home_end,
+                                    hold_limit_t limit);
+    logic                left;
+    logic                right;
+    logic                home;
+    logic                first;
+    logic                last;
+    logic   [HitAddrW:0] ahead;
+    limit_t              lead_edge;
+    limit_t              trail_edge;
+    hold_t               hold;
+    lead_edge    = {2'b00, lead};
+    trail_edge   = {2'b00, trail};
+    ahead        = {1'b0, addr} + (HitAddrW + 1)'(SureDepth);
+    left         = addr < hit_addr_t'(HomeBase);
+    right        = addr >= home_end;
+    home         = !left && !right;
+    first        = addr < hit_addr_t'(HomeBase + SureDepth);
+    last         = ahead >= {1'b0, home_end};
+    hold.sure[0] = left || (home && first && (lead_edge < limit.sure_left));
+    hold.sure[1] = right || (home && last && (trail_edge >= limit.sure_right));
+    hold.may[0]  = left || (home && (trail_edge < limit.may_left));
+    hold.may[1]  = right || (home && (lead_edge >= limit.may_right));
+    return hold;
   endfunction
 
 endpackage

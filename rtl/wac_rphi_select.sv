@@ -62,7 +62,6 @@ module wac_rphi_select
           hit_d[found].trail = road_i.hits[read].trail;
           hit_d[found].z_lo  = road_i.hits[read].z_lo;
           hit_d[found].z_hi  = road_i.hits[read].z_hi;
-          hit_d[found].src   = road_i.hits[read].src;
         end
         found++;
       end

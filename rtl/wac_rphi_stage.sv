@@ -36,7 +36,7 @@ module wac_rphi_stage
   typedef struct packed {
     logic        usable;
     hit_addr_t   addr;
-    src_e        src;
+    hold_t       hold;
     cand_point_t point;
     lanes_t      lead;    // lead - S per lane
     lanes_t      trail;   // trail - S per lane
@@ -90,7 +90,7 @@ module wac_rphi_stage
       sum                   = (PhiW + 1)'(road_i[h].lead) + (PhiW + 1)'(road_i[h].trail);
       hit_d[h].usable       = road_i[h].valid && !seed_layer;
       hit_d[h].addr         = road_i[h].addr;
-      hit_d[h].src          = road_i[h].src;
+      hit_d[h].hold         = road_i[h].hold;
       hit_d[h].point.centre = phi_t'(sum >> 1);
       hit_d[h].point.z_lo   = road_i[h].z_lo;
       hit_d[h].point.z_hi   = road_i[h].z_hi;
@@ -290,7 +290,7 @@ module wac_rphi_stage
             hyp_d[slot].mask[Layer]  = 1'b1;
             hyp_d[slot].addr[Layer]  = hit_q3[kind-1].addr;
             hyp_d[slot].point[Layer] = hit_q3[kind-1].point;
-            hyp_d[slot].src[Layer]   = hit_q3[kind-1].src;
+            hyp_d[slot].hold[Layer]  = hit_q3[kind-1].hold;
           end
         end
       end

@@ -46,6 +46,8 @@ module wac_rz
     buf_t                        buffer;
     logic                        bank;
     pair_e                       pair;
+    src_e                        owner;
+    logic [1:0]                  copied;
     hit_addr_t [NumLayers-1:0]   addr;
     cand_point_t [NumLayers-1:0] point;
     grid_t                       lane;
@@ -180,6 +182,8 @@ module wac_rz
     payload_d.buffer = cand_i.buffer;
     payload_d.bank = cand_i.bank;
     payload_d.pair = cand_i.pair;
+    payload_d.owner = cand_i.owner;
+    payload_d.copied = cand_i.copied;
     payload_d.addr = cand_i.addr;
     payload_d.point = cand_i.point;
     payload_d.lane = cand_i.lane;
@@ -367,6 +371,8 @@ module wac_rz
     out_d.buffer        = last.buffer;
     out_d.bank          = last.bank;
     out_d.pair          = last.pair;
+    out_d.owner         = last.owner;
+    out_d.copied        = last.copied;
     out_d.mask          = step_mask[NumSteps];
     out_d.addr          = last.addr;
     out_d.point         = last.point;

@@ -19,6 +19,7 @@ module wac_seed_engine
     input  const_t      [    NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
     input  const_t      [    NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input  run_t        [        NumBufs-1:0][NumLayers-1:0]              run_i,
+    input  home_lead_t  [        NumBufs-1:0][          1:0]              home_lead_i,
     output quad_req_t                                                     anchor_req_o,
     input  quad_t                                                         anchor_rsp_i,
     output range_req_t  [          Pairs-1:0]                             range_req_o,
@@ -29,7 +30,7 @@ module wac_seed_engine
     output seed_t       [Pairs*QuadReads-1:0]                             item_seed_o,
     output logic        [Pairs*QuadReads-1:0]                             item_found_o,
     output logic        [        CntIncW-1:0]                             item_no_cot_o,
-    output hit_addr_t                                                     item_anchor_addr_o,
+    output hit_addr_t                                                     item_anchor_position_o,
     output logic                                                          item_anchor_done_o,
     output logic                                                          item_engine_done_o,
     input  logic                                                          item_pop_i
@@ -56,12 +57,26 @@ module wac_seed_engine
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [DiffW-1:0] diff_t;
 
+  // run bounds of the anchor layer
+  typedef struct packed {
+    hit_addr_t start;
+    hit_addr_t home_end;
+    hit_addr_t stop;
+  } bounds_t;
+
+  typedef struct packed {
+    src_e      side;  // region of the run
+    hit_addr_t addr;
+  } walk_point_t;
+
   // anchor on its way to the range lookup
   typedef struct packed {
     logic                          bank;
     buf_t                          buffer;
     hit_addr_t                     addr;
-    logic                          final_anchor;  // last home hit of the anchor layer
+    src_e                          side;
+    hit_addr_t                     position;      // place in the walk, from HomeBase
+    logic                          final_anchor;  // last anchor of the walk
     logic [Pairs-1:0]              enable;
     logic [Pairs-1:0][OffsetW-1:0] lo_offset;     // seed window plus largest inner width
     logic [Pairs-1:0][PhiW-1:0]    hi_offset;
@@ -71,6 +86,8 @@ module wac_seed_engine
     logic             bank;
     buf_t             buffer;
     hit_addr_t        addr;
+    src_e             side;
+    hit_addr_t        position;
     logic             final_anchor;
     logic [Pairs-1:0] enable;
     hit_t             hit;
@@ -80,6 +97,8 @@ module wac_seed_engine
     logic                  bank;
     buf_t                  buffer;
     hit_addr_t             addr;
+    src_e                  side;
+    hit_addr_t             position;
     logic                  final_anchor;
     logic [Pairs-1:0]      enable;
     hit_t                  hit;
@@ -92,6 +111,8 @@ module wac_seed_engine
     buf_t                  buffer;
     hit_t                  anchor;
     hit_addr_t             anchor_addr;
+    src_e                  side;
+    hit_addr_t             position;
     logic                  anchor_done;
     logic                  engine_done;
     logic [Pairs-1:0]      chunk_valid;
@@ -104,6 +125,8 @@ module wac_seed_engine
     buf_t                  buffer;
     hit_t                  anchor;
     hit_addr_t             anchor_addr;
+    src_e                  side;
+    hit_addr_t             position;
     logic                  anchor_done;
     logic                  engine_done;
     hit_addr_t [Pairs-1:0] chunk_addr;
@@ -122,6 +145,8 @@ module wac_seed_engine
     buf_t                    buffer;
     hit_t                    anchor;
     hit_addr_t               anchor_addr;
+    src_e                    side;
+    hit_addr_t               position;
     logic                    anchor_done;
     logic                    engine_done;
     logic [Slots-1:0]        found;
@@ -165,22 +190,74 @@ module wac_seed_engine
   // ==========================================================================
   // ANCHOR WALK
   // ==========================================================================
+  // The left region is walked from address 7 down to start, the right region
+  // from home_end up, and then the home anchors, so that a budget cut takes
+  // home anchors before neighbor ones. Positions count from HomeBase, so a
+  // run without neighbor hits has each anchor's position equal to its address.
+  function automatic walk_point_t right_or_home(hit_addr_t home_end, hit_addr_t stop);
+    walk_point_t point;
+    point.side = SrcHome;
+    point.addr = hit_addr_t'(HomeBase);
+    if (stop != home_end) begin
+      point.side = SrcRight;
+      point.addr = home_end;
+    end
+    return point;
+  endfunction
+
+  function automatic walk_point_t walk_first(bounds_t bounds);
+    walk_point_t point;
+    point.side = SrcLeft;
+    point.addr = hit_addr_t'(HomeBase - 1);
+    if (bounds.start == hit_addr_t'(HomeBase)) begin
+      point = right_or_home(bounds.home_end, bounds.stop);
+    end
+    return point;
+  endfunction
+
+  function automatic walk_point_t walk_next(bounds_t bounds, walk_point_t point);
+    walk_point_t next;
+    next.side = point.side;
+    next.addr = point.addr + hit_addr_t'(1);
+    case (point.side)
+      SrcLeft: begin
+        next.addr = point.addr - hit_addr_t'(1);
+        if (point.addr == bounds.start) begin
+          next = right_or_home(bounds.home_end, bounds.stop);
+        end
+      end
+      SrcRight: begin
+        if (next.addr == bounds.stop) begin
+          next.side = SrcHome;
+          next.addr = hit_addr_t'(HomeBase);
+        end
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
   logic                                     walk_active_q;
-  hit_addr_t                                walk_addr_q;
-  hit_addr_t                                walk_end_q;
+  walk_point_t                              walk_point_q;
+  hit_addr_t                                walk_position_q;
+  hit_addr_t                                walk_end_q;  // one past the last position
+  bounds_t                                  walk_bounds_q;
   logic                                     walk_bank_q;
   buf_t                                     walk_buffer_q;
   logic          [  Pairs-1:0]              walk_enable_q;
   logic          [CreditW-1:0]              anchor_credit_q;  // anchors issued and not yet taken
   logic                                     anchor_take;
 
+  bounds_t                                  start_bounds;
   logic                                     start_work;
   logic          [  Pairs-1:0]              start_enable;
   hit_addr_t                                start_end;
   logic                                     walk_now;
   logic                                     walk_issue;
-  hit_addr_t                                walk_addr;
+  walk_point_t                              walk_point;
+  hit_addr_t                                walk_position;
   hit_addr_t                                walk_end;
+  bounds_t                                  walk_bounds;
   logic                                     walk_bank;
   buf_t                                     walk_buffer;
   logic          [  Pairs-1:0]              walk_enable;
@@ -188,36 +265,66 @@ module wac_seed_engine
   logic          [  Pairs-1:0][OffsetW-1:0] walk_lo_offset;
   logic          [  Pairs-1:0][   PhiW-1:0] walk_hi_offset;
 
+  always_comb begin
+    start_bounds.start    = run_i[start_i.desc.buffer][AnchorLayer].start;
+    start_bounds.home_end = run_i[start_i.desc.buffer][AnchorLayer].home_end;
+    start_bounds.stop     = run_i[start_i.desc.buffer][AnchorLayer].stop;
+  end
+
+  // The first anchor and the end of each buffer's walk are kept in flops, so
+  // that the first anchor read, which leaves in the start cycle, sees no
+  // arithmetic on the run. A run is final once its bin index is built, which
+  // is before its event starts seeding.
+  walk_point_t [NumBufs-1:0] plan_first_q;
+  hit_addr_t   [NumBufs-1:0] plan_end_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned buffer = 0; buffer < NumBufs; buffer++) begin
+      bounds_t bounds;
+      bounds.start    = run_i[buffer][AnchorLayer].start;
+      bounds.home_end = run_i[buffer][AnchorLayer].home_end;
+      bounds.stop     = run_i[buffer][AnchorLayer].stop;
+      plan_first_q[buffer] <= walk_first(bounds);
+      plan_end_q[buffer]   <= hit_addr_t'(HomeBase) + bounds.stop - bounds.start;
+    end
+  end
+
   assign start_enable = params_i[start_i.desc.bank].pair_enable[FirstPair+:Pairs];
-  assign start_end    = run_i[start_i.desc.buffer][AnchorLayer].home_end;
+  assign start_end    = plan_end_q[start_i.desc.buffer];
   assign start_work   = (|start_enable) && (start_end > hit_addr_t'(HomeBase));
 
   // The first anchor read leaves in the start cycle itself.
   always_comb begin
     if (start_i.valid) begin
-      walk_now    = start_work;
-      walk_issue  = start_work;
-      walk_addr   = hit_addr_t'(HomeBase);
-      walk_end    = start_end;
-      walk_bank   = start_i.desc.bank;
-      walk_buffer = start_i.desc.buffer;
-      walk_enable = start_enable;
+      walk_now      = start_work;
+      walk_issue    = start_work;
+      walk_point    = plan_first_q[start_i.desc.buffer];
+      walk_position = hit_addr_t'(HomeBase);
+      walk_end      = start_end;
+      walk_bounds   = start_bounds;
+      walk_bank     = start_i.desc.bank;
+      walk_buffer   = start_i.desc.buffer;
+      walk_enable   = start_enable;
     end else begin
-      walk_now    = walk_active_q;
-      walk_issue  = walk_active_q && (anchor_credit_q < CreditW'(AnchorCredits));
-      walk_addr   = walk_addr_q;
-      walk_end    = walk_end_q;
-      walk_bank   = walk_bank_q;
-      walk_buffer = walk_buffer_q;
-      walk_enable = walk_enable_q;
+      walk_now      = walk_active_q;
+      walk_issue    = walk_active_q && (anchor_credit_q < CreditW'(AnchorCredits));
+      walk_point    = walk_point_q;
+      walk_position = walk_position_q;
+      walk_end      = walk_end_q;
+      walk_bounds   = walk_bounds_q;
+      walk_bank     = walk_bank_q;
+      walk_buffer   = walk_buffer_q;
+      walk_enable   = walk_enable_q;
     end
   end
 
   always_comb begin
     walk_token.bank         = walk_bank;
     walk_token.buffer       = walk_buffer;
-    walk_token.addr         = walk_addr;
-    walk_token.final_anchor = (walk_addr + hit_addr_t'(1)) == walk_end;
+    walk_token.addr         = walk_point.addr;
+    walk_token.side         = walk_point.side;
+    walk_token.position     = walk_position;
+    walk_token.final_anchor = (walk_position + hit_addr_t'(1)) == walk_end;
     walk_token.enable       = walk_enable;
     walk_token.lo_offset    = walk_lo_offset;
     walk_token.hi_offset    = walk_hi_offset;
@@ -239,24 +346,28 @@ module wac_seed_engine
   assign anchor_req_o.valid  = walk_issue;
   assign anchor_req_o.buffer = walk_buffer;
   assign anchor_req_o.run    = RunBarrel;
-  assign anchor_req_o.addr   = walk_addr;
+  assign anchor_req_o.addr   = walk_point.addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_active_q   <= 1'b0;
-      walk_addr_q     <= '0;
+      walk_point_q    <= '0;
+      walk_position_q <= '0;
       walk_end_q      <= '0;
+      walk_bounds_q   <= '0;
       walk_bank_q     <= 1'b0;
       walk_buffer_q   <= '0;
       walk_enable_q   <= '0;
       anchor_credit_q <= '0;
     end else begin
-      walk_active_q <= walk_now && !(walk_issue && (walk_addr + hit_addr_t'(1) >= walk_end));
-      walk_addr_q   <= walk_addr + hit_addr_t'(walk_issue);
-      walk_end_q    <= walk_end;
-      walk_bank_q   <= walk_bank;
-      walk_buffer_q <= walk_buffer;
-      walk_enable_q <= walk_enable;
+      walk_active_q   <= walk_now && !(walk_issue && (walk_position + hit_addr_t'(1) >= walk_end));
+      walk_point_q    <= walk_issue ? walk_next(walk_bounds, walk_point) : walk_point;
+      walk_position_q <= walk_position + hit_addr_t'(walk_issue);
+      walk_end_q      <= walk_end;
+      walk_bounds_q   <= walk_bounds;
+      walk_bank_q     <= walk_bank;
+      walk_buffer_q   <= walk_buffer;
+      walk_enable_q   <= walk_enable;
       if (start_i.valid) begin
         anchor_credit_q <= CreditW'(walk_issue);
       end else begin
@@ -320,6 +431,8 @@ module wac_seed_engine
     range_pipe_q[0].bank         <= anchor_arrived.bank;
     range_pipe_q[0].buffer       <= anchor_arrived.buffer;
     range_pipe_q[0].addr         <= anchor_arrived.addr;
+    range_pipe_q[0].side         <= anchor_arrived.side;
+    range_pipe_q[0].position     <= anchor_arrived.position;
     range_pipe_q[0].final_anchor <= anchor_arrived.final_anchor;
     range_pipe_q[0].enable       <= anchor_arrived.enable;
     range_pipe_q[0].hit          <= anchor_rsp_i.hits[0];
@@ -345,6 +458,8 @@ module wac_seed_engine
     incoming.bank         = range_arrived.bank;
     incoming.buffer       = range_arrived.buffer;
     incoming.addr         = range_arrived.addr;
+    incoming.side         = range_arrived.side;
+    incoming.position     = range_arrived.position;
     incoming.final_anchor = range_arrived.final_anchor;
     incoming.enable       = range_arrived.enable;
     incoming.hit          = range_arrived.hit;
@@ -448,6 +563,8 @@ module wac_seed_engine
     item_token.buffer      = head.buffer;
     item_token.anchor      = head.hit;
     item_token.anchor_addr = head.addr;
+    item_token.side        = head.side;
+    item_token.position    = head.position;
     item_token.anchor_done = item_last;
     item_token.engine_done = item_last && head.final_anchor;
     item_token.chunk_valid = chunk_valid;
@@ -522,6 +639,8 @@ module wac_seed_engine
     item_bound_q.buffer      <= item_arrived.buffer;
     item_bound_q.anchor      <= item_arrived.anchor;
     item_bound_q.anchor_addr <= item_arrived.anchor_addr;
+    item_bound_q.side        <= item_arrived.side;
+    item_bound_q.position    <= item_arrived.position;
     item_bound_q.anchor_done <= item_arrived.anchor_done;
     item_bound_q.engine_done <= item_arrived.engine_done;
     item_bound_q.chunk_addr  <= item_arrived.chunk_addr;
@@ -588,6 +707,21 @@ module wac_seed_engine
   end
 
   // ==========================================================================
+  // NEIGHBOR INNER HITS
+  // ==========================================================================
+  // A seed on a neighbor anchor takes only the inner hits that the neighbor
+  // holds, so an item's owner and addresses go to the test a cycle ahead of
+  // its chunk, like the anchor window.
+  buf_t                                 ahead_buffer;
+  src_e                                 ahead_side;
+  hit_addr_t [Pairs-1:0]                ahead_chunk;
+  logic      [Pairs-1:0][QuadReads-1:0] offer_q;  // the anchor's side holds the inner hit
+
+  assign ahead_buffer = item_pipe_q[QuadLatency-2].buffer;
+  assign ahead_side   = item_pipe_q[QuadLatency-2].side;
+  assign ahead_chunk  = item_pipe_q[QuadLatency-2].chunk_addr;
+
+  // ==========================================================================
   // BOUND AND COT(THETA) TEST
   // ==========================================================================
   for (genvar pair = 0; pair < Pairs; pair++) begin : gen_bound
@@ -628,6 +762,19 @@ module wac_seed_engine
         .wide_o        (wide[pair])
     );
 
+    wac_seed_held u_seed_held (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .side_i       (ahead_side),
+        .chunk_addr_i (ahead_chunk[pair]),
+        .home_end_i   (run_i[ahead_buffer][InnerLayer].home_end),
+        .lead_i       (home_lead_i[ahead_buffer][InnerLayer]),
+        .width_i      (params_i[ahead_bank].max_width[InnerLayer]),
+        .inner_lead_i (inner_lead),
+        .inner_trail_i(inner_trail),
+        .offer_o      (offer_q[pair])
+    );
+
     wac_seed_cot u_seed_cot (
         .clk_i          (clk_i),
         .rz_inner_i     (rz_inner),
@@ -664,6 +811,8 @@ module wac_seed_engine
     item_in.buffer      = item_bound_q.buffer;
     item_in.anchor      = item_bound_q.anchor;
     item_in.anchor_addr = item_bound_q.anchor_addr;
+    item_in.side        = item_bound_q.side;
+    item_in.position    = item_bound_q.position;
     item_in.anchor_done = item_bound_q.anchor_done;
     item_in.engine_done = item_bound_q.engine_done;
     item_in.no_cot      = '0;
@@ -671,8 +820,9 @@ module wac_seed_engine
       for (int unsigned hit = 0; hit < QuadReads; hit++) begin
         int unsigned slot;
         slot = pair * QuadReads + hit;
-        item_in.found[slot] = found[pair][hit] && cot_found[pair][hit];
-        item_in.no_cot = item_in.no_cot + CntIncW'(found[pair][hit] && !cot_found[pair][hit]);
+        item_in.found[slot] = offer_q[pair][hit] && found[pair][hit] && cot_found[pair][hit];
+        item_in.no_cot = item_in.no_cot
+            + CntIncW'(offer_q[pair][hit] && found[pair][hit] && !cot_found[pair][hit]);
         item_in.seeds[slot].inner = inner_q[pair][hit];
         item_in.seeds[slot].addr = item_bound_q.chunk_addr[pair] + hit_addr_t'(hit);
         item_in.seeds[slot].base = base[pair][hit];
@@ -712,13 +862,13 @@ module wac_seed_engine
     end
   end
 
-  assign item_head          = item_fifo_q[item_rd_q];
-  assign item_valid_o       = item_count_q != '0;
-  assign item_anchor_addr_o = item_head.anchor_addr;
-  assign item_anchor_done_o = item_head.anchor_done;
-  assign item_engine_done_o = item_head.engine_done;
-  assign item_found_o       = item_head.found;
-  assign item_no_cot_o      = item_head.no_cot;
+  assign item_head              = item_fifo_q[item_rd_q];
+  assign item_valid_o           = item_count_q != '0;
+  assign item_anchor_position_o = item_head.position;
+  assign item_anchor_done_o     = item_head.anchor_done;
+  assign item_engine_done_o     = item_head.engine_done;
+  assign item_found_o           = item_head.found;
+  assign item_no_cot_o          = item_head.no_cot;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -726,6 +876,7 @@ module wac_seed_engine
       item_seed_o[slot].buffer      = item_head.buffer;
       item_seed_o[slot].bank        = item_head.bank;
       item_seed_o[slot].pair        = pair_e'(FirstPair + slot / QuadReads);
+      item_seed_o[slot].owner       = item_head.side;
       item_seed_o[slot].inner_addr  = item_head.seeds[slot].addr;
       item_seed_o[slot].anchor_addr = item_head.anchor_addr;
       item_seed_o[slot].inner       = item_head.seeds[slot].inner;
@@ -739,6 +890,19 @@ module wac_seed_engine
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
+  // The walk ends on the last home anchor, or on the last anchor of the
+  // right region, or on the left region's start.
+  function automatic hit_addr_t last_anchor(bounds_t bounds);
+    hit_addr_t addr;
+    addr = bounds.start;
+    if (bounds.home_end != hit_addr_t'(HomeBase)) begin
+      addr = bounds.home_end - hit_addr_t'(1);
+    end else if (bounds.stop != bounds.home_end) begin
+      addr = bounds.stop - hit_addr_t'(1);
+    end
+    return addr;
+  endfunction
+
   `WAC_ASSERT_NEVER(anchor_fifo_overflow,
                     anchor_write && !anchor_pop && (anchor_count_q == CreditW'(AnchorCredits)))
   `WAC_ASSERT_NEVER(
@@ -752,6 +916,21 @@ module wac_seed_engine
   `WAC_ASSERT(
       anchor_read_valid,
       anchor_arrived_valid |-> anchor_rsp_i.valid[0] && anchor_rsp_i.base == anchor_arrived.addr)
+  `WAC_ASSERT(start_plan_first, start_i.valid |-> walk_point == walk_first(start_bounds))
+  `WAC_ASSERT(
+      start_plan_end,
+      start_i.valid |-> walk_end == hit_addr_t'(HomeBase) + start_bounds.stop - start_bounds.start)
+  `WAC_ASSERT(
+      walk_in_run,
+      walk_issue |-> (walk_point.addr >= walk_bounds.start) && (walk_point.addr < walk_bounds.stop))
+  `WAC_ASSERT(
+      walk_left_region,
+      walk_issue |-> (walk_point.side == SrcLeft) == (walk_point.addr < hit_addr_t'(HomeBase)))
+  `WAC_ASSERT(
+      walk_right_region,
+      walk_issue |-> (walk_point.side == SrcRight) == (walk_point.addr >= walk_bounds.home_end))
+  `WAC_ASSERT(walk_ends_on_last_anchor,
+              walk_issue && walk_token.final_anchor |-> walk_point.addr == last_anchor(walk_bounds))
   `WAC_ASSERT_KNOWN(anchor_req_known, anchor_req_o.valid)
   `WAC_ASSERT_KNOWN(item_valid_known, item_valid_o)
 

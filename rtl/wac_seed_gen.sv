@@ -15,6 +15,7 @@ module wac_seed_gen
     input  const_t       [NumBanksCfg-1:0][ NumPairs-1:0][NumGrid-1:0] seedc_i,
     input  const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input  run_t         [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input  home_lead_t   [    NumBufs-1:0][          1:0]              home_lead_i,
     output range_req_t   [  NumRanges-1:0]                             range_req_o,
     input  range_rsp_t   [  NumRanges-1:0]                             range_rsp_i,
     output quad_req_t    [ NumSgQuads-1:0]                             quad_req_o,
@@ -46,7 +47,7 @@ module wac_seed_gen
   seed_t      [ SlotsA-1:0] item_seed_a;
   logic       [ SlotsA-1:0] item_found_a;
   logic       [CntIncW-1:0] item_no_cot_a;
-  hit_addr_t                item_anchor_a;
+  hit_addr_t                item_anchor_a;  // walk position of the item's anchor
   logic                     item_anchor_done_a;
   logic                     item_engine_done_a;
   logic                     item_pop_a;
@@ -82,27 +83,28 @@ module wac_seed_gen
       .FirstPair  (int'(PairP0)),
       .AnchorLayer(AnchorA)
   ) u_engine_a (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (seed_start_i),
-      .params_i          (params_i),
-      .seedc_i           (seedc_i),
-      .rz_i              (rz_i),
-      .run_i             (run_i),
-      .anchor_req_o      (quad_req_o[SgCopyAnchorA]),
-      .anchor_rsp_i      (quad_rsp_i[SgCopyAnchorA]),
-      .range_req_o       (range_req_a),
-      .range_rsp_i       (range_rsp_a),
-      .chunk_req_o       (chunk_req_a),
-      .chunk_rsp_i       (chunk_rsp_a),
-      .item_valid_o      (item_valid_a),
-      .item_seed_o       (item_seed_a),
-      .item_found_o      (item_found_a),
-      .item_no_cot_o     (item_no_cot_a),
-      .item_anchor_addr_o(item_anchor_a),
-      .item_anchor_done_o(item_anchor_done_a),
-      .item_engine_done_o(item_engine_done_a),
-      .item_pop_i        (item_pop_a)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .start_i               (seed_start_i),
+      .params_i              (params_i),
+      .seedc_i               (seedc_i),
+      .rz_i                  (rz_i),
+      .run_i                 (run_i),
+      .home_lead_i           (home_lead_i),
+      .anchor_req_o          (quad_req_o[SgCopyAnchorA]),
+      .anchor_rsp_i          (quad_rsp_i[SgCopyAnchorA]),
+      .range_req_o           (range_req_a),
+      .range_rsp_i           (range_rsp_a),
+      .chunk_req_o           (chunk_req_a),
+      .chunk_rsp_i           (chunk_rsp_a),
+      .item_valid_o          (item_valid_a),
+      .item_seed_o           (item_seed_a),
+      .item_found_o          (item_found_a),
+      .item_no_cot_o         (item_no_cot_a),
+      .item_anchor_position_o(item_anchor_a),
+      .item_anchor_done_o    (item_anchor_done_a),
+      .item_engine_done_o    (item_engine_done_a),
+      .item_pop_i            (item_pop_a)
   );
 
   wac_seed_engine #(
@@ -110,27 +112,28 @@ module wac_seed_gen
       .FirstPair  (int'(PairP2)),
       .AnchorLayer(AnchorB)
   ) u_engine_b (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (seed_start_i),
-      .params_i          (params_i),
-      .seedc_i           (seedc_i),
-      .rz_i              (rz_i),
-      .run_i             (run_i),
-      .anchor_req_o      (quad_req_o[SgCopyAnchorB]),
-      .anchor_rsp_i      (quad_rsp_i[SgCopyAnchorB]),
-      .range_req_o       (range_req_b),
-      .range_rsp_i       (range_rsp_b),
-      .chunk_req_o       (chunk_req_b),
-      .chunk_rsp_i       (chunk_rsp_b),
-      .item_valid_o      (item_valid_b),
-      .item_seed_o       (item_seed_b),
-      .item_found_o      (item_found_b),
-      .item_no_cot_o     (item_no_cot_b),
-      .item_anchor_addr_o(item_anchor_b),
-      .item_anchor_done_o(item_anchor_done_b),
-      .item_engine_done_o(item_engine_done_b),
-      .item_pop_i        (item_pop_b)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .start_i               (seed_start_i),
+      .params_i              (params_i),
+      .seedc_i               (seedc_i),
+      .rz_i                  (rz_i),
+      .run_i                 (run_i),
+      .home_lead_i           (home_lead_i),
+      .anchor_req_o          (quad_req_o[SgCopyAnchorB]),
+      .anchor_rsp_i          (quad_rsp_i[SgCopyAnchorB]),
+      .range_req_o           (range_req_b),
+      .range_rsp_i           (range_rsp_b),
+      .chunk_req_o           (chunk_req_b),
+      .chunk_rsp_i           (chunk_rsp_b),
+      .item_valid_o          (item_valid_b),
+      .item_seed_o           (item_seed_b),
+      .item_found_o          (item_found_b),
+      .item_no_cot_o         (item_no_cot_b),
+      .item_anchor_position_o(item_anchor_b),
+      .item_anchor_done_o    (item_anchor_done_b),
+      .item_engine_done_o    (item_engine_done_b),
+      .item_pop_i            (item_pop_b)
   );
 
   // ==========================================================================
@@ -139,7 +142,7 @@ module wac_seed_gen
   logic      [ItemArrive-2:0] phase_q;
   logic                       step_load;  // last cycle before step 0
   seq_t                       pending_seq_q;
-  hit_addr_t                  pending_end_a_q;
+  hit_addr_t                  pending_end_a_q;  // one past the engine's last walk position
   hit_addr_t                  pending_end_b_q;
   logic                       pending_idle_a_q;  // engine has no anchors or no enabled pair
   logic                       pending_idle_b_q;
@@ -154,17 +157,23 @@ module wac_seed_gen
 
   assign step_load = phase_q[ItemArrive-2];
 
+  // An engine walks every anchor of its run, neighbor regions included, and
+  // numbers them from HomeBase as the engine does.
   always_ff @(posedge clk_i) begin
     if (seed_start_i.valid) begin
-      logic [NumPairs-1:0] enable;
+      logic      [NumPairs-1:0] enable;
+      buf_t                     buffer;
+      hit_addr_t                end_a;
+      hit_addr_t                end_b;
       enable = params_i[seed_start_i.desc.bank].pair_enable;
+      buffer = seed_start_i.desc.buffer;
+      end_a  = hit_addr_t'(HomeBase) + run_i[buffer][AnchorA].stop - run_i[buffer][AnchorA].start;
+      end_b  = hit_addr_t'(HomeBase) + run_i[buffer][AnchorB].stop - run_i[buffer][AnchorB].start;
       pending_seq_q <= seed_start_i.desc.seq;
-      pending_end_a_q <= run_i[seed_start_i.desc.buffer][AnchorA].home_end;
-      pending_end_b_q <= run_i[seed_start_i.desc.buffer][AnchorB].home_end;
-      pending_idle_a_q <= !(enable[PairP0] || enable[PairP1])
-                        || run_i[seed_start_i.desc.buffer][AnchorA].home_end <= hit_addr_t'(HomeBase);
-      pending_idle_b_q <= !enable[PairP2]
-                        || run_i[seed_start_i.desc.buffer][AnchorB].home_end <= hit_addr_t'(HomeBase);
+      pending_end_a_q <= end_a;
+      pending_end_b_q <= end_b;
+      pending_idle_a_q <= !(enable[PairP0] || enable[PairP1]) || end_a <= hit_addr_t'(HomeBase);
+      pending_idle_b_q <= !enable[PairP2] || end_b <= hit_addr_t'(HomeBase);
     end
   end
 

@@ -280,8 +280,10 @@ module wac_top
 
   assign own_road_req = '0;
 
-  nbr_list_t  [NumBufs-1:0]      nbr_list;
+  // The seed generator does not read the home leads yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   home_lead_t [NumBufs-1:0][1:0] home_lead;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wac_hit_store u_hit_store (
       .clk_i         (clk_i),
@@ -300,7 +302,6 @@ module wac_top
       .range_rsp_o   (range_rsp),
       .quad_req_i    (quad_req),
       .quad_rsp_o    (quad_rsp),
-      .nbr_list_o    (nbr_list),
       .home_lead_o   (home_lead),
       .flag_o        (store_flag),
       .cnt_inc_o     (store_cnt)
@@ -321,6 +322,7 @@ module wac_top
       .seedc_i     (seed_const),
       .rz_i        (rz_const),
       .run_i       (run),
+      .home_lead_i (home_lead),
       .range_req_o (range_req),
       .range_rsp_i (range_rsp),
       .quad_req_o  (quad_req),
@@ -347,10 +349,7 @@ module wac_top
       .params_i    (params),
       .rphi_i      (rphi_const),
       .rz_i        (rz_const),
-      .seedc_i     (seed_const),
       .run_i       (run),
-      .nbr_list_i  (nbr_list),
-      .home_lead_i (home_lead),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),

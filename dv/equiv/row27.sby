@@ -9,7 +9,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top row27_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv gold/wac_rphi_pkg.sv gold/wac_rphi_select.sv gold/wac_rphi_cot.sv gold/wac_rphi_own.sv row27_miter.sv
+read_slang -DSYNTHESIS --top row27_binding --libmap lib.map +incdir+gold gold/wac_pkg.sv gold/wac_rphi_pkg.sv gold/wac_rphi_select.sv gold/wac_rphi_cot.sv row27_miter.sv
 prep -flatten -top row27_miter
 techmap t:$*ff*
 opt -full
@@ -35,8 +35,7 @@ module row27_miter
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t       [    NumBufs-1:0][NumLayers-1:0]              run_i,
-    input grid_ends_t [NumBanksCfg-1:0][          1:0]              seed_ends_i,
-    input own_view_t                                                view_i,
+    input hold_limit_t [NumBanksCfg-1:0][NumLayers-1:0]             limit_i,
     input road_rsp_t  [  NumLayers-1:0]                             road_rsp_i
 );
 
@@ -46,7 +45,6 @@ module row27_miter
   logic       [1:0]                                 hyp_valid;
   hyp_t       [1:0]                                 hyp;
   road_hit_t  [1:0][NumLayers-1:0][NumRoadHits-1:0] road;
-  own_fit_t   [1:0]                                 own;
 
   wac_rphi_entry u_gold (
       .clk_i       (clk_i),
@@ -57,16 +55,14 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
-      .seed_ends_i (seed_ends_i),
-      .view_i      (view_i),
+      .limit_i     (limit_i),
       .road_req_o  (road_req[0]),
       .road_rsp_i  (road_rsp_i),
       .valid_o     (valid[0]),
       .info_o      (info[0]),
       .hyp_valid_o (hyp_valid[0]),
       .hyp_o       (hyp[0]),
-      .road_o      (road[0]),
-      .own_o       (own[0])
+      .road_o      (road[0])
   );
 
   wac_rphi_entry u_gate (
@@ -78,16 +74,14 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
-      .seed_ends_i (seed_ends_i),
-      .view_i      (view_i),
+      .limit_i     (limit_i),
       .road_req_o  (road_req[1]),
       .road_rsp_i  (road_rsp_i),
       .valid_o     (valid[1]),
       .info_o      (info[1]),
       .hyp_valid_o (hyp_valid[1]),
       .hyp_o       (hyp[1]),
-      .road_o      (road[1]),
-      .own_o       (own[1])
+      .road_o      (road[1])
   );
 
   // The two lookup_q registers start apart, so outputs are compared from the
@@ -105,7 +99,6 @@ module row27_miter
       assert (hyp_valid[0] == hyp_valid[1]);
       assert (hyp[0] == hyp[1]);
       assert (road[0] == road[1]);
-      assert (own[0] == own[1]);
     end
   end
 

@@ -221,6 +221,7 @@ module wac_gate_reset_tb
     .seedc_i     ('0),
     .rz_i        ('0),
     .run_i       ('0),
+    .home_lead_i ('0),
     .range_req_o (range_req_o),
     .range_rsp_i ('0),
     .quad_req_o  (quad_req_o),
@@ -483,8 +484,7 @@ module wac_gate_reset_tb
 `elsif WAC_GATE_RPHI_ENTRY
   localparam bit HasApb = 1'b0;
 
-  // The entry carries the ownership test. seed_valid_i is X while rst_ni is
-  // low, as for the stages.
+  // seed_valid_i is X while rst_ni is low, as for the stages.
   wire valid_o;
   wire hyp_valid_o;
   wire seed_valid_i = rst_n ? 1'b0 : 1'bx;
@@ -498,56 +498,19 @@ module wac_gate_reset_tb
     .rphi_i      ('0),
     .rz_i        ('0),
     .run_i       ('0),
-    .seed_ends_i ('0),
-    .view_i      ('0),
+    .limit_i     ('0),
     .road_req_o  (),
     .road_rsp_i  ('0),
     .valid_o     (valid_o),
     .info_o      (),
     .hyp_valid_o (hyp_valid_o),
     .hyp_o       (),
-    .road_o      (),
-    .own_o       ()
+    .road_o      ()
   );
 
   task automatic check_outputs(input string when);
     `WAC_GATE_KNOWN(valid_o)
     `WAC_GATE_KNOWN(hyp_valid_o)
-  endtask
-
-`elsif WAC_GATE_HIT_OWN
-  localparam bit HasApb = 1'b0;
-
-  // Only the list copy of store 5 holds control state, its valid bits. The
-  // lead copies of stores 0 and 1 have no valid bits and are not reset.
-  nbr_list_t [NumBufs-1:0] list_o;
-  wire       [NumBufs*2*NumBanks-1:0] list_valid;
-
-  wac_hit_own #(
-    .Layer(layer_t'(NumLayers - 1))
-  ) u_own (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .open_i   ('0),
-    .wr_data_i('0),
-    .run_i    ('0),
-    .ready_i  ('0),
-    .wr_en_i  ('0),
-    .wr_addr_i('0),
-    .list_o   (list_o),
-    .lead_o   ()
-  );
-
-  for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
-    for (genvar side = 0; side < 2; side++) begin : gen_side
-      for (genvar slot = 0; slot < NumBanks; slot++) begin : gen_slot
-        assign list_valid[(buffer*2+side)*NumBanks+slot] = list_o[buffer][side][slot].valid;
-      end
-    end
-  end
-
-  task automatic check_outputs(input string when);
-    `WAC_GATE_KNOWN(list_valid)
   endtask
 
 `elsif WAC_GATE_RPHI

@@ -63,6 +63,10 @@ class wac_track;
   int order;  // fit order
   bit late;  // reached duplicate removal at or after S_FIT
 
+  // ownership
+  src_e seed_side = SrcHome;  // neighbor whose seed made the candidate, SrcHome for a home one
+  bit [1:0] copied;  // [0] the left neighbor holds every hit for certain, [1] the right
+
   // fit
   int region;
   int entry;  // -1 below four layers
@@ -87,6 +91,8 @@ class wac_track;
     lane = cand.lane;
     mx = cand.mx;
     mn = cand.mn;
+    seed_side = cand.seed.side;
+    copied = cand.copied;
     for (int layer = 0; layer < NumLayers; layer++) begin
       addr[layer] = cand.addr[layer];
       centre[layer] = cand.centre[layer];
@@ -145,6 +151,7 @@ class wac_back;
   model_flags_t flags;
   longint unsigned counts[NumCounters];
   wac_track slots[MaxTracks];  // kept list, null when free
+  wac_track neighbors[$];  // neighbor list
   wac_track fitted[$];  // fit order
   wac_track reported[$];  // output order
   int class_count[NumClasses];
@@ -279,15 +286,60 @@ class wac_back;
     return kept.width() <= cand.width();
   endfunction
 
-  // Returns the slot taken, -1 when the candidate is dropped. Only a unit
-  // testbench marks a candidate late, because the model has no cycles and
-  // legal input keeps every candidate ahead of S_FIT at the top level.
+  // ==========================================================================
+  // OWNERSHIP
+  // ==========================================================================
+  // A home track yields to a neighbor's copy of it when the neighbor is the
+  // left one, or when the neighbor does not copy it.
+  function bit yields(wac_track home, wac_track copy);
+    return duplicates(home, copy) &&
+           (copy.seed_side == SrcLeft || !home.copied[int'(copy.seed_side)-1]);
+  endfunction
+
+  function void xsec_drop();
+    flags[FlagXsecDrop] = 1'b1;
+    count(CntXsecDrop);
+  endfunction
+
+  // A full list still removes the kept tracks that yield, and later home
+  // candidates are not compared with the copy it could not take.
+  function void take_neighbor(wac_track copy);
+    for (int slot = 0; slot < MaxTracks; slot++) begin
+      if (slots[slot] == null || !yields(slots[slot], copy)) continue;
+      slots[slot] = null;
+      xsec_drop();
+    end
+    if (neighbors.size() < NbrListMax) neighbors.push_back(copy);
+    else xsec_drop();
+  endfunction
+
+  function bit yields_to_list(wac_track home);
+    foreach (neighbors[i]) if (yields(home, neighbors[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // KEPT LIST
+  // ==========================================================================
+  // Returns the slot taken, -1 when the candidate is dropped or is a
+  // neighbor's. Only a unit testbench marks a candidate late, because the
+  // model has no cycles and legal input keeps every candidate ahead of S_FIT
+  // at the top level.
   function int dedupe(wac_track cand);
     int rivals[$];
 
     if (cand.late) begin
       flags[FlagLateCand] = 1'b1;
       count(CntLateCand);
+      return -1;
+    end
+
+    if (cand.seed_side != SrcHome) begin
+      take_neighbor(cand);
+      return -1;
+    end
+    if (yields_to_list(cand)) begin
+      xsec_drop();
       return -1;
     end
 

@@ -32,6 +32,7 @@ class wac_event_proc;
 
   // seeding and r-phi
   wac_seed_item items[2][$];  // engine A, engine B
+  int walk_length[2];  // anchors in each engine's walk
   wac_seed seeds[$];
   int anchors_not_examined;
   wac_cand cands[$];  // accepted by r-phi, in candidate order
@@ -409,11 +410,100 @@ class wac_event_proc;
     last = index[inner_layer][bin_of(hi)+1];
   endfunction
 
+  // The examined inner hits in address order. A hit that a neighbor seed's
+  // side does not hold keeps its place in the chunks but offers no seed.
+  function void examined_hits(int pair, int anchor_addr, output int addrs[$]);
+    int first;
+    int last;
+    addrs.delete();
+    examined_range(pair, store[anchor_layer_of(pair)][anchor_addr], first, last);
+    for (int addr = first; addr < last; addr++) addrs.push_back(addr);
+  endfunction
+
+  // ==========================================================================
+  // NEIGHBOR HITS
+  // ==========================================================================
+  function bit in_region(src_e side, int layer, int addr);
+    if (side == SrcLeft) return addr >= run_start[layer] && addr < HomeBase;
+    if (side == SrcRight) return addr >= home_end[layer] && addr < run_stop[layer];
+    return addr >= HomeBase && addr < home_end[layer];
+  endfunction
+
+  // The neighbor holds the hits of its own region, and a home hit unless
+  // eight home hits of the layer lie nearer its boundary than every cluster
+  // word the hit can come from. Edges are compared as plain integers.
+  function bit holds(src_e side, int layer, int addr);
+    wac_hit hit = store[layer][addr];
+    int width = tables.max_width(layer);
+    if (hit.src == side) return 1'b1;
+    if (hit.src != SrcHome) return 1'b0;
+    if (home_end[layer] < HomeBase + 8) return 1'b1;
+    if (side == SrcLeft) return store[layer][HomeBase+7].lead >= hit.trail - width;
+    return store[layer][home_end[layer]-8].lead <= hit.lead + width;
+  endfunction
+
+  // A neighbor holds a home hit for certain when at most three home hits lie
+  // nearer its boundary and every word of the hit lies inside its margin.
+  function bit holds_for_certain(src_e side, int layer, int addr);
+    wac_hit hit = store[layer][addr];
+    int tol = tables.tolerance(layer);
+    int margin = int'(OverlapMargin[layer]);
+    if (hit.src != SrcHome) return hit.src == side;
+    if (side == SrcLeft)
+      return addr <= HomeBase + 3 && hit.lead + tol < tables.home_lo() + margin;
+    return addr >= home_end[layer] - 4 && hit.trail - tol >= tables.home_hi() - margin;
+  endfunction
+
+  // A neighbor may hold a home hit when some word of it can lie inside its margin.
+  function bit may_hold(src_e side, int layer, int addr);
+    wac_hit hit = store[layer][addr];
+    int width = tables.max_width(layer);
+    int margin = int'(OverlapMargin[layer]);
+    if (hit.src != SrcHome) return hit.src == side;
+    if (side == SrcLeft) return hit.trail - width < tables.home_lo() + margin;
+    return hit.lead + width >= tables.home_hi() - margin;
+  endfunction
+
+  // A home candidate is copied by a side that holds every hit of its mask for certain.
+  function bit [1:0] copied_by(wac_cand cand);
+    bit [1:0] copied = '0;
+    if (cand.seed.side != SrcHome) return copied;
+    for (int side = SrcLeft; side <= SrcRight; side++) begin
+      copied[side-1] = 1'b1;
+      for (int layer = 0; layer < NumLayers; layer++)
+        if (cand.mask[layer] && !holds_for_certain(src_e'(side), layer, cand.addr[layer]))
+          copied[side-1] = 1'b0;
+    end
+    return copied;
+  endfunction
+
+  // Behind a list cut in any layer the neighbor can hold an anchor that this
+  // sector never received, so a home candidate that it does not copy goes
+  // when it may hold N_SHARED of its hits.
+  function bit behind_cut(wac_cand cand);
+    if (cand.seed.side != SrcHome || tables.n_shared() == 0) return 1'b0;
+    for (int side = SrcLeft; side <= SrcRight; side++) begin
+      bit list_cut = 1'b0;
+      int held = 0;
+      for (int layer = 0; layer < NumLayers; layer++) list_cut |= cut[layer][side];
+      if (!list_cut || cand.copied[side-1]) continue;
+      for (int layer = 0; layer < NumLayers; layer++)
+        held += int'(cand.mask[layer] && may_hold(src_e'(side), layer, cand.addr[layer]));
+      if (held >= tables.n_shared()) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ==========================================================================
   // SEED ORDER AND BUDGET
   // ==========================================================================
+  // Each engine walks the left region from address 7 down, the right region
+  // from home_end up and then its home anchors. With the neighbor anchors
+  // first, a budget cut never leaves one unexamined while a home anchor of
+  // the same engine was examined.
   function void build_items(int engine);
     int pairs[$];
+    int walk[$];
     int anchor_layer = (engine == 0) ? 5 : 4;
 
     if (engine == 0) begin
@@ -424,24 +514,37 @@ class wac_event_proc;
     end
     if (pairs.size() == 0) return;
 
-    for (int anchor_addr = HomeBase; anchor_addr < home_end[anchor_layer]; anchor_addr++) begin
-      int first[NumPairs];
-      int last[NumPairs];
+    for (int addr = HomeBase - 1; addr >= run_start[anchor_layer]; addr--) walk.push_back(addr);
+    for (int addr = home_end[anchor_layer]; addr < run_stop[anchor_layer]; addr++) walk.push_back(addr);
+    for (int addr = HomeBase; addr < home_end[anchor_layer]; addr++) walk.push_back(addr);
+    walk_length[engine] = walk.size();
+
+    foreach (walk[position]) begin
+      int anchor_addr = walk[position];
+      src_e side = store[anchor_layer][anchor_addr].src;
+      int inner[NumPairs][$];
       int num_items = 1;
 
       foreach (pairs[i]) begin
-        examined_range(pairs[i], store[anchor_layer][anchor_addr], first[pairs[i]], last[pairs[i]]);
-        num_items = max_int(num_items, (last[pairs[i]] - first[pairs[i]] + 3) / 4);
+        int addrs[$];
+        examined_hits(pairs[i], anchor_addr, addrs);
+        inner[pairs[i]] = addrs;
+        num_items = max_int(num_items, (addrs.size() + 3) / 4);
       end
 
       for (int j = 0; j < num_items; j++) begin
         wac_seed_item item = new();
         item.anchor_addr = anchor_addr;
+        item.anchor_index = position;
         foreach (pairs[i]) begin
-          int chunk_end = min_int(first[pairs[i]] + 4 * j + 4, last[pairs[i]]);
-          for (int addr = first[pairs[i]] + 4 * j; addr < chunk_end; addr++) begin
-            wac_seed seed = try_seed(pairs[i], anchor_addr, addr);
+          int chunk_end = min_int(4 * j + 4, inner[pairs[i]].size());
+          for (int k = 4 * j; k < chunk_end; k++) begin
+            wac_seed seed;
+            if (side != SrcHome && !holds(side, inner_layer_of(pairs[i]), inner[pairs[i]][k]))
+              continue;
+            seed = try_seed(pairs[i], anchor_addr, inner[pairs[i]][k]);
             if (seed == null) continue;
+            seed.side = side;
             if (has_cot_point(seed)) item.seeds.push_back(seed);
             else item.no_cot++;
           end
@@ -497,12 +600,11 @@ class wac_event_proc;
       end
     end
 
-    // Every anchor from the one in progress to the end of the layer counts
-    // as not examined, the one in progress included.
+    // Every anchor from the one in progress to the end of the walk counts as
+    // not examined, the one in progress included.
     for (int engine = 0; engine < 2; engine++) begin
-      int anchor_layer = (engine == 0) ? 5 : 4;
       if (current[engine] < items[engine].size()) begin
-        anchors_not_examined += home_end[anchor_layer] - items[engine][current[engine]].anchor_addr;
+        anchors_not_examined += walk_length[engine] - items[engine][current[engine]].anchor_index;
         flags[FlagSeedCut] = 1'b1;
       end
     end
@@ -790,14 +892,15 @@ class wac_event_proc;
   endfunction
 
   // ==========================================================================
-  // REDUNDANCY, OWNERSHIP AND THE CANDIDATE CAP
+  // REDUNDANCY AND THE CANDIDATE CAP
   // ==========================================================================
-  // Redundant and foreign candidates are removed before the cap, so they take
-  // no place among the first 64.
+  // Redundant candidates and those behind a cut list are removed before the
+  // cap, so they take no place among the first 64.
   function void filter_candidates();
     foreach (cands[i]) begin
       if (redundant(cands[i])) continue;
-      if (!owned(cands[i])) begin
+      cands[i].copied = copied_by(cands[i]);
+      if (behind_cut(cands[i])) begin
         flags[FlagXsecDrop] = 1'b1;
         count(CntXsecDrop);
         continue;
@@ -811,105 +914,12 @@ class wac_event_proc;
     end
   endfunction
 
+  // A neighbor candidate's home region is the region of its neighbor.
   function bit redundant(wac_cand cand);
     if (!tables.pair_enabled(int'(PairP0))) return 1'b0;
     if (cand.pair == int'(PairP1)) return cand.mask[0];
-    if (cand.pair == int'(PairP2))
-      return cand.mask[5] && cand.addr[5] >= HomeBase && cand.addr[5] < home_end[5];
+    if (cand.pair == int'(PairP2)) return cand.mask[5] && in_region(cand.seed.side, 5, cand.addr[5]);
     return 1'b0;
-  endfunction
-
-  // The layer-5 window passes the boundary or meets a hit of the list.
-  function bit reaches(wac_cand cand, src_e side);
-    int first = (side == SrcLeft) ? run_start[5] : home_end[5];
-    int last = (side == SrcLeft) ? HomeBase : run_stop[5];
-    if (side == SrcLeft && cand.road.win_lo[5] < tables.home_lo()) return 1'b1;
-    if (side == SrcRight && cand.road.win_hi[5] >= tables.home_hi()) return 1'b1;
-    for (int addr = first; addr < last; addr++) begin
-      wac_hit hit = store[5][addr];
-      if (hit.lead <= cand.road.win_hi[5] && hit.trail >= cand.road.win_lo[5]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // P2 yields to any neighbor that can report the track, P0 and P1 only to
-  // the left one.
-  function bit owned(wac_cand cand);
-    bit keep = !can_report(cand, SrcLeft);
-    if (cand.pair == int'(PairP2)) keep &= !can_report(cand, SrcRight);
-    return keep;
-  endfunction
-
-  // The neighbor's layer-5 list as this sector holds it, at most eight hits,
-  // is tested whole, whatever the candidate read on the road.
-  function bit can_report(wac_cand cand, src_e side);
-    int first = (side == SrcLeft) ? run_start[5] : home_end[5];
-    int last = (side == SrcLeft) ? HomeBase : run_stop[5];
-    bit [1:0] received;
-
-    for (int layer = 0; layer < 2; layer++)
-      received[layer] = cand.mask[layer] && received_by(cand, layer, side);
-    if (received == '0) return 1'b0;
-    if (cut[5][side] && reaches(cand, side)) return 1'b1;
-    if (cand.pair == int'(PairP2) && !reaches(cand, side)) return 1'b0;
-
-    for (int addr = first; addr < last; addr++) begin
-      wac_hit hit = store[5][addr];
-      for (int layer = 0; layer < 2; layer++) begin
-        wac_hit inner = store[layer][cand.addr[layer]];
-        if (received[layer] && fits_phi(cand, inner, layer, hit) && fits_z(inner, layer, hit))
-          return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  function bit fits_phi(wac_cand cand, wac_hit inner, int layer, wac_hit hit);
-    if (cand.pair == int'(PairP2)) return fits_grid(inner, layer, hit);
-    return fits_window(cand, inner, hit);
-  endfunction
-
-  // The widened copies of the layer-5 hit and the inner hit are compatible at
-  // some point of the neighbor's pair. Both are widened because the neighbor
-  // can form its own hits from other row merges. The constants rise with the
-  // grid point, so points 0 and 31 bound the whole grid.
-  function bit fits_grid(wac_hit inner, int layer, wac_hit hit);
-    int pair = (layer == 0) ? int'(PairP0) : int'(PairP1);
-    int width = tables.max_width(layer);
-    int anchor_width = tables.max_width(5);
-    int lead_trail = (hit.trail - anchor_width) - (inner.lead + width);
-    int trail_lead = (hit.lead + anchor_width) - (inner.trail - width);
-    return lead_trail <= tables.seed_const(pair, NumGrid - 1) &&
-           trail_lead >= tables.seed_const(pair, 0);
-  endfunction
-
-  // P0 and P1 use the candidate's own layer-5 window, widened on both sides
-  // by the inner hit's width. The wide bit plays no part.
-  function bit fits_window(wac_cand cand, wac_hit inner, wac_hit hit);
-    int width = inner.trail - inner.lead;
-    return hit.lead <= cand.road.win_hi[5] + width && hit.trail >= cand.road.win_lo[5] - width;
-  endfunction
-
-  // Layer-5 z range of every straight line through the inner hit and the
-  // luminous window, widened by 4 mm. Scale is r5 / r in units of 2^-12.
-  function bit fits_z(wac_hit inner, int layer, wac_hit hit);
-    int scale = (layer == 0) ? 16384 : 11070;
-    int low = tables.z0_max() + ((scale * (inner.z_lo - tables.z0_max())) >>> 12) - 4;
-    int high = tables.z0_min() + ((scale * (inner.z_hi - tables.z0_min())) >>> 12) + 4;
-    return hit.z_hi >= low && hit.z_lo <= high;
-  endfunction
-
-  // A home hit reaches the neighbor unless eight home hits of its layer lie
-  // nearer that boundary than every cluster word it can come from. Edges are
-  // compared as plain integers, without wrap.
-  function bit received_by(wac_cand cand, int layer, src_e side);
-    wac_hit hit = store[layer][cand.addr[layer]];
-    int width = tables.max_width(layer);
-    if (hit.src == side) return 1'b1;
-    if (hit.src != SrcHome) return 1'b0;
-    if (home_end[layer] < HomeBase + 8) return 1'b1;
-    if (side == SrcLeft) return store[layer][HomeBase+7].lead >= hit.trail - width;
-    return store[layer][home_end[layer]-8].lead <= hit.lead + width;
   endfunction
 
   // ==========================================================================

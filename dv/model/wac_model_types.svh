@@ -26,6 +26,7 @@ localparam int FlagDiskTrunc0 = 1;  // disk_trunc[4:0] in 5:1
 localparam int FlagDiskNbrTrunc = 0;
 
 localparam int HitReadSpan = 80;  // hit reads of an event end at S_SEED + 80
+localparam int NbrListMax = 16;  // neighbor candidates an event keeps for duplicate removal
 
 typedef bit [NumFlags-1:0] model_flags_t;
 typedef bit [OutW-1:0] beat_t;
@@ -121,7 +122,7 @@ endclass
 class wac_result;
   wac_track_info tracks[$];
   int num_seeds;
-  int num_cands;  // candidates past redundancy, ownership and the cap
+  int num_cands;  // candidates past redundancy and the cap, neighbor candidates included
   model_flags_t flags;  // header flags, bit 0 is header bit 18
   int class_count[NumClasses];
 endclass
@@ -177,11 +178,13 @@ class wac_seed;
   int step;
   int slot;
   wac_road road;  // null when the seed ended at entry
+  src_e side = SrcHome;  // neighbor whose anchor the seed is on
 endclass
 
 // one anchor's share of an engine's work, offered to the seed steps
 class wac_seed_item;
   int anchor_addr;
+  int anchor_index;  // position of the anchor in its engine's walk
   wac_seed seeds[$];
   int no_cot;  // pairs refused for want of a cot(theta) point
 endclass
@@ -253,4 +256,5 @@ class wac_cand;
   int centre[NumLayers];
   int z_lo[NumLayers];
   int z_hi[NumLayers];
+  bit [1:0] copied;  // [0] the left neighbor holds every hit for certain, [1] the right
 endclass

@@ -3849,6 +3849,7 @@ package wac_tb_tests_pkg;
   `include "wac_tb_tests_arming.svh"
   `include "wac_tb_tests_own.svh"
   `include "wac_tb_tests_own_pair.svh"
+  `include "wac_tb_tests_study.svh"
 
   // ==========================================================================
   // TEST LIST
@@ -4020,6 +4021,13 @@ package wac_tb_tests_pkg;
         wac_test_ownership_z test = new(name, vif, seed);
         test.z_fits = (name == "ownership_z_compatible_left");
         return test;
+      end
+      "own_study": begin
+        wac_test_own_study study = new(name, vif, seed);
+        string             target;
+        if (!$value$plusargs("STUDY=%s", target)) return null;
+        study.target = wac_make_test(target, vif, seed);
+        return (study.target == null) ? null : study;
       end
       default: begin
         wac_test test = wac_make_entry_test(name, vif, seed);

@@ -110,7 +110,8 @@ package tb_dedupe_pkg;
       return track;
     endfunction
 
-    function rz_cand_t to_rz(wac_track track, int seq, int buffer, int bank);
+    function rz_cand_t to_rz(wac_track track, int seq, int buffer, int bank, src_e owner = SrcHome,
+                             bit [1:0] copied = 2'b00);
       rz_cand_t value;
       for (int bit_index = 0; bit_index < $bits(rz_cand_t); bit_index += 32)
       value[bit_index+:32] = rand32();
@@ -118,6 +119,8 @@ package tb_dedupe_pkg;
       value.buffer = buf_t'(buffer);
       value.bank   = 1'(bank);
       value.pair   = pair_e'(track.pair);
+      value.owner  = owner;
+      value.copied = copied;
       value.mask   = track.mask;
       for (int layer = 0; layer < NumLayers; layer++) begin
         value.addr[layer]         = hit_addr_t'(track.addr[layer]);

@@ -28,7 +28,6 @@ module tb_hit_store;
   flag_report_t                                               flag;
   cnt_inc_t                                                   cnt_inc;
 
-  nbr_list_t    [   NumBufs-1:0]                              nbr_list;
   home_lead_t   [   NumBufs-1:0][          1:0]               home_lead;
 
   wac_hit_store u_dut (
@@ -48,7 +47,6 @@ module tb_hit_store;
       .range_rsp_o(range_rsp),
       .quad_req_i (quad_req),
       .quad_rsp_o (quad_rsp),
-      .nbr_list_o (nbr_list),
       .home_lead_o(home_lead),
       .flag_o     (flag),
       .cnt_inc_o  (cnt_inc)
@@ -69,7 +67,7 @@ module tb_hit_store;
   int         reads_checked;
   int         beats_before_index;  // share ends in the cycle before their index strobe
   int         entries_checked;
-  int         own_checked;  // ownership list entries and lead pairs
+  int         lead_checked;  // home lead pairs
   int         two_open_link = -1;  // the link that interleaves the shares of event pairs
   int         right_passes;  // right hits j sent ahead of the older event's hit j
   int         older_after_newer;  // older hits sent after a newer hit of the layer that is out of their order
@@ -334,52 +332,29 @@ module tb_hit_store;
     entries_checked++;
   endfunction
 
-  // The ownership copies of the read's buffer against the model, with every
-  // barrel read of stores 0, 1 and 5.
-  function automatic void check_own(store_read rd);
+  // The home leads of the read's buffer against the model, with every
+  // barrel read of stores 0 and 1.
+  function automatic void check_leads(store_read rd);
     int buffer = rd.ev.buffer;
-    if (rd.run_sel != RunBarrel) return;
-    if (rd.store == 5) begin
-      int home_end = int'(run[buffer][5].home_end);
-      int stop = int'(run[buffer][5].stop);
-      for (int side = 0; side < 2; side++) begin
-        for (int slot = 0; slot < NumBanks; slot++) begin
-          nbr_hit_t got = nbr_list[buffer][side][slot];
-          int addr = -1;
-          if (side == 0 && slot >= int'(run[buffer][5].start)) addr = slot;
-          for (int a = home_end; side == 1 && a < stop; a++) if (a % NumBanks == slot) addr = a;
-          if (got.valid != (addr >= 0)) begin
-            error($sformatf("seq %0d buffer %0d: ownership list %0d slot %0d valid %0b, address %0d",
-                            rd.ev.seq, buffer, side, slot, got.valid, addr));
-          end else if (addr >= 0) begin
-            wac_hit want = rd.ev.run_hit(5, RunBarrel, addr);
-            if (want == null || got.lead != phi_t'(want.lead) || got.trail != phi_t'(want.trail) ||
-                got.z_lo != z_t'(want.z_lo) || got.z_hi != z_t'(want.z_hi))
-              error($sformatf("seq %0d buffer %0d: ownership list %0d slot %0d differs from address %0d",
-                              rd.ev.seq, buffer, side, slot, addr));
-            own_checked++;
-          end
-        end
-      end
-    end else if (rd.store <= 1) begin
-      int home_end = int'(run[buffer][rd.store].home_end);
-      if (home_end >= HomeBase + 8) begin
-        wac_hit left = rd.ev.run_hit(rd.store, RunBarrel, HomeBase + 7);
-        wac_hit right = rd.ev.run_hit(rd.store, RunBarrel, home_end - 8);
-        if (home_lead[buffer][rd.store].left != phi_t'(left.lead) ||
-            home_lead[buffer][rd.store].right != phi_t'(right.lead))
-          error($sformatf("seq %0d buffer %0d: home leads of store %0d are %0d and %0d, expected %0d and %0d",
-                          rd.ev.seq, buffer, rd.store, home_lead[buffer][rd.store].left,
-                          home_lead[buffer][rd.store].right, left.lead, right.lead));
-        own_checked++;
-      end
+    int home_end;
+    if (rd.run_sel != RunBarrel || rd.store > 1) return;
+    home_end = int'(run[buffer][rd.store].home_end);
+    if (home_end >= HomeBase + 8) begin
+      wac_hit left = rd.ev.run_hit(rd.store, RunBarrel, HomeBase + 7);
+      wac_hit right = rd.ev.run_hit(rd.store, RunBarrel, home_end - 8);
+      if (home_lead[buffer][rd.store].left != phi_t'(left.lead) ||
+          home_lead[buffer][rd.store].right != phi_t'(right.lead))
+        error($sformatf("seq %0d buffer %0d: home leads of store %0d are %0d and %0d, expected %0d and %0d",
+                        rd.ev.seq, buffer, rd.store, home_lead[buffer][rd.store].left,
+                        home_lead[buffer][rd.store].right, left.lead, right.lead));
+      lead_checked++;
     end
   endfunction
 
   function automatic void check_span(store_read rd, int base, int width, logic [7:0] valid,
                                      hit_t hits[8], string what);
     int stop = rd.ev.run_stop(rd.store, rd.run_sel);
-    check_own(rd);
+    check_leads(rd);
     for (int k = 0; k < width; k++) begin
       bit want_valid = base + k < stop;
       if (valid[k] !== want_valid) begin
@@ -965,9 +940,9 @@ module tb_hit_store;
                two_open_link, older_after_newer, newer_after_older);
     if (failure == "" && events.size() == 0) $display("PASS hit_store_%s", test);
     else if (failure == "")
-      $display("PASS hit_store_%s (%0d events, %0d reads, %0d hits compared, %0d order errors, %0d shares ending just before the index strobe, %0d ownership entries compared)",
+      $display("PASS hit_store_%s (%0d events, %0d reads, %0d hits compared, %0d order errors, %0d shares ending just before the index strobe, %0d home lead pairs compared)",
                test, events.size(), reads_checked, entries_checked, want_order_errs,
-               beats_before_index, own_checked);
+               beats_before_index, lead_checked);
     else $display("FAIL hit_store_%s: %s", test, failure);
     $finish;
   end

@@ -7,7 +7,6 @@ ${WAC_ROOT}/rtl/macros/fakeregfile_128x64.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
 ${WAC_ROOT}/rtl/wac_minmax_lane.sv
 ${WAC_ROOT}/rtl/wac_rphi_select.sv
-${WAC_ROOT}/rtl/wac_rphi_own.sv
 ${WAC_ROOT}/rtl/wac_rphi_cot.sv
 ${WAC_ROOT}/rtl/wac_rphi_entry.sv
 ${WAC_ROOT}/rtl/wac_rphi_stage.sv

@@ -86,6 +86,7 @@ package rphi_ref_pkg;
     p.nhit_high     = 3'd5;
     p.nhit_low      = 3'd6;
     p.pt_half_width = 5'd8;
+    p.n_shared      = 3'd3;
     p.sector_width  = 16'd25736;
     p.home_lo       = phi_t'(HomeLo);
     p.home_hi       = phi_t'(HomeHi);
@@ -190,6 +191,8 @@ package rphi_ref_pkg;
     seed.anchor_addr = hit_addr_t'(anchor_addr);
     seed.inner       = store[buffer][inner][inner_addr];
     seed.anchor      = store[buffer][anchor][anchor_addr];
+    seed.owner       = (anchor_addr < HomeBase) ? SrcLeft
+                     : (anchor_addr >= int'(run[buffer][anchor].home_end)) ? SrcRight : SrcHome;
     seed.base        = grid_t'(base);
     seed.live        = 8'hff;
     return seed;
@@ -205,8 +208,9 @@ package rphi_ref_pkg;
   typedef struct {
     bit    has_cand;             // a candidate reaches the cap
     cand_t cand;
-    bit    xsec_drop;
+    bit    xsec_drop;            // dropped because a neighbor's list was cut
     bit    redundant;
+    int    shared[2];            // hits of the candidate that each neighbor may hold
     bit    no_cot;               // no live cot(theta) lane, counts in counter 22
     int    cot_base;
     int    cot_points;           // compatible cot(theta) points
@@ -222,8 +226,6 @@ package rphi_ref_pkg;
     int    hit_b[NumLayers];
     int    zwin_lo[NumLayers];
     int    zwin_hi[NumLayers];
-    int    own_lo;               // layer-5 window of P0 and P1, for the ownership test
-    int    own_hi;
   } outcome_t;
 
   typedef struct {
@@ -281,57 +283,39 @@ package rphi_ref_pkg;
     return a.parent < b.parent;
   endfunction
 
-  // the layer-5 hit and the inner hit, both widened by their maxw, are
-  // compatible at some point of the neighbor's pair from point_lo to
-  // point_hi, bounded by the pair's constants at those two points
-  function automatic bit phi_fit(int bank, int layer, hit_t inner, hit_t hit, int point_lo,
-                                 int point_hi);
-    int pair;
-    int width;
-    int anchor_width;
-    int lead_trail;
-    int trail_lead;
-    pair         = (layer == 0) ? int'(PairP0) : int'(PairP1);
-    width        = int'(params[bank].max_width[layer]);
-    anchor_width = int'(params[bank].max_width[5]);
-    lead_trail   = (int'(hit.trail) - anchor_width) - (int'(inner.lead) + width);
-    trail_lead   = (int'(hit.lead) + anchor_width) - (int'(inner.trail) - width);
-    return lead_trail <= int'(seed_tab[bank][pair][point_hi])
-        && trail_lead >= int'(seed_tab[bank][pair][point_lo]);
-  endfunction
-
-  // the layer-5 hit overlaps the candidate's layer-5 window widened on both
-  // sides by the inner hit's width
-  function automatic bit window_fit(hit_t inner, hit_t hit, int win_lo, int win_hi);
-    int width;
-    width = int'(inner.trail) - int'(inner.lead);
-    return int'(hit.lead) <= win_hi + width && int'(hit.trail) >= win_lo - width;
-  endfunction
-
-  // layer-5 z reach of every line through an inner hit and the luminous
-  // window, 4 mm wider, with r5 / r in units of 2^-12
-  function automatic bit z_reach(params_t p, int layer, hit_t inner, hit_t hit);
-    int scale;
-    int low;
-    int high;
-    scale = (layer == 0) ? 16384 : 11070;
-    low   = z_of(p.z0_max) + ((scale * (z_of(inner.z_lo) - z_of(p.z0_max))) >>> 12) - 4;
-    high  = z_of(p.z0_min) + ((scale * (z_of(inner.z_hi) - z_of(p.z0_min))) >>> 12) + 4;
-    return z_of(hit.z_hi) >= low && z_of(hit.z_lo) <= high;
-  endfunction
-
-  // A home inner hit reaches the neighbor unless eight home hits of its
-  // layer lie more than maxw nearer that boundary.
-  function automatic bit hit_reaches(int buffer, int bank, int layer, hit_t inner, src_e side);
-    int home_end;
-    int width;
-    if (inner.src == side) return 1;
-    if (inner.src != SrcHome) return 0;
+  // A neighbor holds a hit for certain when it lies in that neighbor's
+  // region, or when it is one of the four home hits nearest that boundary
+  // and its edge on the boundary side, less the tolerance, lies inside the
+  // overlap margin.
+  function automatic bit held_for_certain(int buffer, int bank, int layer, int addr, bit right);
+    hit_t hit;
+    int   home_end;
+    int   margin;
+    hit      = store[buffer][layer][addr];
     home_end = int'(run[buffer][layer].home_end);
-    width    = int'(params[bank].max_width[layer]);
-    if (home_end < HomeBase + 8) return 1;
-    if (side == SrcLeft) return int'(store[buffer][layer][HomeBase+7].lead) >= int'(inner.trail) - width;
-    return int'(store[buffer][layer][home_end-8].lead) <= int'(inner.lead) + width;
+    margin   = int'(OverlapMargin[layer]);
+    if (addr < HomeBase) return !right;
+    if (addr >= home_end) return right;
+    if (!right) return addr <= 11
+        && int'(hit.lead) + int'(params[bank].tol[layer]) < int'(params[bank].home_lo) + margin;
+    return addr >= home_end - 4
+        && int'(hit.trail) - int'(params[bank].tol[layer]) >= int'(params[bank].home_hi) - margin;
+  endfunction
+
+  // A neighbor may hold a hit of its region, or a home hit with a cluster
+  // word, within maxw of the hit, inside its overlap margin.
+  function automatic bit may_hold(int buffer, int bank, int layer, int addr, bit right);
+    hit_t hit;
+    int   home_end;
+    int   margin;
+    hit      = store[buffer][layer][addr];
+    home_end = int'(run[buffer][layer].home_end);
+    margin   = int'(OverlapMargin[layer]);
+    if (addr < HomeBase) return !right;
+    if (addr >= home_end) return right;
+    if (!right) return int'(hit.trail) - int'(params[bank].max_width[layer])
+        < int'(params[bank].home_lo) + margin;
+    return int'(hit.lead) + int'(params[bank].max_width[layer]) >= int'(params[bank].home_hi) - margin;
   endfunction
 
   function automatic int max(int a, int b);
@@ -554,10 +538,6 @@ package rphi_ref_pkg;
         end
         out.road[layer]   = 1;
         out.lookup[layer] = clip16(win_lo[layer] - int'(p.max_width[layer]));
-        if (layer == 5) begin
-          out.own_lo = win_lo[layer];
-          out.own_hi = win_hi[layer];
-        end
 
         out.zwin_lo[layer] = 1 << 30;
         out.zwin_hi[layer] = -(1 << 30);
@@ -692,6 +672,7 @@ package rphi_ref_pkg;
         out.cand.buffer = seed.buffer;
         out.cand.bank   = seed.bank;
         out.cand.pair   = seed.pair;
+        out.cand.owner  = seed.owner;
         for (int layer = 0; layer < NumLayers; layer++) begin
           hit_t hit;
           if (!hyp.mask[layer]) continue;
@@ -710,75 +691,43 @@ package rphi_ref_pkg;
         for (int k = 0; k < NumLanes; k++) out.cand.live[k] = hyp.live[k];
       end
 
-      // fallback pairs that P0 covers
+      // fallback pairs that P0 covers, a P2 candidate by a layer-5 hit of its
+      // owner's region
       if (p.pair_enable[0]) begin
+        bit own5;
+        own5 = hyp.mask[5]
+            && ((seed.owner == SrcLeft) ? hyp.addr[5] < HomeBase
+              : (seed.owner == SrcRight) ? hyp.addr[5] >= int'(run[buffer][5].home_end)
+              : hyp.addr[5] >= HomeBase && hyp.addr[5] < int'(run[buffer][5].home_end));
         if (seed.pair == PairP1 && hyp.mask[0]) begin
           out.redundant = 1;
           return out;
         end
-        if (seed.pair == PairP2 && hyp.mask[5] && hyp.addr[5] >= HomeBase
-            && hyp.addr[5] < int'(run[buffer][5].home_end)) begin
+        if (seed.pair == PairP2 && own5) begin
           out.redundant = 1;
           return out;
         end
       end
 
-      // ownership: P2 yields to either neighbor, P0 and P1 to the left one,
-      // over the neighbor's whole layer-5 list, P2 at the whole grid and P0
-      // and P1 against their layer-5 window
-      begin
-        bit   cut  [2];
-        src_e side [2];
-        int   first[2];
-        int   last [2];
-        side[0]  = SrcLeft;
-        side[1]  = SrcRight;
-        cut[0]   = run[buffer][5].cut_left;
-        cut[1]   = run[buffer][5].cut_right;
-        first[0] = int'(run[buffer][5].start);
-        last[0]  = HomeBase;
-        first[1] = int'(run[buffer][5].home_end);
-        last[1]  = int'(run[buffer][5].stop);
-        for (int s = 0; s < 2; s++) begin
-          bit   received[2];
-          bit   can_report;
-          bit   reach;
-          hit_t inner_hit[2];
-          if (s == 1 && seed.pair != PairP2) continue;
-          // the window passes the boundary or meets a hit of the list
-          reach = (s == 0) ? out.own_lo < int'(p.home_lo) : out.own_hi >= int'(p.home_hi);
-          for (int addr = first[s]; addr < last[s]; addr++) begin
-            hit_t nbr;
-            nbr = store[buffer][5][addr];
-            if (int'(nbr.lead) <= out.own_hi && int'(nbr.trail) >= out.own_lo) reach = 1;
-          end
-          for (int layer = 0; layer < 2; layer++) begin
-            received[layer] = 0;
-            if (!hyp.mask[layer]) continue;
-            inner_hit[layer] = (layer == inner) ? seed.inner : store[buffer][layer][hyp.addr[layer]];
-            received[layer] = hit_reaches(buffer, bank, layer, inner_hit[layer], side[s]);
-          end
-          can_report = reach && cut[s] && (received[0] || received[1]);
-          for (int addr = first[s]; addr < last[s]; addr++) begin
-            hit_t nbr;
-            nbr = store[buffer][5][addr];
-            for (int layer = 0; layer < 2; layer++) begin
-              bit in_phi;
-              if (!received[layer]) continue;
-              in_phi = (seed.pair == PairP2) ? phi_fit(bank, layer, inner_hit[layer], nbr, 0,
-                                                       NumGrid - 1)
-                     : window_fit(inner_hit[layer], nbr, out.own_lo, out.own_hi);
-              if (in_phi && z_reach(p, layer, inner_hit[layer], nbr) &&
-                  (reach || seed.pair != PairP2))
-                can_report = 1;
-            end
-          end
-          if (can_report) begin
-            out.xsec_drop = 1;
-            return out;
-          end
+      // copies in the neighbors, and the drop when a neighbor's list of any
+      // layer was cut
+      for (int side = 0; side < 2; side++) begin
+        bit copied;
+        bit cut;
+        copied = seed.owner == SrcHome;
+        cut    = 0;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          cut |= side ? run[buffer][layer].cut_right : run[buffer][layer].cut_left;
+          if (!hyp.mask[layer]) continue;
+          if (!held_for_certain(buffer, bank, layer, hyp.addr[layer], side[0])) copied = 0;
+          if (may_hold(buffer, bank, layer, hyp.addr[layer], side[0])) out.shared[side]++;
         end
+        out.cand.copied[side] = copied;
+        if (seed.owner == SrcHome && cut && !copied && p.n_shared != 0
+            && out.shared[side] >= int'(p.n_shared))
+          out.xsec_drop = 1;
       end
+      if (out.xsec_drop) return out;
 
       out.has_cand = 1;
       return out;

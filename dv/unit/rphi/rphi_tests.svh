@@ -13,62 +13,45 @@ bit          exact_tracks;  // tracks on grid points, seeded on their own lanes
 int          wrap_percent;  // noise hits whose z_hi wraps past 2047
 
 typedef struct {
-  pair_e pair;
-  bit    right;
-  bit    road_inside;   // layer-5 window inside the home range
-  bit    cut;
-  bit    fillers;
-  bit    neighbor_hit;
-  int    far_z;         // z_lo of a neighbor hit outside the z window, 0 for none
-  bit    kept;
-  string what;
-} owner_case_t;
-
-typedef struct {
   int    z_lo;
   int    z_hi;
   bit    usable;
   string what;
 } edge_case_t;
 
-typedef struct {
-  pair_e pair;
-  real   grid;
-  int    half_width;    // seed hits
-  int    road_width;    // half width of the road hits, 0 for the seed's
-  int    base;
-  bit    wide;
-  bit    upper;         // limit above the track, else below it
-  int    past;          // units past the limit
-  bit    unread;        // hit below the first road read
-  bit    kept;
-  string what;
-} point_case_t;
+typedef enum {
+  ProbeEdge,     // the hit's edge on the limit of its layer
+  ProbeAddress,  // home hits between the hit and the boundary
+  ProbeRegion    // hits of the neighbor's region
+} probe_e;
 
 typedef struct {
-  bit    right;
-  bit    in_phi;        // the read overlaps the window, so z decides
-  int    past;          // steps past the edge of the fit
-  bit    layer_one;     // z edge of the layer-1 reach, layer-0 hit not received
-  bit    kept;
-  string what;
-} reach_case_t;
+  bit     right;
+  probe_e probe;
+  int     layer;
+  real    grid;
+  int     past;          // units past the edge, or one more home hit in between
+  bit     copied;
+  string  what;
+} copy_case_t;
 
 typedef enum {
-  ReachNone,
-  ReachListHit,
-  ReachBound
-} reach_by_e;
+  Kept,
+  Cut,
+  Redundant
+} verdict_e;
 
 typedef struct {
-  pair_e     pair;
-  bit        right;
-  bit        cut;       // list cut and no fitting hit, else one fitting hit
-  reach_by_e reach_by;
-  int        gap;       // units short of the reach
-  bit        kept;
-  string     what;
-} window_case_t;
+  bit       right;
+  int       cut_layer;  // layer whose list of that side was cut, -1 for none
+  bit       cut_other;  // the other side's list of that layer instead
+  int       past;       // the last near hit one unit past the limit
+  int       n_shared;
+  int       track;      // 0 near hits on the limit, 1 every hit sure, 2 the neighbor's own
+  pair_e    pair;
+  verdict_e verdict;
+  string    what;
+} drop_case_t;
 
 // Adds the hits of a track to the pending lists and returns their leads.
 function automatic test_track_t track(int phi0, real grid, int half_width, bit [NumLayers-1:0] layers,
@@ -691,798 +674,275 @@ task automatic test_redundancy();
   end_test("redundancy");
 endtask
 
-// Tracks whose layer-5 road crosses a home bound, and tracks whose road stays
-// inside but reads a neighbor's layer-5 hit that lies inside the home range.
-// P0 is disabled in bank 0, so that only the ownership rule applies to the P2
-// seeds there, and P0 seeds run in bank 1.
-task automatic test_ownership();
-  owner_case_t cases [29] = '{
-    '{PairP2, 0, 0, 0, 0, 0, 0, 1, "left list complete, no left hit"},
-    '{PairP2, 0, 0, 1, 0, 0, 0, 0, "left list cut, inner hits near the bound"},
-    '{PairP2, 0, 0, 1, 1, 0, 0, 1, "left list cut, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 0, 0, 0, 1, 0, 0, "left layer-5 hit read, inner hits near the bound"},
-    '{PairP2, 0, 0, 0, 0, 1, 600, 0, "left layer-5 hit read outside the z window"},
-    '{PairP2, 1, 0, 1, 0, 0, 0, 0, "right list cut, inner hits near the bound"},
-    '{PairP2, 1, 0, 1, 1, 0, 0, 1, "right list cut, inner hits beyond the eight nearest"},
-    '{PairP0, 0, 0, 0, 0, 0, 0, 1, "P0, left list complete, no left hit"},
-    '{PairP0, 0, 0, 0, 0, 1, 0, 0, "P0, left layer-5 hit read"},
-    '{PairP0, 0, 0, 0, 0, 1, 600, 0, "P0, left layer-5 hit read outside the z window"},
-    '{PairP2, 1, 1, 0, 0, 1, 0, 0, "window inside, right hit taken, inner hits near the bound"},
-    '{PairP2, 1, 1, 0, 1, 1, 0, 1, "window inside, right hit taken, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 1, 0, 0, 1, 0, 0, "window inside, left hit taken, inner hits near the bound"},
-    '{PairP2, 0, 1, 0, 1, 1, 0, 1, "window inside, left hit taken, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 1, 0, 0, 1, 600, 0, "window inside, left hit read outside the z window"},
-    '{PairP0, 0, 1, 0, 0, 1, 0, 0, "P0, window inside, left hit read, inner hits near the bound"},
-    '{PairP0, 0, 1, 0, 1, 1, 0, 1, "P0, window inside, left hit read, inner hits beyond the eight nearest"},
-    '{PairP1, 0, 1, 0, 0, 1, 0, 0, "P1, window inside, left hit read, inner hits near the bound"},
-    '{PairP0, 1, 1, 0, 0, 1, 0, 1, "P0, window inside, right hit read, inner hits near the bound"},
-    '{PairP1, 1, 1, 0, 0, 1, 0, 1, "P1, window inside, right hit read, inner hits near the bound"},
-    '{PairP0, 1, 1, 0, 1, 1, 0, 1, "P0, window inside, right hit read, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 0, 0, 0, 1, 650, 0, "left layer-5 hit read on the upper end of the z reach"},
-    '{PairP2, 0, 0, 0, 0, 1, 651, 1, "left layer-5 hit read above the z reach"},
-    '{PairP2, 0, 1, 0, 0, 1, 651, 1, "window inside, left hit read above the z reach"},
-    '{PairP0, 0, 0, 0, 0, 1, 651, 1, "P0, left layer-5 hit read above the z reach"},
-    '{PairP2, 1, 1, 1, 0, 1, 651, 0, "window inside, right list cut, right hit read above the z reach"},
-    '{PairP2, 1, 1, 1, 1, 1, 651, 1,
-      "window inside, right list cut, right hit read above the z reach, inner hits beyond the eight nearest"},
-    '{PairP2, 0, 1, 1, 0, 1, 651, 0, "window inside, left list cut, left hit read above the z reach"},
-    '{PairP2, 0, 1, 1, 1, 1, 651, 1,
-      "window inside, left list cut, left hit read above the z reach, inner hits beyond the eight nearest"}
+// Fallback candidates of neighbor seeds. A P2 candidate is redundant when its
+// layer-5 hit lies in its owner's region, and a P1 candidate when it has a
+// layer-0 hit, while P0 is enabled. Bank 1 has P0 disabled. A neighbor
+// candidate that is kept carries its owner and no copy bit.
+task automatic test_redundancy_owner();
+  int    phi0     [5] = '{18000, 47500, 18200, 47400, 21600};
+  real   grid     [5] = '{16.0, 16.0, 20.0, 11.0, 11.0};
+  src_e  owner_p1 [5] = '{SrcLeft, SrcRight, SrcHome, SrcHome, SrcLeft};  // by the layer-5 hit
+  src_e  owner_p2 [5] = '{SrcLeft, SrcRight, SrcLeft, SrcRight, SrcHome};  // by the layer-4 hit
+  string track_of [5] = '{
+    "every hit in the left region",
+    "every hit in the right region",
+    "layers 0 to 4 in the left region, layer 5 at home",
+    "layers 0 to 4 in the right region, layer 5 at home",
+    "layers 0 to 4 at home, layer 5 in the left region"
   };
 
-  begin_test("ownership");
-  params[0].pair_enable = 3'b110;
+  begin_test("redundancy_owner");
+  params[1].pair_enable = 3'b110;
   push_config();
-  foreach (cases[i]) begin
-    int          seq;
-    int          buffer;
-    int          bank;
-    int          phi0;
-    int          centre;
-    int          win_lo;
-    int          win_hi;
-    real         grid;
-    bit          own_hit;
-    src_e        side;
-    seed_t       s;
-    test_track_t t;
-    outcome_t    out;
+  foreach (phi0[i]) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int pair_index = int'(PairP1); pair_index <= int'(PairP2); pair_index++) begin
+        pair_e       pair;
+        int          seq;
+        int          buffer;
+        bit          redundant;
+        src_e        owner;
+        test_track_t t;
+        outcome_t    out;
 
-    seq    = new_seq();
-    buffer = seq % NumBufs;
-    bank   = (cases[i].pair == PairP0) ? 1 : 0;
-    grid   = cases[i].right ? 31.0 : 0.0;
-    side   = cases[i].right ? SrcRight : SrcLeft;
-    if (cases[i].road_inside) begin
-      centre = cases[i].right ? HomeHi - 1000 : HomeLo + 1000;
-      phi0   = centre - track_bend(5, grid);
-    end else begin
-      phi0   = cases[i].right ? HomeHi - 6600 : HomeLo + 6600;
-      centre = phi0 + track_bend(5, grid);
-    end
+        pair   = pair_e'(pair_index);
+        seq    = new_seq();
+        buffer = seq % NumBufs;
+        flush_steps();
+        clear_pending();
+        t = track(phi0[i], grid[i], 60, 6'b111111);
+        store_event(buffer);
 
-    // A P2 track inside the range takes the neighbor's layer-5 hit, so only
-    // that read can make it reach the neighbor. Every other track keeps its
-    // home hit and reads the neighbor's copy beside it.
-    own_hit = !(cases[i].road_inside && cases[i].pair == PairP2 && cases[i].far_z == 0);
-
-    // event
-    flush_steps();
-    clear_pending();
-    t = track(phi0, grid, 60, own_hit ? 6'b111111 : 6'b011111);
-    if (cases[i].fillers) begin
-      for (int layer = 0; layer < 2; layer++) begin
-        for (int n = 0; n < 8; n++) begin
-          int lead;
-          lead = cases[i].right ? HomeHi - 500 + 50 * n : HomeLo + 100 + 50 * n;
-          add_hit(layer, lead, lead + 10);
+        out = add_one(track_seed(seq, buffer, bank, pair, t, int'(grid[i]) - 4));
+        redundant = (bank == 0) && ((pair == PairP1) || (i < 2));
+        check(out.redundant == redundant && out.has_cand == !redundant && !out.xsec_drop,
+              $sformatf("%s, %s in bank %0d: redundant %0d, kept %0d", track_of[i],
+                        pair.name(), bank, out.redundant, out.has_cand));
+        owner = (pair == PairP2) ? owner_p2[i] : owner_p1[i];
+        if (out.has_cand) begin
+          check(out.cand.owner == owner && (owner == SrcHome || out.cand.copied == '0),
+                $sformatf("%s, %s: owner %0d, copied %b", track_of[i], pair.name(),
+                          out.cand.owner, out.cand.copied));
         end
       end
     end
-    if (cases[i].neighbor_hit && !cases[i].road_inside) begin
-      if (cases[i].far_z != 0)
-        add_hit_z(5, HomeLo - 20, HomeLo - 5, cases[i].far_z, cases[i].far_z + 66, SrcLeft);
-      else add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
-    end
-    if (cases[i].neighbor_hit && cases[i].road_inside) begin
-      if (!own_hit) add_hit(5, centre - 60, centre + 60, side);
-      else if (cases[i].far_z != 0)
-        add_hit_z(5, centre - 40, centre + 40, cases[i].far_z, cases[i].far_z + 66, side);
-      else add_hit(5, centre - 40, centre + 40, side);
-    end
-    if (cases[i].right) pending_cut_right[5] = cases[i].cut;
-    else pending_cut_left[5] = cases[i].cut;
-    store_event(buffer);
-
-    // seed and verdict
-    s   = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].right ? 24 : 0);
-    out = add_one(s);
-    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
-    if (cases[i].far_z != 0) begin
-      check(out.overlap[5] > out.usable[5], "neighbor hit read but not usable");
-    end
-    if (cases[i].road_inside) begin
-      window_of(s, 5, win_lo, win_hi);
-      check(win_lo >= HomeLo && win_hi < HomeHi,
-            $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
-                      win_hi));
-      check(out.overlap[5] == (own_hit ? 2 : 1),
-            $sformatf("%s: neighbor hit read (%0d overlapping)", cases[i].what, out.overlap[5]));
-    end
   end
-  end_test("ownership");
+  end_test("redundancy_owner");
 endtask
 
-// Outermost neighbor layer-5 edge that still fits an inner hit of layer 0 or
-// 1 in phi at one grid point: the highest trail above it or the lowest lead
-// below. Both hits are widened by their maxw.
-function automatic int point_limit(int bank, int layer, hit_t inner, int grid, bit upper);
-  int pair;
-  int width;
-  pair  = (layer == 0) ? int'(PairP0) : int'(PairP1);
-  width = int'(params[bank].max_width[layer]) + int'(params[bank].max_width[5]);
-  if (upper) return int'(inner.lead) + width + int'(seed_tab[bank][pair][grid]);
-  return int'(inner.trail) - width + int'(seed_tab[bank][pair][grid]);
-endfunction
-
-// the same at the far end of the grid, in bank 0
-function automatic int phi_limit(int layer, hit_t inner, bit upper);
-  return point_limit(0, layer, inner, upper ? NumGrid - 1 : 0, upper);
-endfunction
-
-// Layer-5 z reach of an inner hit of layer 0 or 1, on its lower or upper end.
-function automatic int z_reach_end(int layer, hit_t inner, bit upper, int bank = 0);
-  params_t p;
-  int      scale;
-  p     = params[bank];
-  scale = (layer == 0) ? 16384 : 11070;
-  if (upper) return z_of(p.z0_min) + ((scale * (z_of(inner.z_hi) - z_of(p.z0_min))) >>> 12) + 4;
-  return z_of(p.z0_max) + ((scale * (z_of(inner.z_lo) - z_of(p.z0_max))) >>> 12) - 4;
-endfunction
-
-// A list hit across the middle of the layer-5 window, one unit above the z
-// reach of both inner hits. The candidate then reaches that side, while the
-// hit fits neither inner hit and is not usable in the road.
-function automatic void add_reach_hit(int bank, src_e side, int win_lo, int win_hi,
-                                      hit_t inner_zero, hit_t inner_one);
-  int centre;
-  int z_lo;
-  centre = (win_lo + win_hi) >> 1;
-  z_lo   = max(z_reach_end(0, inner_zero, 1, bank), z_reach_end(1, inner_one, 1, bank)) + 1;
-  add_hit_z(5, centre - 40, centre + 40, z_lo, z_lo + 66, side);
-endfunction
-
-// P2 tracks whose layer-5 window stays inside the home range, with one
-// neighbor layer-5 hit placed on the edge of the fit or one step past it, in
-// phi on the pair constant at the far end of the grid or in z inside the
-// window. No list is cut, so only the fit can drop the track. A hit outside
-// the window in phi gives no reach, so a second hit of its list crosses the
-// window above the z reach.
-task automatic test_ownership_edges();
-  reach_case_t cases[8] = '{
-    '{0, 0, 0, 0, 0, "left hit on the fit at grid point 0"},
-    '{0, 0, 1, 0, 1, "left hit one past the fit at grid point 0"},
-    '{1, 0, 0, 0, 0, "right hit on the fit at grid point 31"},
-    '{1, 0, 1, 0, 1, "right hit one past the fit at grid point 31"},
-    '{0, 1, 0, 0, 0, "left read on the lower end of the layer-0 z reach"},
-    '{0, 1, 1, 0, 1, "left read below the layer-0 z reach"},
-    '{0, 1, 0, 1, 0, "left read on the upper end of the layer-1 z reach"},
-    '{0, 1, 1, 1, 1, "left read above the layer-1 z reach"}
+// Home P0 candidates with one hit on an edge of what a neighbor holds for
+// certain, the rest well inside it. The edge is the hit's edge on the
+// boundary side, less the tolerance, against the overlap margin, or the run
+// address of a home hit, moved by home hits placed between the hit and the
+// boundary. Tracks with hits in a neighbor's region, and a left neighbor's
+// own candidate, complete the cases.
+task automatic test_copied_edges();
+  copy_case_t cases[20] = '{
+    '{0, ProbeEdge, 4, 15.0, 0, 1, "left, layer-4 lead + tol one below home_lo + margin"},
+    '{0, ProbeEdge, 4, 15.0, 1, 0, "left, layer-4 lead + tol on home_lo + margin"},
+    '{0, ProbeEdge, 5, 17.0, 0, 1, "left, anchor lead + tol one below home_lo + margin"},
+    '{0, ProbeEdge, 5, 17.0, 1, 0, "left, anchor lead + tol on home_lo + margin"},
+    '{1, ProbeEdge, 4, 16.0, 0, 1, "right, layer-4 trail - tol on home_hi - margin"},
+    '{1, ProbeEdge, 4, 16.0, 1, 0, "right, layer-4 trail - tol one below home_hi - margin"},
+    '{1, ProbeEdge, 5, 14.0, 0, 1, "right, anchor trail - tol on home_hi - margin"},
+    '{1, ProbeEdge, 5, 14.0, 1, 0, "right, anchor trail - tol one below home_hi - margin"},
+    '{0, ProbeAddress, 2, 16.0, 0, 1, "left, layer-2 hit at run address 11"},
+    '{0, ProbeAddress, 2, 16.0, 1, 0, "left, layer-2 hit at run address 12"},
+    '{0, ProbeAddress, 0, 16.0, 0, 1, "left, inner hit at run address 11"},
+    '{0, ProbeAddress, 0, 16.0, 1, 0, "left, inner hit at run address 12"},
+    '{1, ProbeAddress, 3, 16.0, 0, 1, "right, layer-3 hit at home_end - 4"},
+    '{1, ProbeAddress, 3, 16.0, 1, 0, "right, layer-3 hit at home_end - 5"},
+    '{1, ProbeAddress, 5, 16.0, 0, 1, "right, anchor at home_end - 4"},
+    '{1, ProbeAddress, 5, 16.0, 1, 0, "right, anchor at home_end - 5"},
+    '{0, ProbeRegion, 1, 20.0, 0, 1, "left, layers 0 and 1 in the left region"},
+    '{1, ProbeRegion, 1, 11.0, 0, 1, "right, layers 0 and 1 in the right region"},
+    '{0, ProbeRegion, 5, 16.0, 0, 0, "left neighbor's candidate, every hit in its region"},
+    '{1, ProbeRegion, 5, 16.0, 0, 0, "right neighbor's candidate, every hit in its region"}
   };
 
-  begin_test("ownership_edges");
-  params[0].pair_enable = 3'b110;
-  push_config();
+  begin_test("copied_edges");
   foreach (cases[i]) begin
     int          seq;
     int          buffer;
+    int          layer;
+    int          side;
     int          phi0;
-    int          centre;
-    int          base;
-    int          win_lo;
-    int          win_hi;
-    int          lead;
-    int          trail;
-    int          z_lo;
-    int          z_hi;
+    int          margin;
+    int          tol;
     int          addr;
-    int          first;
-    real         grid;
-    src_e        side;
-    hit_t        inner;
-    hit_t        inner_one;
-    seed_t       s;
+    int          home_end;
+    int          fillers;
+    hit_t        probe;
     test_track_t t;
     outcome_t    out;
 
     seq    = new_seq();
     buffer = seq % NumBufs;
-    grid   = cases[i].right ? 31.0 : 0.0;
-    base   = cases[i].right ? 24 : 0;
-    side   = cases[i].right ? SrcRight : SrcLeft;
-    centre = cases[i].right ? HomeHi - 1000 : HomeLo + 1000;
-    phi0   = centre - track_bend(5, grid);
-
-    // window and inner hit of the track alone
-    flush_steps();
-    clear_pending();
-    t = track(phi0, grid, 60, 6'b111111);
-    store_event(buffer);
-    s = track_seed(seq, buffer, 0, PairP2, t, base);
-    window_of(s, 5, win_lo, win_hi);
-    inner_one = store[buffer][1][find_hit(buffer, 1, t.lead[1])];
-    inner = cases[i].layer_one ? inner_one : s.inner;
-
-    // neighbor hit, in phi on the outer of the two inner hits' limits
-    if (!cases[i].in_phi) begin
-      segment_z(5, 0.0, z_lo, z_hi);
-      if (cases[i].right) begin
-        trail = max(phi_limit(0, s.inner, 1), phi_limit(1, inner_one, 1)) + cases[i].past;
-        lead  = trail - 40;
-      end else begin
-        lead  = min(phi_limit(0, s.inner, 0), phi_limit(1, inner_one, 0)) - cases[i].past;
-        trail = lead + 40;
+    layer  = cases[i].layer;
+    side   = cases[i].right;
+    margin = int'(OverlapMargin[layer]);
+    tol    = int'(params[0].tol[layer]);
+    case (cases[i].probe)
+      ProbeEdge: begin
+        if (cases[i].right) phi0 = HomeHi - margin + tol - cases[i].past - 60;
+        else phi0 = HomeLo + margin - tol - 1 + cases[i].past + 60;
+        phi0 -= track_bend(layer, cases[i].grid);
       end
-    end else begin
-      lead  = centre - 40;
-      trail = centre + 40;
-      if (cases[i].layer_one) begin
-        z_lo = z_reach_end(1, inner, 1) + cases[i].past;
-        z_hi = z_lo + 66;
-      end else begin
-        z_hi = z_reach_end(0, inner, 0) - cases[i].past;
-        z_lo = z_hi - 66;
+      ProbeAddress: phi0 = cases[i].right ? 45000 : 20500;
+      default: begin
+        if (layer == 5) phi0 = cases[i].right ? 47500 : 18000;
+        else phi0 = cases[i].right ? 46400 : 19100;
       end
-    end
+    endcase
 
     // event
-    clear_pending();
-    t = track(phi0, grid, 60, 6'b111111);
-    add_hit_z(5, lead, trail, z_lo, z_hi, side);
-    if (!cases[i].in_phi) add_reach_hit(0, side, win_lo, win_hi, s.inner, inner_one);
-    if (cases[i].layer_one) begin
-      for (int n = 0; n < 8; n++) add_hit(0, HomeLo + 100 + 50 * n, HomeLo + 110 + 50 * n);
-    end
-    store_event(buffer);
-
-    // seed and verdict
-    s = track_seed(seq, buffer, 0, PairP2, t, base);
-    out = add_one(s);
-    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
-    window_of(s, 5, win_lo, win_hi);
-    check(win_lo >= HomeLo && win_hi < HomeHi,
-          $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
-                    win_hi));
-    check(out.usable[5] == 1, $sformatf("%s: neighbor hit not usable", cases[i].what));
-    if (cases[i].in_phi) begin
-      addr  = find_hit(buffer, 5, lead);
-      first = idx(buffer, 5, out.lookup[5] >> BinShift);
-      check(addr >= first && addr < first + RoadReads,
-            $sformatf("%s: neighbor hit %0d among the reads from %0d", cases[i].what, addr, first));
-      check(out.overlap[5] == 2,
-            $sformatf("%s: %0d reads overlap the window", cases[i].what, out.overlap[5]));
-    end else begin
-      check(lead > win_hi || trail < win_lo,
-            $sformatf("%s: neighbor hit %0d to %0d outside the window %0d to %0d", cases[i].what,
-                      lead, trail, win_lo, win_hi));
-      check(out.overlap[5] == 2,
-            $sformatf("%s: %0d reads overlap the window, with the second list hit",
-                      cases[i].what, out.overlap[5]));
-    end
-  end
-  end_test("ownership_edges");
-endtask
-
-// A neighbor layer-5 hit compatible with the candidate's layer-0 hit at one
-// grid point outside the candidate's lanes, and outside its layer-5 window
-// widened by the inner hit's width. A P2 track at the right bound tests the
-// whole grid and is dropped. A second right hit crosses its window above the
-// z reach, so that the track reaches the right list. P0 tracks at the left
-// bound test only the widened window and are kept, with the point far from
-// the lanes or one and two points below the single live lane.
-task automatic test_ownership_outside_lanes();
-  pair_e pairs   [4] = '{PairP2, PairP0, PairP0, PairP0};
-  bit    rights  [4] = '{1, 0, 0, 0};
-  real   grids   [4] = '{8.0, 23.0, 8.0, 8.0};
-  int    bases   [4] = '{4, 20, 4, 4};
-  int    far_grid[4] = '{30, 1, 6, 7};
-  bit    kept    [4] = '{0, 1, 1, 1};
-
-  begin_test("ownership_outside_lanes");
-  params[0].pair_enable = 3'b110;
-  push_config();
-  foreach (pairs[i]) begin
-    int          seq;
-    int          buffer;
-    int          bank;
-    int          inner_centre;
-    int          centre;
-    int          win_lo;
-    int          win_hi;
-    int          width;
-    int          lead;
-    int          trail;
-    int          points;
-    int          point;
-    int          mx           [NumLanes];
-    int          mn           [NumLanes];
-    src_e        side;
-    seed_t       s;
-    test_track_t t;
-    outcome_t    out;
-
-    seq    = new_seq();
-    buffer = seq % NumBufs;
-    bank   = (pairs[i] == PairP0) ? 1 : 0;
-    side   = rights[i] ? SrcRight : SrcLeft;
-
-    // neighbor hit 100 units past the bound, the inner hit one pair constant away
-    centre       = rights[i] ? HomeHi + 100 : HomeLo - 100;
-    inner_centre = centre - int'(seed_tab[bank][PairP0][far_grid[i]]);
-    lead         = centre - 40;
-    trail        = centre + 40;
-
     flush_steps();
     clear_pending();
-    t = track(inner_centre - track_bend(0, grids[i]), grids[i], 60,
-              (pairs[i] == PairP2) ? 6'b011111 : 6'b111111);
-    add_hit(5, lead, trail, side);
-    store_event(buffer);
-    if (pairs[i] == PairP2) begin
-      s = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
-      window_of(s, 5, win_lo, win_hi);
-      add_reach_hit(bank, side, win_lo, win_hi, s.inner,
-                    store[buffer][1][find_hit(buffer, 1, t.lead[1])]);
-      store_event(buffer);
-    end
-
-    s   = track_seed(seq, buffer, bank, pairs[i], t, bases[i]);
-    out = add_one(s);
-    check(out.xsec_drop != kept[i] && out.has_cand == kept[i],
-          $sformatf("%s: compatible only at grid point %0d, lanes %0d to %0d, kept %0d",
-                    pairs[i].name(), far_grid[i], bases[i], bases[i] + 7, out.has_cand));
-
-    // the stimulus: one compatible point of the inner hit itself, outside
-    // the live lanes and outside the widened window
-    points = 0;
-    point  = -1;
-    for (int c = 0; c < NumGrid; c++) begin
-      int bound;
-      bound = int'(seed_tab[bank][PairP0][c]);
-      if (lead - int'(s.inner.trail) <= bound && bound <= trail - int'(s.inner.lead)) begin
-        points++;
-        point = c;
-      end
-    end
-    check(points == 1 && point == far_grid[i],
-          $sformatf("%s: %0d compatible points, the last at %0d", pairs[i].name(), points, point));
-    seed_bounds(s, mx, mn);
-    if (far_grid[i] >= bases[i] && far_grid[i] < bases[i] + NumLanes) begin
-      check(mn[far_grid[i]-bases[i]] < mx[far_grid[i]-bases[i]],
-            $sformatf("%s: grid point %0d is a live lane", pairs[i].name(), far_grid[i]));
-    end
-    window_of(s, 5, win_lo, win_hi);
-    width = int'(s.inner.trail) - int'(s.inner.lead);
-    check(lead > win_hi + width || trail < win_lo - width,
-          $sformatf("%s: neighbor hit %0d to %0d inside the window %0d to %0d widened by %0d",
-                    pairs[i].name(), lead, trail, win_lo, win_hi, width));
-  end
-  end_test("ownership_outside_lanes");
-endtask
-
-// P0, P1 and P2 tracks inside the home range with one left layer-5 hit on
-// the phi limit of the ownership test, or one unit past it. For P0 and P1
-// the limits are the layer-5 window widened by the wider inner hit, and the
-// wide bit changes nothing. For P2 they are the outer of the two inner hits'
-// limits at grid points 0 and 31, and a second left hit crosses the window
-// above the z reach, so that the track reaches the left list. In the P1
-// cases the layer-0 road hit is wider than the layer-1 seed hit, so it sets
-// the limit. Two P0 cases put the hit below the first road read, where it
-// must still count. P0 seeds run in bank 1 and the others in bank 0, where
-// P0 is disabled.
-task automatic test_ownership_points();
-  point_case_t cases[17] = '{
-    '{PairP0, 12.0, 60, 0, 8, 0, 1, 0, 0, 0, "P0, left hit on win_hi[5] + w"},
-    '{PairP0, 12.0, 60, 0, 8, 0, 1, 1, 0, 1, "P0, left hit one past win_hi[5] + w"},
-    '{PairP0, 12.0, 60, 0, 8, 0, 0, 0, 0, 0, "P0, left hit on win_lo[5] - w"},
-    '{PairP0, 12.0, 60, 0, 8, 0, 0, 1, 0, 1, "P0, left hit one past win_lo[5] - w"},
-    '{PairP1, 12.0, 60, 100, 8, 0, 1, 0, 0, 0, "P1, left hit on win_hi[5] + w of the layer-0 road hit"},
-    '{PairP1, 12.0, 60, 100, 8, 0, 1, 1, 0, 1,
-      "P1, left hit one past win_hi[5] + w of the layer-0 road hit"},
-    '{PairP1, 12.0, 60, 100, 8, 0, 0, 0, 0, 0, "P1, left hit on win_lo[5] - w of the layer-0 road hit"},
-    '{PairP1, 12.0, 60, 100, 8, 0, 0, 1, 0, 1,
-      "P1, left hit one past win_lo[5] - w of the layer-0 road hit"},
-    '{PairP0, 12.0, 60, 0, 8, 0, 0, 0, 1, 0, "P0, left hit on win_lo[5] - w, below the road reads"},
-    '{PairP0, 12.0, 60, 0, 8, 0, 0, 1, 1, 1, "P0, left hit one past win_lo[5] - w, below the road reads"},
-    '{PairP0, 12.0, 900, 0, 8, 1, 1, 0, 0, 0, "P0 wide seed, left hit on win_hi[5] + w"},
-    '{PairP0, 12.0, 900, 0, 8, 1, 1, 1, 0, 1, "P0 wide seed, left hit one past win_hi[5] + w"},
-    '{PairP0, 12.0, 900, 0, 8, 0, 1, 1, 0, 1, "the same seed without the wide bit"},
-    '{PairP2, 12.0, 60, 0, 8, 0, 1, 0, 0, 0, "P2, left hit on the limit at grid point 31"},
-    '{PairP2, 12.0, 60, 0, 8, 0, 1, 1, 0, 1, "P2, left hit one past the limit at grid point 31"},
-    '{PairP2, 12.0, 60, 0, 8, 0, 0, 0, 0, 0, "P2, left hit on the limit at grid point 0"},
-    '{PairP2, 12.0, 60, 0, 8, 0, 0, 1, 0, 1, "P2, left hit one past the limit at grid point 0"}
-  };
-
-  begin_test("ownership_points");
-  params[0].pair_enable = 3'b110;
-  push_config();
-  foreach (cases[i]) begin
-    int                 seq;
-    int                 buffer;
-    int                 bank;
-    int                 phi0;
-    int                 lowest;
-    int                 limit;
-    int                 lead;
-    int                 trail;
-    int                 road_width;
-    int                 win_lo;
-    int                 win_hi;
-    int                 width;
-    int                 lookup;
-    int                 addr;
-    int                 first;
-    bit                 grid_fit;
-    bit                 own_fit;
-    bit [NumLayers-1:0] seed_layers;
-    hit_t               inner       [2];
-    hit_t               nbr;
-    seed_t              s;
-    test_track_t        t;
-    test_track_t        road;
-    outcome_t           out;
-
-    seq         = new_seq();
-    buffer      = seq % NumBufs;
-    bank        = (cases[i].pair == PairP0) ? 1 : 0;
-    road_width  = (cases[i].road_width > 0) ? cases[i].road_width : cases[i].half_width;
-    seed_layers = (cases[i].pair == PairP1) ? 6'b100010 : (cases[i].pair == PairP2) ? 6'b010001
-                : 6'b100001;
-
-    // maxw must hold the widest hit
-    if (2 * cases[i].half_width > int'(params[bank].max_width[0])) begin
-      drain();
-      for (int layer = 0; layer < NumLayers; layer++)
-        params[bank].max_width[layer] = 12'(2 * cases[i].half_width);
-      push_config();
-    end
-
-    // every hit of the track in the home range
-    lowest = 1 << 30;
-    for (int layer = 0; layer < NumLayers; layer++)
-      lowest = min(lowest, track_bend(layer, cases[i].grid) - max(cases[i].half_width, road_width));
-    phi0 = HomeLo + 100 - lowest;
-
-    // inner hits and window of the track alone
-    for (int pass = 0; pass < 2; pass++) begin
-      flush_steps();
-      clear_pending();
-      t    = track(phi0, cases[i].grid, cases[i].half_width, seed_layers);
-      road = track(phi0, cases[i].grid, road_width, ~seed_layers);
-      store_event(buffer);
-      foreach (t.lead[layer]) if (!seed_layers[layer]) t.lead[layer] = road.lead[layer];
-      s = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].base);
-      window_of(s, 5, win_lo, win_hi);
-      lookup = win_lo - int'(params[bank].max_width[5]);
-      if (!cases[i].unread || pass > 0) break;
-
-      // lookup point 8 units into its bin, so that a hit maxw[5] wide ending
-      // at win_lo[5] - w starts in the bin below
-      phi0 += (520 - (lookup % 512)) % 512;
-    end
-    for (int layer = 0; layer < 2; layer++)
-      inner[layer] = store[buffer][layer][find_hit(buffer, layer, t.lead[layer])];
-    width = max(int'(inner[0].trail) - int'(inner[0].lead),
-                int'(inner[1].trail) - int'(inner[1].lead));
-
-    // left hit on the limit
-    if (cases[i].pair == PairP2) begin
-      if (cases[i].upper) begin
-        limit = max(point_limit(bank, 0, inner[0], NumGrid - 1, 1),
-                    point_limit(bank, 1, inner[1], NumGrid - 1, 1));
-        trail = limit + cases[i].past;
-        lead  = trail - 40;
-      end else begin
-        limit = min(point_limit(bank, 0, inner[0], 0, 0), point_limit(bank, 1, inner[1], 0, 0));
-        lead  = limit - cases[i].past;
-        trail = lead + 40;
-      end
-    end else if (cases[i].upper) begin
-      lead  = win_hi + width + cases[i].past;
-      trail = lead + 40;
-    end else begin
-      trail = win_lo - width - cases[i].past;
-      lead  = trail - (cases[i].unread ? int'(params[bank].max_width[5]) : 40);
-    end
-
-    // event
-    clear_pending();
-    void'(track(phi0, cases[i].grid, cases[i].half_width, seed_layers));
-    void'(track(phi0, cases[i].grid, road_width, ~seed_layers));
-    add_hit(5, lead, trail, SrcLeft);
-    if (cases[i].pair == PairP2) add_reach_hit(bank, SrcLeft, win_lo, win_hi, inner[0], inner[1]);
-    store_event(buffer);
-    addr = find_hit(buffer, 5, lead);
-    nbr  = store[buffer][5][addr];
-
-    // seed and verdict
-    s      = track_seed(seq, buffer, bank, cases[i].pair, t, cases[i].base);
-    s.wide = cases[i].wide;
-    out    = add_one(s);
-    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
-    check(out.cand.mask[0] && out.cand.mask[1],
-          $sformatf("%s: mask %b holds both inner hits", cases[i].what, out.cand.mask));
-
-    // the stimulus: on the limit the hit fits, and one unit past it does
-    // not, while for P0 and P1 it still fits X's pair somewhere on the grid
-    grid_fit = phi_fit(bank, 0, inner[0], nbr, 0, NumGrid - 1)
-            || phi_fit(bank, 1, inner[1], nbr, 0, NumGrid - 1);
-    own_fit = 0;
-    for (int layer = 0; layer < 2; layer++) begin
-      int w;
-      w = int'(inner[layer].trail) - int'(inner[layer].lead);
-      own_fit |= int'(nbr.lead) <= win_hi + w && int'(nbr.trail) >= win_lo - w;
-    end
-    if (cases[i].pair == PairP2) begin
-      check(grid_fit == (cases[i].past == 0),
-            $sformatf("%s: fits the whole grid %0d", cases[i].what, grid_fit));
-      check(int'(nbr.lead) > out.own_hi || int'(nbr.trail) < out.own_lo,
-            $sformatf("%s: left hit %0d to %0d outside the window %0d to %0d", cases[i].what,
-                      nbr.lead, nbr.trail, out.own_lo, out.own_hi));
-    end else begin
-      check(out.own_lo == win_lo && out.own_hi == win_hi,
-            $sformatf("%s: layer-5 window %0d to %0d, expected %0d to %0d", cases[i].what,
-                      out.own_lo, out.own_hi, win_lo, win_hi));
-      check(own_fit == (cases[i].past == 0),
-            $sformatf("%s: fits the widened window %0d", cases[i].what, own_fit));
-      check(grid_fit, $sformatf("%s: does not fit the whole grid", cases[i].what));
-    end
-    if (cases[i].unread) begin
-      first = idx(buffer, 5, out.lookup[5] >> BinShift);
-      check(addr < first,
-            $sformatf("%s: left hit at address %0d, reads from %0d", cases[i].what, addr, first));
-    end
-
-    // a wide seed as the seed generator makes it: more than eight
-    // compatible points, lanes centred on them
-    if (cases[i].half_width > 400) begin
-      int low;
-      int high;
-      low  = -1;
-      high = -1;
-      for (int c = 0; c < NumGrid; c++) begin
-        int bound;
-        bound = int'(seed_tab[bank][PairP0][c]);
-        if (int'(s.anchor.lead) - int'(s.inner.trail) <= bound &&
-            bound <= int'(s.anchor.trail) - int'(s.inner.lead)) begin
-          if (low < 0) low = c;
-          high = c;
-        end
-      end
-      check(high - low + 1 > NumLanes && low + ((high - low + 1 - NumLanes) >> 1) == cases[i].base,
-            $sformatf("%s: compatible points %0d to %0d", cases[i].what, low, high));
-    end
-  end
-  end_test("ownership_points");
-endtask
-
-// P2 tracks whose layer-0 hit lies behind eight home hits on the side of a
-// neighbor, so that it sits at address 16 or at home_end - 9, with a fitting
-// layer-5 hit of that neighbor. The eight hits end exactly maxw from the
-// inner hit's far edge or one unit further. A cluster word of a merged inner
-// hit can be wider than the hit, so on the limit the neighbor can have
-// received it and the track is dropped, and one unit further it is kept.
-// The layer-1 hit is kept far behind eight hits of its own.
-task automatic test_ownership_inner_reach();
-  bit    rights[4] = '{0, 0, 1, 1};
-  int    past  [4] = '{0, 1, 0, 1};
-
-  begin_test("ownership_inner_reach");
-  params[0].pair_enable = 3'b110;
-  push_config();
-  foreach (rights[i]) begin
-    int          seq;
-    int          buffer;
-    int          phi0;
-    int          width;
-    int          nearest;
-    int          addr;
-    real         grid;
-    src_e        side;
-    seed_t       s;
-    test_track_t t;
-    outcome_t    out;
-    hit_t        inner;
-
-    seq    = new_seq();
-    buffer = seq % NumBufs;
-    grid   = rights[i] ? 31.0 : 0.0;
-    side   = rights[i] ? SrcRight : SrcLeft;
-    phi0   = rights[i] ? HomeHi - 6600 : HomeLo + 6600;
-    width  = int'(params[0].max_width[0]);
-
-    // lead of the home hit nearest the inner one on the neighbor's side
-    flush_steps();
-    clear_pending();
-    t = track(phi0, grid, 60, 6'b111111);
-    store_event(buffer);
-    inner   = store[buffer][0][find_hit(buffer, 0, t.lead[0])];
-    nearest = rights[i] ? int'(inner.lead) + width + past[i] : int'(inner.trail) - width - past[i];
-
-    // event
-    clear_pending();
-    t = track(phi0, grid, 60, 6'b111111);
-    for (int n = 0; n < 8; n++) begin
+    t = track(phi0, cases[i].grid, 60, 6'b111111);
+    fillers = (cases[i].probe == ProbeAddress) ? 3 + cases[i].past : 0;
+    for (int n = 0; n < fillers; n++) begin
       int lead;
-      lead = rights[i] ? nearest + 50 * n : nearest - 50 * n;
-      add_hit(0, lead, lead + 10);
-      lead = rights[i] ? HomeHi - 500 + 50 * n : HomeLo + 100 + 50 * n;
-      add_hit(1, lead, lead + 10);
+      lead = cases[i].right ? HomeHi - 15 - 15 * n : HomeLo + 5 + 15 * n;
+      add_hit(layer, lead, lead + 5);
     end
-    if (rights[i]) add_hit(5, HomeHi + 5, HomeHi + 20, SrcRight);
-    else add_hit(5, HomeLo - 20, HomeLo - 5, SrcLeft);
     store_event(buffer);
 
-    s    = track_seed(seq, buffer, 0, PairP2, t, rights[i] ? 24 : 0);
-    out  = add_one(s);
-    addr = int'(s.inner_addr);
-    check(out.has_cand == past[i] && out.xsec_drop == !past[i],
-          $sformatf("%s inner hit at address %0d, nearest hit %0d past the limit: kept %0d",
-                    rights[i] ? "right" : "left", addr, past[i], out.has_cand));
-    check(addr == (rights[i] ? int'(run[buffer][0].home_end) - 9 : HomeBase + 8),
-          $sformatf("inner hit at address %0d, home_end %0d", addr, run[buffer][0].home_end));
+    out = add_one(track_seed(seq, buffer, 0, PairP0, t, int'(cases[i].grid) - 4));
+    check(out.has_cand && out.cand.mask == 6'b111111,
+          $sformatf("%s: candidate with every layer (%0d, mask %b)", cases[i].what, out.has_cand,
+                    out.cand.mask));
+    check(out.cand.copied[side] == cases[i].copied && out.cand.copied[!side] == 1'b0,
+          $sformatf("%s: copied %b", cases[i].what, out.cand.copied));
+
+    // the stimulus: the probe on its edge, or at its run address
+    addr     = find_hit(buffer, layer, t.lead[layer]);
+    probe    = store[buffer][layer][addr];
+    home_end = int'(run[buffer][layer].home_end);
+    case (cases[i].probe)
+      ProbeEdge: begin
+        check(cases[i].right ? int'(probe.trail) - tol == HomeHi - margin - cases[i].past
+                             : int'(probe.lead) + tol == HomeLo + margin - 1 + cases[i].past,
+              $sformatf("%s: hit %0d to %0d", cases[i].what, probe.lead, probe.trail));
+      end
+      ProbeAddress: begin
+        check(cases[i].right ? addr == home_end - 4 - cases[i].past : addr == 11 + cases[i].past,
+              $sformatf("%s: hit at address %0d, home_end %0d", cases[i].what, addr, home_end));
+      end
+      default: begin
+        check(cases[i].right ? addr >= home_end : addr < HomeBase,
+              $sformatf("%s: layer-%0d hit at address %0d", cases[i].what, layer, addr));
+        check((out.cand.owner == SrcHome) == (layer != 5),
+              $sformatf("%s: owner %0d", cases[i].what, out.cand.owner));
+      end
+    endcase
+    for (int other = 0; other < NumLayers; other++) begin
+      int other_addr;
+      if (other == layer && cases[i].probe != ProbeRegion) continue;
+      other_addr = find_hit(buffer, other, t.lead[other]);
+      check(out.cand.owner != SrcHome
+            || held_for_certain(buffer, 0, other, other_addr, cases[i].right),
+            $sformatf("%s: layer-%0d hit held for certain", cases[i].what, other));
+    end
   end
-  end_test("ownership_inner_reach");
+  end_test("copied_edges");
 endtask
 
-// P2 and P0 tracks whose only cause of a drop is one side's layer-5 list: a
-// hit past the bound that fits the layer-0 hit at grid point 0 on the left or
-// 31 on the right, or a cut list with received inner hits. Tracks on grid
-// point 12 on the left and 20 on the right keep their inner hits inside the
-// bound when the window crosses it. The window
-// reaches that side through a list hit that ends on its edge, or through its
-// own edge on the home bound, or one unit short of either. The list hit lies
-// above the z reach of both inner hits, so it gives the reach and nothing
-// else.
-task automatic test_ownership_reach();
-  window_case_t cases[20] = '{
-    '{PairP2, 0, 0, ReachNone, 0, 1, "P2, left hit fits, no reach"},
-    '{PairP2, 0, 0, ReachListHit, 0, 0, "P2, left hit fits, a left hit ends on win_lo[5]"},
-    '{PairP2, 0, 0, ReachListHit, 1, 1, "P2, left hit fits, a left hit ends one below win_lo[5]"},
-    '{PairP2, 0, 0, ReachBound, 0, 0, "P2, left hit fits, win_lo[5] one below home_lo"},
-    '{PairP2, 0, 0, ReachBound, 1, 1, "P2, left hit fits, win_lo[5] on home_lo"},
-    '{PairP2, 1, 0, ReachNone, 0, 1, "P2, right hit fits, no reach"},
-    '{PairP2, 1, 0, ReachListHit, 0, 0, "P2, right hit fits, a right hit starts on win_hi[5]"},
-    '{PairP2, 1, 0, ReachListHit, 1, 1,
-      "P2, right hit fits, a right hit starts one above win_hi[5]"},
-    '{PairP2, 1, 0, ReachBound, 0, 0, "P2, right hit fits, win_hi[5] on home_hi"},
-    '{PairP2, 1, 0, ReachBound, 1, 1, "P2, right hit fits, win_hi[5] one below home_hi"},
-    '{PairP2, 0, 1, ReachNone, 0, 1, "P2, left list cut, no reach"},
-    '{PairP2, 0, 1, ReachListHit, 0, 0, "P2, left list cut, a left hit ends on win_lo[5]"},
-    '{PairP2, 0, 1, ReachBound, 0, 0, "P2, left list cut, win_lo[5] one below home_lo"},
-    '{PairP2, 1, 1, ReachNone, 0, 1, "P2, right list cut, no reach"},
-    '{PairP2, 1, 1, ReachBound, 0, 0, "P2, right list cut, win_hi[5] on home_hi"},
-    '{PairP0, 0, 1, ReachNone, 0, 1, "P0, left list cut, no reach"},
-    '{PairP0, 0, 1, ReachListHit, 0, 0, "P0, left list cut, a left hit ends on win_lo[5]"},
-    '{PairP0, 0, 1, ReachListHit, 1, 1, "P0, left list cut, a left hit ends one below win_lo[5]"},
-    '{PairP0, 0, 1, ReachBound, 0, 0, "P0, left list cut, win_lo[5] one below home_lo"},
-    '{PairP0, 0, 1, ReachBound, 1, 1, "P0, left list cut, win_lo[5] on home_lo"}
+// Home candidates near one boundary whose hits that neighbor may hold number
+// N_SHARED or one fewer, the last of them on the limit trail - maxw <
+// home_lo + margin or lead + maxw >= home_hi - margin. The drop needs a cut
+// list of that side in any layer, a candidate that the neighbor does not
+// copy and a nonzero N_SHARED. A P1 candidate with a layer-0 hit is dropped
+// as redundant first and sets no flag, and a neighbor's own candidate is
+// never dropped.
+task automatic test_cut_drop();
+  drop_case_t cases[19] = '{
+    '{0, 3, 0, 0, 3, 0, PairP0, Cut, "left list of layer 3 cut, three hits near the left"},
+    '{0, 3, 0, 1, 3, 0, PairP0, Kept, "left list of layer 3 cut, the third near hit one past"},
+    '{0, 5, 0, 0, 3, 0, PairP0, Cut, "left list of layer 5 cut"},
+    '{0, 0, 0, 0, 3, 0, PairP0, Cut, "left list of layer 0 cut"},
+    '{0, -1, 0, 0, 3, 0, PairP0, Kept, "no list cut"},
+    '{0, 3, 1, 0, 3, 0, PairP0, Kept, "the right list of layer 3 cut instead"},
+    '{0, 3, 0, 0, 0, 0, PairP0, Kept, "N_SHARED 0"},
+    '{0, 3, 0, 1, 2, 0, PairP0, Cut, "N_SHARED 2, two near hits"},
+    '{0, 3, 0, 0, 4, 0, PairP0, Kept, "N_SHARED 4, three near hits"},
+    '{0, 3, 0, 0, 7, 1, PairP0, Kept, "N_SHARED 7, every hit near and held"},
+    '{0, 3, 0, 0, 3, 1, PairP0, Kept, "copied by the left neighbor"},
+    '{0, 3, 0, 0, 3, 0, PairP1, Redundant, "P1 with its layer-0 hit"},
+    '{0, 3, 0, 0, 3, 2, PairP0, Kept, "left neighbor's candidate"},
+    '{1, 2, 0, 0, 3, 0, PairP0, Cut, "right list of layer 2 cut, three hits near the right"},
+    '{1, 2, 0, 1, 3, 0, PairP0, Kept, "right list of layer 2 cut, the third near hit one past"},
+    '{1, -1, 0, 0, 3, 0, PairP0, Kept, "no list cut, near the right"},
+    '{1, 2, 1, 0, 3, 0, PairP0, Kept, "the left list of layer 2 cut instead"},
+    '{1, 2, 0, 0, 3, 1, PairP0, Kept, "copied by the right neighbor"},
+    '{1, 2, 0, 0, 3, 2, PairP0, Kept, "right neighbor's candidate"}
   };
 
-  begin_test("ownership_reach");
-  params[0].pair_enable = 3'b110;
-  push_config();
+  begin_test("cut_drop");
   foreach (cases[i]) begin
-    int                 seq;
-    int                 buffer;
-    int                 bank;
-    int                 base;
-    int                 phi0;
-    int                 win_lo;
-    int                 win_hi;
-    int                 centre;
-    int                 lead;
-    int                 trail;
-    int                 z_lo;
-    int                 z_hi;
-    int                 fit_lead;
-    real                grid;
-    src_e               side;
-    hit_t               inner       [2];
-    hit_t               nbr;
-    seed_t              s;
-    test_track_t        t;
-    outcome_t           out;
+    int          seq;
+    int          buffer;
+    int          side;
+    int          phi0;
+    int          width;
+    int          near;
+    real         grid;
+    test_track_t t;
+    outcome_t    out;
 
     seq    = new_seq();
     buffer = seq % NumBufs;
-    bank   = (cases[i].pair == PairP0) ? 1 : 0;
-    grid   = cases[i].right ? 20.0 : 12.0;
-    base   = cases[i].right ? 16 : 8;
-    side   = cases[i].right ? SrcRight : SrcLeft;
-    phi0   = (cases[i].right ? HomeHi - 1000 : HomeLo + 1000) - track_bend(5, grid);
+    side   = cases[i].right;
+    width  = int'(params[0].max_width[2]);
+    case (cases[i].track)
+      0: begin
+        grid = cases[i].right ? 7.0 : 24.0;
+        if (cases[i].right) phi0 = HomeHi - int'(OverlapMargin[2]) - width - cases[i].past + 60;
+        else phi0 = HomeLo + int'(OverlapMargin[2]) + width - 1 + cases[i].past - 60;
+        phi0 -= track_bend(2, grid);
+      end
+      1: begin
+        grid = 16.0;
+        phi0 = cases[i].right ? 45000 : 20500;
+      end
+      default: begin
+        grid = 16.0;
+        phi0 = cases[i].right ? 47500 : 18000;
+      end
+    endcase
 
-    // window and inner hits of the track alone, moved onto the bound
-    for (int pass = 0; pass < 2; pass++) begin
-      flush_steps();
-      clear_pending();
-      t = track(phi0, grid, 60, 6'b111111);
-      store_event(buffer);
-      s = track_seed(seq, buffer, bank, cases[i].pair, t, base);
-      window_of(s, 5, win_lo, win_hi);
-      if (cases[i].reach_by != ReachBound || pass > 0) break;
-      phi0 += cases[i].right ? HomeHi - cases[i].gap - win_hi : HomeLo - 1 + cases[i].gap - win_lo;
-    end
-    for (int layer = 0; layer < 2; layer++)
-      inner[layer] = store[buffer][layer][find_hit(buffer, layer, t.lead[layer])];
-
-    // event
+    // event, after the last seed has left with its bank's N_SHARED
+    drain();
+    params[0].n_shared = 3'(cases[i].n_shared);
+    push_config();
     clear_pending();
     t = track(phi0, grid, 60, 6'b111111);
-    if (!cases[i].cut) begin
-      segment_z(5, 0.0, z_lo, z_hi);
-      centre   = ((int'(inner[0].lead) + int'(inner[0].trail)) >> 1)
-               + int'(seed_tab[bank][PairP0][cases[i].right ? NumGrid - 1 : 0]);
-      fit_lead = centre - 40;
-      add_hit_z(5, fit_lead, centre + 40, z_lo, z_hi, side);
+    if (cases[i].cut_layer >= 0) begin
+      if (cases[i].right != cases[i].cut_other) pending_cut_right[cases[i].cut_layer] = 1'b1;
+      else pending_cut_left[cases[i].cut_layer] = 1'b1;
     end
-    if (cases[i].reach_by == ReachListHit) begin
-      z_lo = max(z_reach_end(0, inner[0], 1, bank), z_reach_end(1, inner[1], 1, bank)) + 1;
-      if (cases[i].right) begin
-        lead  = win_hi + cases[i].gap;
-        trail = lead + 40;
-      end else begin
-        trail = win_lo - cases[i].gap;
-        lead  = trail - 40;
-      end
-      add_hit_z(5, lead, trail, z_lo, z_lo + 66, side);
-    end
-    if (cases[i].right) pending_cut_right[5] = cases[i].cut;
-    else pending_cut_left[5] = cases[i].cut;
     store_event(buffer);
 
-    // seed and verdict
-    s   = track_seed(seq, buffer, bank, cases[i].pair, t, base);
-    out = add_one(s);
-    check(out.has_cand == cases[i].kept && out.xsec_drop == !cases[i].kept, cases[i].what);
+    out = add_one(track_seed(seq, buffer, 0, cases[i].pair, t, int'(grid) - 4));
+    check(out.has_cand == (cases[i].verdict == Kept) && out.xsec_drop == (cases[i].verdict == Cut)
+          && out.redundant == (cases[i].verdict == Redundant),
+          $sformatf("%s: kept %0d, cut %0d, redundant %0d", cases[i].what, out.has_cand,
+                    out.xsec_drop, out.redundant));
 
-    // the stimulus: the window on its bound or inside, received inner
-    // hits, and a fitting hit outside the window
-    check(out.own_lo == win_lo && out.own_hi == win_hi,
-          $sformatf("%s: layer-5 window %0d to %0d, expected %0d to %0d", cases[i].what,
-                    out.own_lo, out.own_hi, win_lo, win_hi));
-    if (cases[i].reach_by == ReachBound) begin
-      check(cases[i].right ? win_hi == HomeHi - cases[i].gap : win_lo == HomeLo - 1 + cases[i].gap,
-            $sformatf("%s: layer-5 window %0d to %0d on the bound", cases[i].what, win_lo, win_hi));
-    end else begin
-      check(win_lo >= HomeLo && win_hi < HomeHi,
-            $sformatf("%s: layer-5 window %0d to %0d inside the home range", cases[i].what, win_lo,
-                      win_hi));
+    // the stimulus: the near hits, the last on its limit
+    near = (cases[i].track == 0) ? 3 - cases[i].past : 6;
+    if (cases[i].pair == PairP0) begin
+      check(out.shared[side] == near && out.shared[!side] == 0,
+            $sformatf("%s: %0d and %0d near hits", cases[i].what, out.shared[0], out.shared[1]));
     end
-    nbr = store[buffer][5][find_hit(buffer, 5, t.lead[5])];
-    check(nbr.src == SrcHome && inner[0].src == SrcHome && inner[1].src == SrcHome,
-          $sformatf("%s: track hits of layers 0, 1 and 5 are home hits", cases[i].what));
-    check(hit_reaches(buffer, bank, 0, inner[0], side)
-          && hit_reaches(buffer, bank, 1, inner[1], side),
-          $sformatf("%s: inner hits received", cases[i].what));
-    if (!cases[i].cut) begin
-      nbr = store[buffer][5][find_hit(buffer, 5, fit_lead)];
-      check(nbr.src == side && phi_fit(bank, 0, inner[0], nbr, 0, NumGrid - 1)
-            && z_reach(params[bank], 0, inner[0], nbr),
-            $sformatf("%s: neighbor hit fits the layer-0 hit", cases[i].what));
-      check((cases[i].right ? int'(nbr.lead) >= HomeHi : int'(nbr.trail) < HomeLo)
-            && (int'(nbr.lead) > win_hi || int'(nbr.trail) < win_lo),
-            $sformatf("%s: fitting hit %0d to %0d past the bound and outside the window %0d to %0d",
-                      cases[i].what, nbr.lead, nbr.trail, win_lo, win_hi));
-    end
-    if (cases[i].reach_by == ReachListHit) begin
-      nbr = store[buffer][5][find_hit(buffer, 5, lead)];
-      check(nbr.src == side && !z_reach(params[bank], 0, inner[0], nbr)
-            && !z_reach(params[bank], 1, inner[1], nbr),
-            $sformatf("%s: list hit above the z reach", cases[i].what));
+    if (cases[i].track == 0) begin
+      hit_t hit;
+      hit = store[buffer][2][find_hit(buffer, 2, t.lead[2])];
+      check(cases[i].right ? int'(hit.lead) + width == HomeHi - int'(OverlapMargin[2]) - cases[i].past
+                           : int'(hit.trail) - width == HomeLo + int'(OverlapMargin[2]) - 1 + cases[i].past,
+            $sformatf("%s: layer-2 hit %0d to %0d", cases[i].what, hit.lead, hit.trail));
     end
   end
-  end_test("ownership_reach");
+  end_test("cut_drop");
 endtask
 
 // Windows at the ends of the phi range, where the lookup point saturates.
@@ -1628,11 +1088,15 @@ function automatic bit random_seed(int seq, int buffer, int bank, output seed_t 
     base        = int'(t.grid + 0.5) - 4 + (exact_tracks ? 0 : rng_range(-1, 1));
     base        = (base < 0) ? 0 : (base > 24) ? 24 : base;
   end
-  if (inner_addr < 0 || anchor_addr < HomeBase || anchor_addr >= int'(run[buffer][anchor].home_end)) begin
-    if (run[buffer][anchor].home_end == hit_addr_t'(HomeBase)) return 0;
+  // One seed in five that is not on a track anchors on any hit of the run,
+  // a neighbor's as well, and the others on a home hit.
+  if (inner_addr < 0 || anchor_addr < 0) begin
+    if (run[buffer][anchor].stop == run[buffer][anchor].start) return 0;
     if (run[buffer][inner].stop == run[buffer][inner].start) return 0;
-    inner_addr  = rng_range(int'(run[buffer][inner].start), int'(run[buffer][inner].stop) - 1);
-    anchor_addr = rng_range(HomeBase, int'(run[buffer][anchor].home_end) - 1);
+    inner_addr = rng_range(int'(run[buffer][inner].start), int'(run[buffer][inner].stop) - 1);
+    if (run[buffer][anchor].home_end > hit_addr_t'(HomeBase) && rng_range(0, 99) >= 20)
+      anchor_addr = rng_range(HomeBase, int'(run[buffer][anchor].home_end) - 1);
+    else anchor_addr = rng_range(int'(run[buffer][anchor].start), int'(run[buffer][anchor].stop) - 1);
   end
   s = make_seed(seq, buffer, bank, pair, inner_addr, anchor_addr, base);
   return 1;
@@ -1754,12 +1218,9 @@ task automatic run_tests(string only);
   if (only == "" || only == "cot_wide") test_cot_wide();
   if (only == "" || only == "thresholds") test_thresholds();
   if (only == "" || only == "redundancy") test_redundancy();
-  if (only == "" || only == "ownership") test_ownership();
-  if (only == "" || only == "ownership_edges") test_ownership_edges();
-  if (only == "" || only == "ownership_outside_lanes") test_ownership_outside_lanes();
-  if (only == "" || only == "ownership_points") test_ownership_points();
-  if (only == "" || only == "ownership_inner_reach") test_ownership_inner_reach();
-  if (only == "" || only == "ownership_reach") test_ownership_reach();
+  if (only == "" || only == "redundancy_owner") test_redundancy_owner();
+  if (only == "" || only == "copied_edges") test_copied_edges();
+  if (only == "" || only == "cut_drop") test_cut_drop();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();
   if (only == "" || only == "back_to_back") test_back_to_back();

@@ -19,9 +19,6 @@ module tb_rphi;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_port;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_port;
   run_t         [    NumBufs-1:0][NumLayers-1:0]              run_port;
-  const_t       [NumBanksCfg-1:0][ NumPairs-1:0][   NumGrid-1:0] seedc_port;
-  nbr_list_t    [    NumBufs-1:0]                               nbr_list_port;
-  home_lead_t   [    NumBufs-1:0][          1:0]                home_lead_port;
   road_req_t    [            1:0][NumLayers-1:0]              road_req;
   road_rsp_t    [            1:0][NumLayers-1:0]              road_rsp;
   logic                                                       cand_valid;
@@ -38,10 +35,7 @@ module tb_rphi;
       .params_i    (params_port),
       .rphi_i      (rphi_port),
       .rz_i        (rz_port),
-      .seedc_i     (seedc_port),
       .run_i       (run_port),
-      .nbr_list_i  (nbr_list_port),
-      .home_lead_i (home_lead_port),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),
@@ -65,35 +59,6 @@ module tb_rphi;
     for (int buffer = 0; buffer < NumBufs; buffer++) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
         run_port[buffer][layer] = run[buffer][layer];
-      end
-    end
-    // seed-pair constants of the reference
-    for (int bank = 0; bank < NumBanksCfg; bank++) begin
-      for (int pair = 0; pair < NumPairs; pair++) begin
-        for (int grid = 0; grid < NumGrid; grid++) begin
-          seedc_port[bank][pair][grid] = seed_tab[bank][pair][grid];
-        end
-      end
-    end
-    // The neighbor lists and home leads as the hit store holds them.
-    for (int buffer = 0; buffer < NumBufs; buffer++) begin
-      int home_end;
-      int stop;
-      nbr_list_port[buffer] = '0;
-      home_end = int'(run[buffer][5].home_end);
-      stop     = int'(run[buffer][5].stop);
-      for (int addr = int'(run[buffer][5].start); addr < HomeBase; addr++) begin
-        nbr_list_port[buffer][0][addr%NumBanks] = '{1'b1, store[buffer][5][addr].lead,
-            store[buffer][5][addr].trail, store[buffer][5][addr].z_lo, store[buffer][5][addr].z_hi};
-      end
-      for (int addr = home_end; addr < stop; addr++) begin
-        nbr_list_port[buffer][1][addr%NumBanks] = '{1'b1, store[buffer][5][addr].lead,
-            store[buffer][5][addr].trail, store[buffer][5][addr].z_lo, store[buffer][5][addr].z_hi};
-      end
-      for (int layer = 0; layer < 2; layer++) begin
-        home_end = int'(run[buffer][layer].home_end);
-        home_lead_port[buffer][layer].left  = store[buffer][layer][HomeBase+7].lead;
-        home_lead_port[buffer][layer].right = store[buffer][layer][(home_end>=HomeBase+8)?home_end-8:0].lead;
       end
     end
   endfunction
@@ -387,9 +352,11 @@ module tb_rphi;
 
   function automatic string cand_text(cand_t c);
     return $sformatf(
-        "seq %0d pair %0d mask %b addr %p lane %0d max %0d min %0d base %0d live %b",
+        "seq %0d pair %0d owner %0d copied %b mask %b addr %p lane %0d max %0d min %0d base %0d live %b",
         c.seq,
         c.pair,
+        c.owner,
+        c.copied,
         c.mask,
         c.addr,
         c.lane,

@@ -18,6 +18,7 @@ module tb_seed_gen;
   const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0] seedc;
   const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rzc;
   run_t [NumBufs-1:0][NumLayers-1:0]                   run;
+  home_lead_t [NumBufs-1:0][1:0]                       home_lead;
   range_req_t [NumRanges-1:0]                          range_req;
   range_rsp_t [NumRanges-1:0]                          range_rsp;
   quad_req_t [NumSgQuads-1:0]                          quad_req;
@@ -35,6 +36,7 @@ module tb_seed_gen;
     .seedc_i     (seedc),
     .rz_i        (rzc),
     .run_i       (run),
+    .home_lead_i (home_lead),
     .range_req_o (range_req),
     .range_rsp_i (range_rsp),
     .quad_req_o  (quad_req),
@@ -170,7 +172,10 @@ module tb_seed_gen;
     rzc    = model.rzc;
   endfunction
 
-  // Writes the prepared layers into the buffer and starts the event in this cycle
+  // Writes the prepared layers into the buffer and starts the event in the
+  // next cycle. A run is final before its event starts, so the buffer is
+  // shown a cycle ahead of the strobe, and a caller that wants events 64
+  // cycles apart waits EventPeriod - 2 after this task.
   task automatic start_event(int bank, int buffer);
     evt_desc_t desc;
     desc        = '0;
@@ -179,7 +184,9 @@ module tb_seed_gen;
     desc.bank   = 1'(bank);
     desc.tag    = tag_t'(model.rand32());
     model.write_buffer(buffer);
-    run                  = model.run;
+    run       = model.run;
+    home_lead = model.home_lead;
+    @(negedge clk);
     buffer_start[buffer] = cycle;
     last_start           = cycle;
     model.model_event(cycle, desc);
@@ -194,6 +201,29 @@ module tb_seed_gen;
     model.load_tables(0, 3'b111, 5000, 4200, 3800, 200);
     model.load_tables(1, 3'b111, 5200, 4400, 4000, 240);
     publish_tables();
+  endfunction
+
+  // Seeds of one pair from the last event, in output order
+  function automatic void event_seeds(pair_e pair, ref seed_t seeds[$]);
+    seeds.delete();
+    for (int step = 0; step < Steps; step++) begin
+      int when = last_start + SeedLatency + step;
+      if (seen_steps.exists(when)) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (seen_steps[when].valid[slot] && seen_steps[when].seed[slot].pair == pair) begin
+            seeds.push_back(seen_steps[when].seed[slot]);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic string owner_name(src_e owner);
+    case (owner)
+      SrcLeft:  return "left";
+      SrcRight: return "right";
+      default:  return "home";
+    endcase
   endfunction
 
   // ==========================================================================
@@ -301,7 +331,7 @@ module tb_seed_gen;
     start_event(bank, next_seq % NumBufs);
     require(model.last_seeds[PairP0] == int'(meets), {what, ": wrong seed count"});
     require(model.last_no_cot == int'(!meets), {what, ": wrong counter 22 count"});
-    wait_cycles(EventPeriod - 1);
+    wait_cycles(EventPeriod - 2);
   endtask
 
   task automatic test_cot_edge();
@@ -416,6 +446,259 @@ module tb_seed_gen;
     require(model.last_drop == 16, "expected eight anchors per engine not examined");
   endtask
 
+  // NEIGHBOR SEEDS
+  // Expected anchors of one pair in walk order, for an anchor run with the
+  // given region sizes, of which the first home_taken home anchors give seeds
+  function automatic void check_walk(pair_e pair, int left, int home, int right, string what,
+                                     int home_taken = -1);
+    seed_t seeds[$];
+    int    want_anchor[$];
+    src_e  want_owner[$];
+    for (int j = 0; j < left; j++) begin
+      want_anchor.push_back(HomeBase - 1 - j);
+      want_owner.push_back(SrcLeft);
+    end
+    for (int j = 0; j < right; j++) begin
+      want_anchor.push_back(HomeBase + home + j);
+      want_owner.push_back(SrcRight);
+    end
+    for (int j = 0; j < ((home_taken < 0) ? home : home_taken); j++) begin
+      want_anchor.push_back(HomeBase + j);
+      want_owner.push_back(SrcHome);
+    end
+    event_seeds(pair, seeds);
+    require(seeds.size() == want_anchor.size(),
+            $sformatf("%s: pair %0d gave %0d seeds, expected %0d", what, pair, seeds.size(),
+                      want_anchor.size()));
+    foreach (seeds[index]) begin
+      if (index < want_anchor.size()) begin
+        require(int'(seeds[index].anchor_addr) == want_anchor[index]
+                && seeds[index].owner == want_owner[index],
+                $sformatf("%s: pair %0d seed %0d on anchor %0d (%s), expected %0d (%s)", what,
+                          pair, index, seeds[index].anchor_addr, owner_name(seeds[index].owner),
+                          want_anchor[index], owner_name(want_owner[index])));
+      end
+    end
+  endfunction
+
+  // Each anchor finds one seed, on the single inner hit, which both
+  // neighbors hold because layer 0 has fewer than eight home hits.
+  task automatic walk_order_event(int left_a, int home_a, int right_a, int left_b, int home_b,
+                                  int right_b);
+    string what;
+    what = $sformatf("regions %0d %0d %0d and %0d %0d %0d", left_a, home_a, right_a, left_b,
+                     home_b, right_b);
+    model.clear_layers();
+    model.home_hits[0].push_back(model.make_hit(30000, 100));
+    for (int j = 0; j < left_a; j++) model.left_hits[5].push_back(model.make_hit(29000, 2000));
+    for (int j = 0; j < home_a; j++) model.home_hits[5].push_back(model.make_hit(29000, 2000));
+    for (int j = 0; j < right_a; j++) model.right_hits[5].push_back(model.make_hit(29000, 2000));
+    for (int j = 0; j < left_b; j++) model.left_hits[4].push_back(model.make_hit(29000, 2000));
+    for (int j = 0; j < home_b; j++) model.home_hits[4].push_back(model.make_hit(29000, 2000));
+    for (int j = 0; j < right_b; j++) model.right_hits[4].push_back(model.make_hit(29000, 2000));
+    start_event(0, next_seq % NumBufs);
+    wait_cycles(SeedLatency + Steps + 2);
+    check_walk(PairP0, left_a, home_a, right_a, what);
+    check_walk(PairP2, left_b, home_b, right_b, what);
+    require(model.last_drop == 0, {what, ": expected every anchor examined"});
+  endtask
+
+  task automatic test_neighbor_walk_order();
+    standard_tables();
+    walk_order_event(3, 3, 2, 1, 2, 3);
+    walk_order_event(2, 0, 2, 0, 2, 0);
+    walk_order_event(0, 2, 1, 2, 0, 0);
+    walk_order_event(1, 1, 0, 0, 0, 2);
+    walk_order_event(8, 4, 8, 8, 0, 8);
+  endtask
+
+  // Eighty anchors of one seed each in engine A and none in engine B. The
+  // 64 steps examine the eight left, the eight right and the first 48 home
+  // anchors, and leave the last 16 home anchors.
+  task automatic test_neighbor_budget();
+    standard_tables();
+    model.clear_layers();
+    model.home_hits[0].push_back(model.make_hit(30000, 100));
+    for (int j = 0; j < MaxNbr; j++) begin
+      model.left_hits[5].push_back(model.make_hit(29000, 2000));
+      model.right_hits[5].push_back(model.make_hit(29000, 2000));
+    end
+    for (int j = 0; j < MaxHome; j++) model.home_hits[5].push_back(model.make_hit(29000, 2000));
+    start_event(0, 2);
+    wait_cycles(SeedLatency + Steps + 2);
+    check_walk(PairP0, MaxNbr, MaxHome, MaxNbr, "budget", Steps - 2 * MaxNbr);
+    require(model.last_drop == MaxHome + 2 * MaxNbr - Steps, "expected 16 anchors not examined");
+  endtask
+
+  // Inner hit layouts of test_neighbor_inner_edges
+  typedef enum int {
+    EdgeTen,    // ten home hits on both limits
+    EdgeEight,  // eight home hits, the compare applies
+    EdgeSeven,  // seven home hits, the exception applies
+    EdgeLow,    // limits below phi 0
+    EdgeHigh    // limits above the largest phi
+  } edge_layout_e;
+
+  // Inner hits of one layer around the edges of what each neighbor holds,
+  // with w the layer's largest width in the bank. Two left hits take
+  // addresses 6 and 7 and two right hits follow the home hits.
+  // - EdgeTen: the hit at 16 ends w past lead(15) and the one at 17 one unit
+  //   further, and the hit at 9 starts w before lead(10) and the one at 8
+  //   one unit earlier.
+  // - EdgeEight: the hit at 8 is wider than w and ends one unit past
+  //   lead(15) + w.
+  // - EdgeSeven: both neighbors hold every home hit, whatever the leads from
+  //   the hit store.
+  // - EdgeLow and EdgeHigh: lead(10) - w falls below 0 and lead(15) + w above
+  //   65535, and both neighbors hold every home hit.
+  function automatic void edge_layer(int layer, int bank, edge_layout_e layout);
+    int w = int'(model.params[bank].max_width[layer]);
+    int shift = 37 * layer;  // so that the two layers' leads differ
+    model.left_hits[layer].delete();
+    model.home_hits[layer].delete();
+    model.right_hits[layer].delete();
+    case (layout)
+      EdgeTen: begin
+        model.home_hits[layer].push_back(model.make_hit(shift + 20500 - w - 1, 50));
+        model.home_hits[layer].push_back(model.make_hit(shift + 20500 - w, 50));
+        for (int i = 0; i < 6; i++) begin
+          model.home_hits[layer].push_back(model.make_hit(shift + 20500 + 80 * i, 50));
+        end
+        model.home_hits[layer].push_back(model.make_hit(shift + 20950, 20900 + w - 20950));
+        model.home_hits[layer].push_back(model.make_hit(shift + 20960, 20900 + w + 1 - 20960));
+      end
+      EdgeEight: begin
+        model.home_hits[layer].push_back(model.make_hit(shift + 20200, 20900 + w + 1 - 20200));
+        for (int i = 0; i < 7; i++) begin
+          model.home_hits[layer].push_back(model.make_hit(shift + 20300 + 100 * i, 50));
+        end
+      end
+      EdgeSeven: begin
+        for (int i = 0; i < 7; i++) begin
+          model.home_hits[layer].push_back(model.make_hit(shift + 20300 + 100 * i, 50));
+        end
+      end
+      EdgeLow: begin
+        for (int i = 0; i < 10; i++) model.home_hits[layer].push_back(model.make_hit(10 * i, 50));
+      end
+      default: begin
+        for (int i = 0; i < 10; i++) begin
+          model.home_hits[layer].push_back(model.make_hit(65200 + 30 * i, 20));
+        end
+      end
+    endcase
+    case (layout)
+      EdgeLow: begin
+        model.left_hits[layer].push_back(model.make_hit(0, 50));
+        model.left_hits[layer].push_back(model.make_hit(0, 50));
+        model.right_hits[layer].push_back(model.make_hit(1000, 50));
+        model.right_hits[layer].push_back(model.make_hit(1100, 50));
+      end
+      EdgeHigh: begin
+        model.left_hits[layer].push_back(model.make_hit(65100, 50));
+        model.left_hits[layer].push_back(model.make_hit(65000, 50));
+        model.right_hits[layer].push_back(model.make_hit(65500, 20));
+        model.right_hits[layer].push_back(model.make_hit(65510, 20));
+      end
+      default: begin
+        model.left_hits[layer].push_back(model.make_hit(shift + 20100, 50));
+        model.left_hits[layer].push_back(model.make_hit(shift + 20000, 50));
+        model.right_hits[layer].push_back(model.make_hit(shift + 21200, 50));
+        model.right_hits[layer].push_back(model.make_hit(shift + 21300, 50));
+      end
+    endcase
+  endfunction
+
+  // Inner addresses that a seed of the given owner takes, for a layer of
+  // edge_layer
+  function automatic void held_inner(edge_layout_e layout, src_e owner, ref int addrs[$]);
+    int home_end = HomeBase + ((layout == EdgeEight) ? 8 : (layout == EdgeSeven) ? 7 : 10);
+    int first = HomeBase;
+    int last = home_end - 1;
+    addrs.delete();
+    if (layout == EdgeTen) begin
+      first = (owner == SrcRight) ? HomeBase + 1 : HomeBase;
+      last  = (owner == SrcLeft) ? home_end - 2 : home_end - 1;
+    end else if (layout == EdgeEight && owner == SrcLeft) begin
+      first = HomeBase + 1;
+    end
+    if (owner != SrcRight) begin
+      addrs.push_back(HomeBase - 2);
+      addrs.push_back(HomeBase - 1);
+    end
+    for (int addr = first; addr <= last; addr++) addrs.push_back(addr);
+    if (owner != SrcLeft) begin
+      addrs.push_back(home_end);
+      addrs.push_back(home_end + 1);
+    end
+  endfunction
+
+  function automatic void check_inner(pair_e pair, edge_layout_e layout);
+    seed_t seeds[$];
+    int    want_anchor[$];
+    int    want_inner[$];
+    src_e  want_owner[$];
+    string what;
+    what = $sformatf("%s, pair %0d", layout.name(), pair);
+    // anchors at 7 (left), 9 (right) and 8 (home), in walk order
+    for (int region = 0; region < 3; region++) begin
+      src_e owner = (region == 0) ? SrcLeft : (region == 1) ? SrcRight : SrcHome;
+      int   anchor = (region == 0) ? HomeBase - 1 : (region == 1) ? HomeBase + 1 : HomeBase;
+      int   addrs[$];
+      held_inner(layout, owner, addrs);
+      foreach (addrs[index]) begin
+        want_anchor.push_back(anchor);
+        want_owner.push_back(owner);
+        want_inner.push_back(addrs[index]);
+      end
+    end
+    event_seeds(pair, seeds);
+    require(seeds.size() == want_inner.size(),
+            $sformatf("%s: %0d seeds, expected %0d", what, seeds.size(), want_inner.size()));
+    foreach (seeds[index]) begin
+      if (index < want_inner.size()) begin
+        require(int'(seeds[index].anchor_addr) == want_anchor[index]
+                && seeds[index].owner == want_owner[index]
+                && int'(seeds[index].inner_addr) == want_inner[index],
+                $sformatf("%s: seed %0d is %0d (%s) with inner %0d, expected %0d (%s) with %0d",
+                          what, index, seeds[index].anchor_addr, owner_name(seeds[index].owner),
+                          seeds[index].inner_addr, want_anchor[index],
+                          owner_name(want_owner[index]), want_inner[index]));
+      end
+    end
+  endfunction
+
+  // One anchor of each region in layers 5 and 4, wide enough to pair with
+  // every inner hit. Bank 0 enables P0 and P2, bank 1 only P1, with other
+  // largest widths.
+  task automatic test_neighbor_inner_edges();
+    model.load_tables(0, 3'b101, 5000, 4200, 3800, 200);
+    model.load_tables(1, 3'b010, 5200, 4400, 4000, 240);
+    publish_tables();
+    for (int layout = EdgeTen; layout <= EdgeHigh; layout++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        int anchor_lead = (layout == EdgeLow) ? 0 : (layout == EdgeHigh) ? 62500 : 19500;
+        model.clear_layers();
+        edge_layer(0, 0, edge_layout_e'(layout));
+        edge_layer(1, 1, edge_layout_e'(layout));
+        for (int layer = 4; layer <= 5; layer++) begin
+          model.left_hits[layer].push_back(model.make_hit(anchor_lead, 3000));
+          model.home_hits[layer].push_back(model.make_hit(anchor_lead, 3000));
+          model.right_hits[layer].push_back(model.make_hit(anchor_lead, 3000));
+        end
+        start_event(bank, next_seq % NumBufs);
+        wait_cycles(SeedLatency + Steps + 2);
+        require(model.last_drop == 0, "expected every anchor examined");
+        if (bank == 0) begin
+          check_inner(PairP0, edge_layout_e'(layout));
+          check_inner(PairP2, edge_layout_e'(layout));
+        end else begin
+          check_inner(PairP1, edge_layout_e'(layout));
+        end
+      end
+    end
+  endtask
+
   task automatic test_back_to_back();
     standard_tables();
     for (int event_index = 0; event_index < 9; event_index++) begin
@@ -425,7 +708,7 @@ module tb_seed_gen;
         default: model.random_layers(24, 600);
       endcase
       start_event(event_index % 2, event_index % NumBufs);
-      wait_cycles(EventPeriod - 1);
+      wait_cycles(EventPeriod - 2);
     end
   endtask
 
@@ -445,7 +728,7 @@ module tb_seed_gen;
     for (int event_index = 0; event_index < events; event_index++) begin
       model.random_layers(max_home, max_width, odd_z);
       start_event(int'(model.rand32() % 2), event_index % NumBufs);
-      wait_cycles(EventPeriod - 1 + model.rand_range(0, 3) * model.rand_range(0, 12));
+      wait_cycles(EventPeriod - 2 + model.rand_range(0, 3) * model.rand_range(0, 12));
     end
   endtask
 
@@ -467,7 +750,8 @@ module tb_seed_gen;
     for (int buffer = 0; buffer < NumBufs; buffer++) buffer_start[buffer] = -1000;
     seed_start = '0;
     publish_tables();
-    run = model.run;
+    run       = model.run;
+    home_lead = model.home_lead;
 
     rst_n = 1'b0;
     wait_cycles(5);
@@ -488,6 +772,9 @@ module tb_seed_gen;
       "random_tables":  test_random(40, 48, 3000, 1'b1, 1'b1);
       "cot_edge":       test_cot_edge();
       "alternate_priority": test_alternate_priority();
+      "neighbor_walk_order": test_neighbor_walk_order();
+      "neighbor_budget": test_neighbor_budget();
+      "neighbor_inner_edges": test_neighbor_inner_edges();
       default:          failure = {"unknown test ", test};
     endcase
     wait_cycles(DrainTime);

@@ -11,6 +11,7 @@ package tb_seed_gen_pkg;
 
   class seed_item;
     int    anchor;
+    int    position;  // place in the engine's walk
     int    no_cot;  // pairs with a curvature point and no cot(theta) point
     seed_t seeds[$];
   endclass
@@ -24,6 +25,7 @@ package tb_seed_gen_pkg;
 
     hit_t        store[NumBufs][NumLayers][MaxAddr];
     run_t [NumBufs-1:0][NumLayers-1:0]                   run;
+    home_lead_t [NumBufs-1:0][1:0]                       home_lead;
     params_t [NumBanksCfg-1:0]                           params;
     const_t [NumBanksCfg-1:0][NumPairs-1:0][NumGrid-1:0] seedc;
     const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rzc;
@@ -51,8 +53,9 @@ package tb_seed_gen_pkg;
     function new(int unsigned seed_value);
       rng_state = seed_value | 1;
       for (int i = 0; i < 8; i++) void'(rand32());
-      run    = '0;
-      params = '0;
+      run       = '0;
+      home_lead = '0;
+      params    = '0;
       seedc  = '0;
       rzc    = '0;
       clear_layers();
@@ -150,6 +153,18 @@ package tb_seed_gen_pkg;
         run[buffer][layer].home_end  = hit_addr_t'(HomeBase + n_home);
         run[buffer][layer].cut_left  = 1'(rand32());
         run[buffer][layer].cut_right = 1'(rand32());
+      end
+      // Leads of layers 0 and 1 as the hit store gives them. Below home_end =
+      // 16 they are meaningless, and they are set to limits that would hold
+      // no home hit, so that only the rule's exception can hold one.
+      for (int layer = 0; layer < 2; layer++) begin
+        int home_end = int'(run[buffer][layer].home_end);
+        home_lead[buffer][layer].left  = '0;
+        home_lead[buffer][layer].right = '1;
+        if (home_end >= HomeBase + MaxNbr) begin
+          home_lead[buffer][layer].left  = store[buffer][layer][HomeBase+MaxNbr-1].lead;
+          home_lead[buffer][layer].right = store[buffer][layer][home_end-MaxNbr].lead;
+        end
       end
     endfunction
 
@@ -384,18 +399,62 @@ package tb_seed_gen_pkg;
       return count;
     endfunction
 
+    // Whether the owner of a seed holds an inner hit: a neighbor holds its own
+    // region, and a home hit J when home_end < 16 or, for the left neighbor,
+    // lead(15) >= J.trail - maxw, for the right one lead(home_end - 8) <=
+    // J.lead + maxw.
+    function bit owner_holds(int buffer, int bank, int layer, int addr, src_e owner);
+      int   home_end = int'(run[buffer][layer].home_end);
+      int   width = int'(params[bank].max_width[layer]);
+      hit_t hit = store[buffer][layer][addr];
+      if (owner == SrcHome) return 1'b1;
+      if (addr < HomeBase) return owner == SrcLeft;
+      if (addr >= home_end) return owner == SrcRight;
+      if (home_end < HomeBase + MaxNbr) return 1'b1;
+      if (owner == SrcLeft) begin
+        return int'(store[buffer][layer][HomeBase+MaxNbr-1].lead) >= int'(hit.trail) - width;
+      end
+      return int'(store[buffer][layer][home_end-MaxNbr].lead) <= int'(hit.lead) + width;
+    endfunction
+
+    // Anchors in walk order: the left region from 7 down, the right region
+    // upwards, then the home anchors
+    function void walk_order(int buffer, int layer, ref int anchors[$]);
+      anchors.delete();
+      for (int addr = HomeBase - 1; addr >= int'(run[buffer][layer].start); addr--) begin
+        anchors.push_back(addr);
+      end
+      for (int addr = int'(run[buffer][layer].home_end); addr < int'(run[buffer][layer].stop);
+           addr++) begin
+        anchors.push_back(addr);
+      end
+      for (int addr = HomeBase; addr < int'(run[buffer][layer].home_end); addr++) begin
+        anchors.push_back(addr);
+      end
+    endfunction
+
+    function src_e owner_of(int buffer, int layer, int addr);
+      if (addr < HomeBase) return SrcLeft;
+      if (addr >= int'(run[buffer][layer].home_end)) return SrcRight;
+      return SrcHome;
+    endfunction
+
     // Items of one engine: per anchor, max(1, chunks of each enabled pair)
     function void engine_items(evt_desc_t desc, int anchor_layer, int first_pair, int pairs,
                                ref seed_item items[$]);
       int buffer = int'(desc.buffer);
       int bank = int'(desc.bank);
       bit any_enabled = 1'b0;
+      int anchors[$];
       for (int pair = first_pair; pair < first_pair + pairs; pair++) begin
         any_enabled |= params[bank].pair_enable[pair];
       end
       if (!any_enabled) return;
 
-      for (int anchor = HomeBase; anchor < int'(run[buffer][anchor_layer].home_end); anchor++) begin
+      walk_order(buffer, anchor_layer, anchors);
+      foreach (anchors[position]) begin
+        int   anchor = anchors[position];
+        src_e owner = owner_of(buffer, anchor_layer, anchor);
         hit_t anchor_hit = store[buffer][anchor_layer][anchor];
         int   start[NumPairs];
         int   stop[NumPairs];
@@ -417,6 +476,7 @@ package tb_seed_gen_pkg;
         for (int item = 0; item < items_here; item++) begin
           seed_item entry = new();
           entry.anchor = anchor;
+          entry.position = position;
           entry.no_cot = 0;
           for (int pair = first_pair; pair < first_pair + pairs; pair++) begin
             if (item < chunks[pair]) begin
@@ -424,7 +484,9 @@ package tb_seed_gen_pkg;
                    addr < start[pair] + 4 * item + 4 && addr < stop[pair]; addr++) begin
                 seed_t found = '0;
                 hit_t  inner_hit = store[buffer][inner_of(pair)][addr];
-                bit    curved = bound_seed(anchor_hit, inner_hit, bank, pair, found);
+                bit    curved;
+                if (!owner_holds(buffer, bank, inner_of(pair), addr, owner)) continue;
+                curved = bound_seed(anchor_hit, inner_hit, bank, pair, found);
                 if (curved && cot_points(inner_hit, anchor_hit, bank, pair) == 0) begin
                   entry.no_cot++;
                 end else if (curved) begin
@@ -432,6 +494,7 @@ package tb_seed_gen_pkg;
                   found.buffer      = desc.buffer;
                   found.bank        = desc.bank;
                   found.pair        = pair_e'(pair);
+                  found.owner       = owner;
                   found.inner_addr  = hit_addr_t'(addr);
                   found.anchor_addr = hit_addr_t'(anchor);
                   found.inner       = inner_hit;
@@ -449,7 +512,7 @@ package tb_seed_gen_pkg;
     function int anchors_left(ref seed_item items[$], input int from);
       int count = 0;
       for (int index = from; index < items.size(); index++) begin
-        if (index == from || items[index].anchor != items[index-1].anchor) count++;
+        if (index == from || items[index].position != items[index-1].position) count++;
       end
       return count;
     endfunction

@@ -147,7 +147,7 @@ says so. The results note holds the longer measurements behind the rows.
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,098 of 4,129) and 98.0 % of branches (1,018 of 1,039), every unit at 94.5 % or more; 55 of 56 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 6.5 minutes in CI, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
-| unit testbenches | no target | seed generator 13 of 13, r-phi 30 of 30, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
+| unit testbenches | no target | seed generator 16 of 16, r-phi 30 of 30, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
 | mutants | every row killed, at most two waived | 106 rows: 91 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.6 by `make mutants-ci` in CI (727 s), with rows 89 to 128 on the ownership test (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
