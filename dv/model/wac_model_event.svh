@@ -15,6 +15,8 @@ class wac_event_proc;
   int run_stop[NumLayers];
   int home_end[NumLayers];
   bit cut[NumLayers][3];  // neighbor list cut, by layer and source
+  wac_hit share[NumLayers][$];  // converted words of each home barrel share, before the row merge
+  bit share_clean[NumLayers];  // no word of the home share dropped, word leads non-decreasing
   int index[NumLayers][NumBins+1];
 
   // edge former output of every link, in emission order, ahead of the order check
@@ -71,6 +73,7 @@ class wac_event_proc;
   // cluster is also emitted alone where the framer saw a cluster of the other
   // open event on the link, because clusters pair only within one event.
   function void ingest(wac_event_words event_words);
+    foreach (share_clean[layer]) share_clean[layer] = 1'b1;
     for (int link = 0; link < NumLinks; link++) begin
       wac_hit pending = null;
       int home_words = 0;
@@ -82,6 +85,7 @@ class wac_event_proc;
 
         if (word.empty) continue;
         if (!well_formed(link, word)) begin
+          if (link < int'(NumHome)) share_clean[link] = 1'b0;
           order_error();
           continue;
         end
@@ -93,6 +97,7 @@ class wac_event_proc;
               flags[FlagDiskTrunc0+layer] = 1'b1;
               count(CntDiskTrunc);
             end else begin
+              share_clean[layer] = 1'b0;
               flags[FlagTrunc0+layer] = 1'b1;
               count(CntClusterTrunc);
             end
@@ -119,11 +124,58 @@ class wac_event_proc;
           emit(pending);
           pending = null;
         end
-        pending = merge_rows(pending, convert(link, word, event_words.words[link][i]));
+        begin
+          wac_hit cluster = convert(link, word, event_words.words[link][i]);
+          if (link < int'(NumHome)) record_word(cluster);
+          pending = merge_rows(pending, cluster);
+        end
       end
 
       if (pending != null) emit(pending);
     end
+    for (int layer = 0; layer < NumLayers; layer++)
+      foreach (stream[layer][SrcHome][i]) mark_alone(stream[layer][SrcHome][i]);
+  endfunction
+
+  // Home barrel words as they came, for the ownership rule.
+  function void record_word(wac_hit cluster);
+    int layer = cluster.layer;
+    cluster.first_word = share[layer].size();
+    if (share[layer].size() > 0 && cluster.lead < share[layer][$].lead) share_clean[layer] = 1'b0;
+    share[layer].push_back(cluster.copy());
+  endfunction
+
+  // Two words the row merge would pair if the second came while the first was pending.
+  static function bit could_pair(wac_hit first, wac_hit second);
+    return first.layer == second.layer && first.end_minus == second.end_minus &&
+           first.module_id == second.module_id && first.zseg == second.zseg &&
+           first.row != second.row &&
+           max_int(first.lead, second.lead) < min_int(first.trail, second.trail);
+  endfunction
+
+  // Word k of the share lies strictly above word k - 1 (true at both ends).
+  function bit above_previous(int layer, int k);
+    if (k <= 0 || k >= share[layer].size()) return 1'b1;
+    return share[layer][k].lead > share[layer][k-1].lead;
+  endfunction
+
+  function bit pairs_previous(int layer, int k);
+    if (k <= 0 || k >= share[layer].size()) return 1'b0;
+    return could_pair(share[layer][k-1], share[layer][k]);
+  endfunction
+
+  // A home hit of words first to last stands alone when no word of the share
+  // ties it or could pair with it, and neither neighboring word ties its own
+  // other neighbor. A neighbor then forms the same hit from its list in any
+  // order that the link contract allows.
+  function void mark_alone(wac_hit hit);
+    int layer = hit.layer;
+    int first = hit.first_word;
+    int last = first + int'(hit.paired);
+    hit.alone = above_previous(layer, first - 1) && above_previous(layer, first) &&
+                !pairs_previous(layer, first) && above_previous(layer, last) &&
+                above_previous(layer, last + 1) && !pairs_previous(layer, last + 1) &&
+                above_previous(layer, last + 2);
   endfunction
 
   static function bit is_disk_link(int link);
@@ -206,12 +258,10 @@ class wac_event_proc;
 
   // returns the new pending cluster
   function wac_hit merge_rows(wac_hit pending, wac_hit cluster);
-    if (pending != null && pending.layer == cluster.layer && pending.end_minus == cluster.end_minus &&
-        pending.module_id == cluster.module_id && pending.zseg == cluster.zseg &&
-        pending.row != cluster.row &&
-        max_int(pending.lead, cluster.lead) < min_int(pending.trail, cluster.trail)) begin
+    if (pending != null && could_pair(pending, cluster)) begin
       pending.lead = max_int(pending.lead, cluster.lead);
       pending.trail = min_int(pending.trail, cluster.trail);
+      pending.paired = 1'b1;
       emit(pending);
       return null;
     end
@@ -442,16 +492,22 @@ class wac_event_proc;
     return store[layer][home_end[layer]-8].lead <= hit.lead + width;
   endfunction
 
-  // A neighbor holds a home hit for certain when at most three home hits lie
-  // nearer its boundary and every word of the hit lies inside its margin.
+  // A neighbor holds a home hit for certain when every word of the hit is in
+  // its list and it forms the same hit from them. The words lie inside the
+  // margin by their leading edges, at most eight words of the share lie as
+  // near the boundary as the farthest of them, and the hit stands alone. The
+  // first word of a pair lies at most maxw - 2 tol below the pair's trail.
   function bit holds_for_certain(src_e side, int layer, int addr);
     wac_hit hit = store[layer][addr];
     int tol = tables.tolerance(layer);
     int margin = int'(OverlapMargin[layer]);
+    int words = 1 + int'(hit.paired);
+    int lowest_lead = hit.paired ? hit.trail + tol - tables.max_width(layer) : hit.lead + tol;
     if (hit.src != SrcHome) return hit.src == side;
+    if (!share_clean[layer] || !hit.alone) return 1'b0;
     if (side == SrcLeft)
-      return addr <= HomeBase + 3 && hit.lead + tol < tables.home_lo() + margin;
-    return addr >= home_end[layer] - 4 && hit.trail - tol >= tables.home_hi() - margin;
+      return hit.lead + tol < tables.home_lo() + margin && hit.first_word + words <= int'(MaxNbr);
+    return lowest_lead >= tables.home_hi() - margin && share[layer].size() - hit.first_word <= int'(MaxNbr);
   endfunction
 
   // A neighbor may hold a home hit when some word of it can lie inside its margin.

@@ -144,6 +144,9 @@ class wac_hit;
   bit row;
   bit disk;
   bit end_minus;
+  int first_word;  // share position of the first word, home barrel hits
+  bit paired;  // formed by the row merge from two words
+  bit alone;  // no word next to it in its share could change how it is formed
 
   function wac_hit copy();
     wac_hit twin = new();
@@ -160,6 +163,9 @@ class wac_hit;
     twin.row = row;
     twin.disk = disk;
     twin.end_minus = end_minus;
+    twin.first_word = first_word;
+    twin.paired = paired;
+    twin.alone = alone;
     return twin;
   endfunction
 endclass
