@@ -434,31 +434,92 @@ and go through r-z like home candidates.
 Candidates that a neighbor copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-X builds its copy of a home candidate only from hits that X holds. At the
-end of r-phi a home candidate records for each side whether that neighbor
-holds every hit of its mask for certain. The left neighbor holds a hit for
-certain when it lies in the left region, or when it is a home hit at run
-address r of layer L with
+X builds its copy of a home candidate only from hits that X holds, and the
+copy matches only where X forms each hit from the same words as this sector.
+At the end of r-phi a home candidate records for each side whether that
+neighbor holds every hit of its mask for certain. A candidate whose hits X
+all holds for certain is copied by X. A neighbor candidate is copied by
+nobody.
+
+A hit of X's region is held by X for certain. For a home hit h of layer L
+the test uses the words of the home share of L, counted from 0 in the order
+of the link among the well-formed words, with lead_k the leading edge of
+word k as the edge conversion gives it, before the tolerance. A single hit
+has its word at position f = l, and a merged pair its words at f and
+l = f + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Kept for
+     - Meaning
+   * - ``pair``
+     - each home hit
+     - the row merge formed h from two words
+   * - ``f``
+     - each home hit
+     - position of h's first word in its share, 0 to 63
+   * - ``alone``
+     - each home hit
+     - the condition below, from the words f - 2 to l + 2
+   * - ``n[L]``
+     - each layer
+     - well-formed words of the home share, 0 to 64
+   * - ``clean[L]``
+     - each layer
+     - the home link of L dropped no word (order error or the cap of 64),
+       and lead_k >= lead_(k-1) for every word
+
+With above(k) true when lead_k > lead_(k-1), and pairs(k) true when words
+k - 1 and k have the same module and zseg, different rows and
+max(lead) < min(trail) (the row merge's test without the pending state),
+both taken as above(k) = 1 and pairs(k) = 0 outside 1 <= k < n[L]:
 
 .. code-block:: text
 
-   r <= 11  and  lead + tol[L] < home_lo + margin[L]
+   alone = above(f - 1) and above(f) and not pairs(f) and above(l)
+           and above(l + 1) and not pairs(l + 1) and above(l + 2)
 
-and the right neighbor when the hit lies in the right region, or when it is
-a home hit with
+   left:   clean[L] and alone and lead + tol[L] < home_lo + margin[L]
+           and l + 1 <= 8
 
-.. code-block:: text
+   right:  clean[L] and alone and low >= home_hi - margin[L]
+           and n[L] - f <= 8,
+           low = lead + tol[L] for a single hit,
+           low = trail + tol[L] - maxw[L] for a pair
 
-   r >= home_end - 4  and  trail - tol[L] >= home_hi - margin[L]
+Here lead and trail are h's stored edges, margin[L] is the overlap margin of
+the reference geometry (5015, 4202, 3322, 2316, 1235 and 1273 units for
+layers 0 to 5, fixed and not loaded), and tol[L] and maxw[L] are loaded. The
+edge former can form ``pair``, ``f`` and ``alone`` while it merges, with
+``alone`` complete two words after h's last word. The test is sufficient for
+these reasons:
 
-where margin[L] is the overlap margin of the reference geometry (5015,
-4202, 3322, 2316, 1235 and 1273 units for layers 0 to 5, fixed and not
-loaded) and tol[L] the loaded phi tolerance. At most three home hits lie
-nearer the boundary than such a hit, each from at most two cluster words, so
-with its own words at most eight lie nearer. Every word of the hit lies
-within tol[L] of its edge on the boundary side, so inside the margin. A
-candidate whose hits X all holds for certain is copied by X. A neighbor
-candidate is copied by nobody.
+- In a clean share every word before f lies strictly below h's words and
+  every word after l strictly above them, because above(f) and above(l + 1)
+  hold and the leads do not decrease.
+- Every word of h is sent to X. X's list takes a word by its converted
+  leading edge. A single word's lead is lead + tol[L], and a pair's larger
+  word lead is lead + tol[L]. The first word of a pair ends at or above
+  trail - tol[L] and is at most maxw[L] - 2 tol[L] wide, so its lead is at
+  least low.
+- Every word of h is among the eight that X's list keeps. On the left the
+  words that lie as near the boundary as h's farthest word, ties included,
+  are exactly words 0 to l, and on the right words f to n[L] - 1.
+- X forms h from the same words. X's list is in order of leading edge,
+  nearest the boundary first, with equal edges in any order, and X pairs a
+  word only with the one just before it in the list. Because words f - 1,
+  f, l, l + 1 and l + 2 each lie strictly above the word before them, in
+  every order that the contract allows no word falls between the two words
+  of a pair, and the words next to h are words f - 1 and l + 1. Neither can
+  pair with h, so X forms h alone or as the same pair, with the same
+  edges.
+
+A share that is not clean, or a hit with a tie or a possible partner next to
+it, is held for certain by nobody. In particular, two words of one row at
+the same strip in different z segments are a tie, and the sender's order
+between them can change which words X pairs.
 
 When X's list of any layer was cut, X can hold an anchor, an inner hit or a
 road hit that this sector does not receive. A home candidate that is not
