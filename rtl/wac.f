@@ -21,6 +21,9 @@ ${WAC_ROOT}/rtl/wac_hit_store.sv
 ${WAC_ROOT}/rtl/wac_seed_bound.sv
 ${WAC_ROOT}/rtl/wac_seed_cot.sv
 ${WAC_ROOT}/rtl/wac_seed_held.sv
+${WAC_ROOT}/rtl/wac_seed_walk.sv
+${WAC_ROOT}/rtl/wac_seed_read.sv
+${WAC_ROOT}/rtl/wac_seed_form.sv
 ${WAC_ROOT}/rtl/wac_seed_engine.sv
 ${WAC_ROOT}/rtl/wac_seed_gen.sv
 ${WAC_ROOT}/rtl/wac_rphi_pkg.sv
