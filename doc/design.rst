@@ -133,6 +133,19 @@ late-candidate rule of ``algorithm.rst`` (a candidate at S_FIT - 1 or later)
 is never reached at the top level. The top-level test ``back_to_back_caps``
 measures the margin at S_FIT and at the release for its own events.
 
+Each engine of the seed generator (``wac_seed_engine``) is a chain of three
+sub-modules. The engine itself only delays the start strobe, so that each
+stage moves to the next event when its first token arrives.
+
+- ``wac_seed_walk`` walks the anchors of its layer in walk order and issues
+  one anchor read per cycle while the anchor FIFO has credit.
+- ``wac_seed_read`` looks up the inner range of each enabled pair, keeps the
+  anchors in the anchor FIFO and issues the chunk reads of one item per cycle
+  while the item FIFO has credit.
+- ``wac_seed_form`` applies the curvature bound, the cot(theta) test and the
+  neighbor limit to each chunk and writes the item into the item FIFO that
+  the arbiter reads.
+
 The seed generator tests every pair it finds for a compatible cot(theta)
 point, so that a pair whose hits cannot meet in the luminous window takes no
 seed step. Three intervals meet when each two of them meet, so the test
