@@ -17,6 +17,7 @@ ${WAC_ROOT}/rtl/wac_hit_ends.sv
 ${WAC_ROOT}/rtl/wac_hit_layer.sv
 ${WAC_ROOT}/rtl/wac_hit_copy.sv
 ${WAC_ROOT}/rtl/wac_hit_lead.sv
+${WAC_ROOT}/rtl/wac_hit_sure.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
 ${WAC_ROOT}/rtl/wac_seed_bound.sv
 ${WAC_ROOT}/rtl/wac_seed_cot.sv

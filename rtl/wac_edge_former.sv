@@ -6,11 +6,16 @@ module wac_edge_former
     parameter bit Disk = 1'b0,  // disk link, rows are disks and z is a pair of boundaries
     // A home link carries its own layer or disk only. Each bank of params_i
     // packs the phi tolerances from bit 0 up, then on a barrel link the z
-    // tolerances, then on a neighbor link the sector width.
+    // tolerances, then on a neighbor link the sector width and on a home
+    // barrel link the ownership limits of its layer.
+    localparam bit Own = (Source == SrcHome) && !Disk,
     localparam int unsigned GeomRows = (Source == SrcHome) ? 1 : (Disk ? NumDisks : NumLayers),
     localparam int unsigned EntryW = Disk ? $bits(disk_geom_t) : $bits(geom_t),
     localparam int unsigned ParamW = GeomRows * (TolW + (Disk ? 0 : ZTolW))
                                    + ((Source == SrcHome) ? 0 : PhiW)
+                                   + (Own ? $bits(
+        own_limits_t
+    ) : 0)
 ) (
     input  logic                                                                   clk_i,
     // The assertions sample rst_ni as well, which Verilator reports as a
@@ -19,6 +24,10 @@ module wac_edge_former
     input  logic                                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                                   word_valid_i,
+    // Only a home barrel link keeps the drops of its share.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                                                   word_drop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Tag and reserved bits are not needed once the ingest has framed the word.
     /* verilator lint_off UNUSEDSIGNAL */
     input  link_word_t                                                             word_i,
@@ -61,6 +70,7 @@ module wac_edge_former
     phi_t              lead_shift;   // offset - tol
     phi_t              trail_shift;  // offset + tol
     logic [ZTolW-1:0]  ztol;
+    logic              bank;
   } lookup_t;
 
   typedef struct packed {
@@ -81,6 +91,7 @@ module wac_edge_former
     phi_t                  trail_shift;
     z_t                    z_origin;         // less the z tolerance
     z_t                    z_span;           // segment length and twice the z tolerance
+    logic                  bank;
   } product_t;
 
   typedef struct packed {
@@ -99,13 +110,25 @@ module wac_edge_former
     phi_t             origin_trail_out;
     z_t               z_lo;
     z_t               z_span;
+    logic             bank;
   } sum_t;
+
+  // what a home barrel word brings to the certain-hold test of its hit
+  typedef struct packed {
+    logic pre;    // stands apart from the word before it, which stands apart from its own
+    logic early;  // among the share's first eight words
+    logic left;   // stored lead inside the left neighbor's margin
+    logic right;  // stored lead inside the right neighbor's margin
+    logic pair;   // as the first word of a pair, by the stored trail
+  } word_own_t;
 
   typedef struct packed {
     logic [5:0]       module_id;
     logic             row;
     logic [ZSegW-1:0] zseg;
     logic             cut;
+    logic             bank;
+    word_own_t        own;
     phi_t             lead;       // raw edges, used for pairing
     phi_t             trail;
     ef_hit_t          data;       // edges widened and moved into this sector
@@ -121,6 +144,7 @@ module wac_edge_former
   // GEOMETRY LOOKUP
   // ==========================================================================
   logic                      lookup_valid_q;
+  logic                      lookup_drop_q;
   lookup_t                   lookup_q;
   logic                      lookup_end_valid_q;
   share_end_t                lookup_end_q;
@@ -164,9 +188,11 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q     <= 1'b0;
+      lookup_drop_q      <= 1'b0;
       lookup_end_valid_q <= 1'b0;
     end else begin
       lookup_valid_q     <= word_valid_i;
+      lookup_drop_q      <= Own && word_drop_i;
       lookup_end_valid_q <= word_end_i;
     end
   end
@@ -186,6 +212,7 @@ module wac_edge_former
     lookup_q.lead_shift     <= offset - tol;
     lookup_q.trail_shift    <= offset + tol;
     lookup_q.ztol           <= ztol;
+    lookup_q.bank           <= word_bank_i;
     lookup_end_q.after_word <= end_after_word;
     lookup_end_q.seq        <= word_end_seq_i;
     lookup_end_q.buffer     <= word_end_buf_i;
@@ -201,6 +228,7 @@ module wac_edge_former
   logic       [ZProdW-1:0] zseg_prod;
   logic       [       7:0] z_length;
   logic                    product_valid_q;
+  logic                    product_drop_q;
   product_t                product_q;
   logic                    product_end_valid_q;
   share_end_t              product_end_q;
@@ -208,9 +236,11 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q     <= 1'b0;
+      product_drop_q      <= 1'b0;
       product_end_valid_q <= 1'b0;
     end else begin
       product_valid_q     <= lookup_valid_q;
+      product_drop_q      <= lookup_drop_q;
       product_end_valid_q <= lookup_end_valid_q;
     end
   end
@@ -264,6 +294,7 @@ module wac_edge_former
     product_q.trail_shift <= lookup_q.trail_shift;
     product_q.z_origin <= z_base - z_t'(lookup_q.ztol);
     product_q.z_span <= z_t'(z_length) + z_t'({lookup_q.ztol, 1'b0});
+    product_q.bank <= lookup_q.bank;
     product_end_q <= lookup_end_q;
   end
 
@@ -271,6 +302,7 @@ module wac_edge_former
   // PARTIAL SUMS
   // ==========================================================================
   logic       sum_valid_q;
+  logic       sum_drop_q;
   sum_t       sum_q;
   logic       sum_end_valid_q;
   share_end_t sum_end_q;
@@ -284,9 +316,11 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q     <= 1'b0;
+      sum_drop_q      <= 1'b0;
       sum_end_valid_q <= 1'b0;
     end else begin
       sum_valid_q     <= product_valid_q;
+      sum_drop_q      <= product_drop_q;
       sum_end_valid_q <= product_end_valid_q;
     end
   end
@@ -307,6 +341,7 @@ module wac_edge_former
     sum_q.origin_trail_out <= product_q.origin + width_phi + product_q.trail_shift;
     sum_q.z_lo             <= product_q.z_origin + z_t'(product_q.zseg_prod);
     sum_q.z_span           <= product_q.z_span;
+    sum_q.bank             <= product_q.bank;
     sum_end_q              <= product_end_q;
   end
 
@@ -314,6 +349,10 @@ module wac_edge_former
   // EDGES
   // ==========================================================================
   logic       edge_valid_q;
+  // Only a home barrel link reads the drops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       edge_drop_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   cluster_t   edge_q;
   logic       edge_end_valid_q;
   share_end_t edge_end_q;
@@ -321,9 +360,11 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_valid_q     <= 1'b0;
+      edge_drop_q      <= 1'b0;
       edge_end_valid_q <= 1'b0;
     end else begin
       edge_valid_q     <= sum_valid_q;
+      edge_drop_q      <= sum_drop_q;
       edge_end_valid_q <= sum_end_valid_q;
     end
   end
@@ -333,6 +374,8 @@ module wac_edge_former
     edge_q.row            <= sum_q.row;
     edge_q.zseg           <= sum_q.zseg;
     edge_q.cut            <= sum_q.cut;
+    edge_q.bank           <= sum_q.bank;
+    edge_q.own            <= '0;
     edge_q.lead           <= sum_q.origin + sum_q.strip_phi;
     edge_q.trail          <= sum_q.origin_trail + sum_q.strip_phi;
     edge_q.data.seq       <= sum_q.seq;
@@ -354,32 +397,57 @@ module wac_edge_former
   // ==========================================================================
   localparam int unsigned SpillDepth = 2;
 
-  logic                      pend_valid_q;
-  logic                      pend_valid_d;
-  cluster_t                  pend_q;
-  cluster_t                  pend_d;
-  ef_out_t  [SpillDepth-1:0] spill_q;
-  ef_out_t  [SpillDepth-1:0] spill_d;
-  ef_out_t                   out_q;
-  ef_out_t                   out_d;
-  ef_out_t                   last_only;
-  ef_out_t  [           1:0] beats;
-  logic     [           1:0] beat_count;
-  logic                      pairs;
-  ef_hit_t                   merged;
-  logic                      merged_cut;
-  logic     [SpillDepth-1:0] spill_full;
-  logic                      end_first;
-  logic                      end_behind;
-  logic                      end_takes_pend;  // pending cluster is the ending share's last hit
+  logic                       pend_valid_q;
+  logic                       pend_valid_d;
+  cluster_t                   pend_q;
+  cluster_t                   pend_d;
+  ef_out_t   [SpillDepth-1:0] spill_q;
+  ef_out_t   [SpillDepth-1:0] spill_d;
+  ef_out_t                    out_q;
+  ef_out_t                    out_d;
+  ef_out_t                    last_only;
+  ef_out_t   [           1:0] beats;
+  logic      [           1:0] beat_count;
+  logic                       pairs;
+  logic                       merges;
+  ef_hit_t                    merged;
+  logic                       merged_cut;
+  logic      [SpillDepth-1:0] spill_full;
+  logic                       end_first;
+  logic                       end_behind;
+  logic                       end_takes_pend;  // pending cluster is the ending share's last hit
+  logic                       pend_same;  // pending cluster is the last word of the word's share
+  word_own_t                  word_own;  // of the word in the edge stage
+  logic                       word_above;  // the word lies strictly above the one before it
+  logic                       word_post;  // and could not pair with it
+  logic                       pend_left;  // pending cluster stays past an end ahead of the word
+  logic      [           1:0] spoil;  // hits of the word's share that it spoils
+  buf_t                       spoil_buf;
+  logic                       end_clean;
+  logic      [           3:0] end_tail;
 
   function automatic ef_out_t hit_beat(logic cut, ef_hit_t data, logic last);
-    return '{valid: 1'b1, last: last, cut: cut, data: data};
+    return '{valid: 1'b1, last: last, cut: cut, own: '0, data: data};
   endfunction
+
+  // A single hit leaves before its next word when that word belongs to
+  // another share, or behind an end. The later word then spoils it if needed.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ef_own_t single_own(word_own_t own, logic post);
+    ef_own_t bits;
+    bits       = '0;
+    bits.left  = own.pre && own.early && own.left && post;
+    bits.right = own.pre && own.right && post;
+    return bits;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   assign end_first      = edge_end_valid_q && !edge_end_q.after_word;
   assign end_behind     = edge_end_valid_q && edge_end_q.after_word;
   assign end_takes_pend = pend_valid_q && (pend_q.data.seq == edge_end_q.seq);
+  assign pend_left      = pend_valid_q && !(end_first && end_takes_pend);
+  assign pend_same      = edge_valid_q && pend_left && (pend_q.data.seq == edge_q.data.seq);
+  assign merges         = edge_valid_q && pend_left && pairs;
 
   // Pairing rule, with max(lead) < min(trail) split into four compares. A
   // cluster of another event or of the other disk end never pairs, so a
@@ -408,35 +476,55 @@ module wac_edge_former
   end
 
   always_comb begin
-    last_only             = '0;
-    last_only.last        = 1'b1;
-    last_only.data.seq    = edge_end_q.seq;
+    logic    word_beat;  // the word sent a beat
+    logic    word_slot;
+    ef_own_t pair_own;
+
+    last_only = '0;
+    last_only.last = 1'b1;
+    last_only.data.seq = edge_end_q.seq;
     last_only.data.buffer = edge_end_q.buffer;
 
-    pend_valid_d          = pend_valid_q;
-    pend_d                = pend_q;
-    beats                 = '0;
-    beat_count            = '0;
+    pend_valid_d = pend_valid_q;
+    pend_d = pend_q;
+    beats = '0;
+    beat_count = '0;
+    word_beat = 1'b0;
+    word_slot = 1'b0;
+
+    // The merged hit takes the margin tests of the word whose edge it keeps.
+    pair_own = '0;
+    pair_own.left         = pend_q.own.pre && word_above && word_own.early
+                         && ((edge_q.lead > pend_q.lead) ? word_own.left : pend_q.own.left);
+    pair_own.right        = pend_q.own.pre && word_above
+                         && ((edge_q.trail < pend_q.trail) ? word_own.pair : pend_q.own.pair);
 
     // share end ahead of the word, a cluster of the other open share stays
     if (end_first) begin
       beats[0]     = end_takes_pend ? hit_beat(pend_q.cut, pend_q.data, 1'b1) : last_only;
+      beats[0].own = end_takes_pend ? single_own(pend_q.own, 1'b1) : '0;
       beat_count   = 2'd1;
       pend_valid_d = pend_valid_q && !end_takes_pend;
     end
 
     // new cluster
     if (edge_valid_q) begin
-      if (pairs && pend_valid_d) begin
-        beats[beat_count[0]] = hit_beat(merged_cut, merged, 1'b0);
-        beat_count           = beat_count + 2'd1;
-        pend_valid_d         = 1'b0;
+      word_slot = beat_count[0];
+      if (merges) begin
+        beats[beat_count[0]]     = hit_beat(merged_cut, merged, 1'b0);
+        beats[beat_count[0]].own = pair_own;
+        beat_count               = beat_count + 2'd1;
+        pend_valid_d             = 1'b0;
+        word_beat                = 1'b1;
       end else begin
         if (pend_valid_d) begin
-          beats[beat_count[0]] = hit_beat(pend_q.cut, pend_q.data, 1'b0);
-          beat_count           = beat_count + 2'd1;
+          beats[beat_count[0]]     = hit_beat(pend_q.cut, pend_q.data, 1'b0);
+          beats[beat_count[0]].own = single_own(pend_q.own, !pend_same || word_post);
+          beat_count               = beat_count + 2'd1;
+          word_beat                = 1'b1;
         end
         pend_d       = edge_q;
+        pend_d.own   = word_own;
         pend_valid_d = 1'b1;
       end
     end
@@ -444,13 +532,180 @@ module wac_edge_former
     // share end behind its own last word
     if (end_behind) begin
       if (pend_valid_d) begin
-        beats[beat_count[0]] = hit_beat(pend_d.cut, pend_d.data, 1'b1);
-        beat_count           = beat_count + 2'd1;
+        beats[beat_count[0]]     = hit_beat(pend_d.cut, pend_d.data, 1'b1);
+        beats[beat_count[0]].own = single_own(pend_d.own, 1'b1);
+        beat_count               = beat_count + 2'd1;
       end else begin
         beats[0].last = 1'b1;
       end
       pend_valid_d = 1'b0;
     end
+
+    for (int i = 0; i < 2; i++) begin
+      if (beats[i].last) begin
+        beats[i].own.clean = end_clean;
+        beats[i].own.tail  = end_tail;
+      end
+    end
+
+    // A spoil goes ahead of the word's own hit, or with any other beat of
+    // the cycle, or alone. Hits of the word's share that left before it
+    // have left in an earlier beat in every case.
+    if (spoil != '0) begin
+      if (word_beat) begin
+        beats[word_slot].own.spoil     = spoil;
+        beats[word_slot].own.spoil_buf = spoil_buf;
+      end else begin
+        beats[0].own.spoil     = spoil;
+        beats[0].own.spoil_buf = spoil_buf;
+        if (beat_count == 0) begin
+          beat_count = 2'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SHARE HISTORY
+  // ==========================================================================
+  // A home barrel link follows the words of each open share by buffer, for
+  // the ties and possible partners around each hit (algorithm note,
+  // "Candidates that a neighbor copies"). A term that needs a word still to
+  // come is sent later as a spoil of the hit, so that no hit waits.
+  if (Own) begin : gen_own
+    localparam int unsigned CountW = 4;  // words of the share, held at 9
+    localparam int unsigned TailW = 8;
+
+    own_limits_t [NumBanksCfg-1:0] limits;
+
+    phi_t [NumBufs-1:0] last_lead_q;
+    phi_t [NumBufs-1:0] last_trail_q;
+    logic [NumBufs-1:0][2:0] last_module_q;
+    logic [NumBufs-1:0][ZSegW-1:0] last_zseg_q;
+    logic [NumBufs-1:0] last_row_q;
+    logic [NumBufs-1:0] above_q;  // last word lies strictly above the one before
+    logic [NumBufs-1:0] single_q;  // last word is not the second of a pair
+    logic [NumBufs-1:0][CountW-1:0] count_q;
+    logic [NumBufs-1:0][CountW-1:0] count_d;
+    logic [NumBufs-1:0][TailW-1:0] tail_q;  // words that start a hit, newest in bit 0
+    logic [NumBufs-1:0][TailW-1:0] tail_d;
+    logic [NumBufs-1:0] clean_q;
+    logic [NumBufs-1:0] clean_d;
+    buf_t share;
+    logic any;
+    logic above;
+    logic ties_none;  // lead not below the last word's
+    logic could_pair;
+
+    for (genvar bank = 0; bank < NumBanksCfg; bank++) begin : gen_limits
+      assign limits[bank] = params_i[bank][ParamW-1-:$bits(own_limits_t)];
+    end
+
+    assign share = edge_q.data.buffer;
+    assign spoil_buf = share;
+    assign any = count_q[share] != '0;
+    assign above = !any || (edge_q.lead > last_lead_q[share]);
+    assign ties_none = !any || (edge_q.lead >= last_lead_q[share]);
+    assign could_pair = any
+                     && (last_module_q[share] == edge_q.module_id[2:0])
+                     && (last_zseg_q[share] == edge_q.zseg)
+                     && (last_row_q[share] != edge_q.row)
+                     && (last_lead_q[share] < last_trail_q[share])
+                     && (last_lead_q[share] < edge_q.trail)
+                     && (edge_q.lead < last_trail_q[share])
+                     && (edge_q.lead < edge_q.trail);
+
+    assign word_above = above;
+    assign word_post = above && !could_pair;
+
+    always_comb begin
+      own_limit_t lead;
+      own_limit_t trail;
+      lead           = own_limit_t'({2'b00, edge_q.data.hit.lead});
+      trail          = own_limit_t'({2'b00, edge_q.data.hit.trail});
+      word_own.pre   = (!any || above_q[share]) && word_post;
+      word_own.early = count_q[share] < CountW'(MaxNbr);
+      word_own.left  = lead < limits[edge_q.bank].left;
+      word_own.right = lead >= limits[edge_q.bank].right;
+      word_own.pair  = trail >= limits[edge_q.bank].pair;
+    end
+
+    // Which hits of the share a word spoils depends on how the word before
+    // it ended up: still pending, sent alone already, or merged.
+    always_comb begin
+      logic two;
+      two   = count_q[share] >= CountW'(2);
+      spoil = '0;
+      if (edge_valid_q && any) begin
+        if (pend_same) begin
+          spoil[0] = two && !above;
+        end else if (single_q[share]) begin
+          spoil[0] = !word_post;
+          spoil[1] = two && !above;
+        end else begin
+          spoil[0] = !word_post;
+        end
+      end
+    end
+
+    always_comb begin
+      count_d = count_q;
+      tail_d  = tail_q;
+      clean_d = clean_q;
+      if (edge_valid_q) begin
+        if (count_q[share] != CountW'(MaxNbr + 1)) begin
+          count_d[share] = count_q[share] + 1'b1;
+        end
+        tail_d[share]  = {tail_q[share][TailW-2:0], !merges};
+        clean_d[share] = clean_q[share] && ties_none;
+      end
+      if (edge_drop_q) begin
+        clean_d[share] = 1'b0;
+      end
+      end_clean = clean_d[edge_end_q.buffer];
+      end_tail  = 4'($countones(tail_d[edge_end_q.buffer]));
+      if (edge_end_valid_q) begin
+        count_d[edge_end_q.buffer] = '0;
+        tail_d[edge_end_q.buffer]  = '0;
+        clean_d[edge_end_q.buffer] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+        tail_q  <= '0;
+        clean_q <= '1;
+      end else begin
+        count_q <= count_d;
+        tail_q  <= tail_d;
+        clean_q <= clean_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (edge_valid_q) begin
+        last_lead_q[share]   <= edge_q.lead;
+        last_trail_q[share]  <= edge_q.trail;
+        last_module_q[share] <= edge_q.module_id[2:0];
+        last_zseg_q[share]   <= edge_q.zseg;
+        last_row_q[share]    <= edge_q.row;
+        above_q[share]       <= above;
+        single_q[share]      <= !merges;
+      end
+    end
+
+    `WAC_ASSERT_NEVER(EndBesideOwnWord,
+                      end_first && edge_valid_q && (edge_end_q.buffer == edge_q.data.buffer))
+    `WAC_ASSERT_NEVER(DropBesideWord, edge_drop_q && edge_valid_q)
+  end else begin : gen_no_own
+    assign word_own   = '0;
+    assign word_above = 1'b0;
+    assign word_post  = 1'b0;
+    assign spoil      = '0;
+    assign spoil_buf  = '0;
+    assign end_clean  = 1'b0;
+    assign end_tail   = '0;
   end
 
   // Two beats in one cycle come from a TLAST word that does not merge, or from
@@ -458,7 +713,7 @@ module wac_edge_former
   // sent wait in the spill registers, oldest first.
   always_comb begin
     for (int i = 0; i < SpillDepth; i++) begin
-      spill_full[i] = spill_q[i].valid || spill_q[i].last;
+      spill_full[i] = spill_q[i].valid || spill_q[i].last || (spill_q[i].own.spoil != '0);
     end
   end
 

@@ -13,9 +13,12 @@ module wac_hit_ends
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // The ownership bits of a beat belong to the barrel home links.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ef_out_t                                  home_i,
     input  ef_out_t                                  left_i,
     input  ef_out_t                                  right_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  buf_strobe_t                              open_i,
     input  logic        [NumKinds-1:0]               open_en_i,    // links of the opening event
     input  buf_strobe_t                              index_i,

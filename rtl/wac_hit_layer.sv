@@ -15,9 +15,12 @@ module wac_hit_layer
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // The ownership bits of a home beat are kept by wac_hit_sure.
+    /* verilator lint_off UNUSEDSIGNAL */
     input ef_out_t home_i,
     input ef_out_t left_i,
     input ef_out_t right_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Store 0 holds no disk, and its disk inputs are tied off.
     /* verilator lint_off UNUSEDSIGNAL */
     input ef_out_t disk_home_i,

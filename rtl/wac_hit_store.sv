@@ -31,6 +31,7 @@ module wac_hit_store
     input  quad_req_t    [  NumSgQuads-1:0]                             quad_req_i,
     output quad_t        [  NumSgQuads-1:0]                             quad_rsp_o,
     output home_lead_t   [     NumBufs-1:0][          1:0]              home_lead_o,
+    output sure_t        [     NumBufs-1:0][NumLayers-1:0]              sure_o,
     output flag_report_t                                                flag_o,
     output cnt_inc_t                                                    cnt_inc_o
 );
@@ -42,6 +43,7 @@ module wac_hit_store
   localparam int unsigned NumRuns = 3;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned NumStreams = 6;
+  localparam int unsigned StreamHome = 0;
   localparam int unsigned OwnLayer = NumLayers - 1;  // the ownership read of the disk track path
 
   typedef logic [EntryW-1:0] entry_t;
@@ -192,6 +194,27 @@ module wac_hit_store
 
     for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
       assign home_lead_o[buffer][layer] = lead[buffer];
+    end
+  end
+
+  // ==========================================================================
+  // CERTAIN HOLDS
+  // ==========================================================================
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : gen_sure
+    sure_t [NumBufs-1:0] sure;
+
+    wac_hit_sure u_sure (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .home_i(hit_i[layer]),
+        .drop_i(drop[layer][StreamHome]),
+        .run_i (layer_run[layer]),
+        .open_i(evt_open_i),
+        .sure_o(sure)
+    );
+
+    for (genvar buffer = 0; buffer < NumBufs; buffer++) begin : gen_buffer
+      assign sure_o[buffer][layer] = sure[buffer];
     end
   end
 

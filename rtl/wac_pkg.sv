@@ -643,13 +643,62 @@ package wac_pkg;
   localparam int unsigned SgCopyAnchorB = 3;  // layer 4
   localparam int unsigned SgCopyAnchorA = 4;  // layer 5
 
+  // What a home barrel link adds for the ownership rule. A spoil refers to
+  // the hits of its buffer's share that reached the store before this beat,
+  // and is applied ahead of the beat's own hit.
+  typedef struct packed {
+    logic       left;       // with a hit: held for certain by the left neighbor unless spoiled
+    logic       right;      // with a hit: the same for the right neighbor, before the tail count
+    logic [1:0] spoil;      // [0] the share's latest hit no longer stands alone, [1] the one before
+    buf_t       spoil_buf;
+    logic       clean;      // with last: no word dropped, word leads non-decreasing
+    logic [3:0] tail;       // with last: hits whose first word is among the share's last eight
+  } ef_own_t;
+
   // edge former to hit store; end marks the close of this link's share
   typedef struct packed {
     logic    valid;  // data holds a hit
     logic    last;   // this link's share of the event ended, with or without a hit
     logic    cut;    // neighbor list of data.layer was cut
+    ef_own_t own;
     ef_hit_t data;
   } ef_out_t;
+
+  // Home hits of one layer that each neighbor holds for certain: left[k]
+  // for run address 8 + k, right[k] for the one of the last eight home
+  // addresses in bank k.
+  typedef struct packed {
+    logic [NumBanks-1:0] left;
+    logic [NumBanks-1:0] right;
+  } sure_t;
+
+  // limits of one bank and layer against which a home word's stored edges
+  // decide whether a neighbor receives it
+  localparam int unsigned OwnLimitW = PhiW + 2;
+
+  typedef logic signed [OwnLimitW-1:0] own_limit_t;
+
+  typedef struct packed {
+    own_limit_t pair;   // home_hi - margin - tol + maxw, at or below a pair's trail
+    own_limit_t right;  // home_hi - margin - tol, at or below a single hit's lead
+    own_limit_t left;   // home_lo + margin - tol, above the lead
+  } own_limits_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic own_limits_t own_limits(params_t params, int unsigned layer);
+    own_limit_t  tol;
+    own_limit_t  width;
+    own_limits_t limit;
+    tol = own_limit_t'({1'b0, params.tol[layer]});
+    width = own_limit_t'({1'b0, params.max_width[layer]});
+    limit.left  = own_limit_t'({2'b00, params.home_lo}) + own_limit_t'({2'b00, OverlapMargin[layer]})
+                - tol;
+    limit.right = own_limit_t'({2'b00, params.home_hi}) - own_limit_t'({2'b00, OverlapMargin[layer]})
+                - tol;
+    limit.pair = limit.right + width;
+    return limit;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   typedef struct packed {
     logic valid;

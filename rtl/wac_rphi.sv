@@ -17,6 +17,7 @@ module wac_rphi
     input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t  [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t    [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input sure_t   [    NumBufs-1:0][NumLayers-1:0]              sure_i,
 
     output road_req_t [1:0][NumLayers-1:0] road_req_o,
     input  road_rsp_t [1:0][NumLayers-1:0] road_rsp_i,
@@ -75,6 +76,7 @@ module wac_rphi
         .rphi_i      (rphi_i),
         .rz_i        (rz_i),
         .run_i       (run_i),
+        .sure_i      (sure_i),
         .limit_i     (limit_q),
         .road_req_o  (road_req_o[slot]),
         .road_rsp_i  (road_rsp_i[slot]),

@@ -17,6 +17,10 @@ module wac_rphi_entry
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t [NumBufs-1:0][NumLayers-1:0] run_i,
+    // The store's bits of a buffer change only with the writes of its next
+    // event, which come after every seed of the buffer has left the entry,
+    // so they are read where the hold is formed rather than carried along.
+    input sure_t [NumBufs-1:0][NumLayers-1:0] sure_i,
     input hold_limit_t [NumBanksCfg-1:0][NumLayers-1:0] limit_i,
 
     output road_req_t [NumLayers-1:0] road_req_o,
@@ -395,6 +399,7 @@ module wac_rphi_entry
       ctx8.inner.lead,
       ctx8.inner.trail,
       ctx8.home_end[inner],
+      sure_i[ctx8.buffer][inner],
       limit_i[ctx8.bank][inner]
     );
     anchor_hold = hold_of(
@@ -402,6 +407,7 @@ module wac_rphi_entry
       ctx8.anchor.lead,
       ctx8.anchor.trail,
       ctx8.home_end[anchor],
+      sure_i[ctx8.buffer][anchor],
       limit_i[ctx8.bank][anchor]
     );
   end
@@ -477,6 +483,7 @@ module wac_rphi_entry
             select_hit[layer][hit].lead,
             select_hit[layer][hit].trail,
             home_end_q[layer],
+            sure_i[info_q.buffer][layer],
             limit_i[info_q.bank][layer]
           );
         end

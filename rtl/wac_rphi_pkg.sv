@@ -16,7 +16,6 @@ package wac_rphi_pkg;
   localparam int unsigned SelectLatency = 1;  // road response to hits A and B
   localparam int unsigned StageLatency = 3;  // hypotheses in to out, per layer
   localparam int unsigned AcceptLatency = 3;
-  localparam int unsigned SureDepth = 4;  // home hits at each end that a neighbor can hold for certain
 
   localparam int unsigned RoadReady = EntryLatency + RoadLatency + SelectLatency;
   localparam int unsigned HypStart = RoadReady + 1;
@@ -46,12 +45,11 @@ package wac_rphi_pkg;
     logic [NumSides-1:0] may;   // can have received some word of it
   } hold_t;
 
-  // limits of one layer against which a home hit's edges decide its hold
+  // limits of one layer against which a home hit's edges decide whether a
+  // neighbor may hold it
   typedef struct packed {
-    limit_t sure_left;   // home_lo + margin - tol, above the lead
-    limit_t sure_right;  // home_hi - margin + tol, at or below the trail
-    limit_t may_left;    // home_lo + margin + maxw, above the trail
-    limit_t may_right;   // home_hi - margin - maxw, at or below the lead
+    limit_t may_left;   // home_lo + margin + maxw, above the trail
+    limit_t may_right;  // home_hi - margin - maxw, at or below the lead
   } hold_limit_t;
 
   // hit kept from a road lookup
@@ -252,26 +250,25 @@ package wac_rphi_pkg;
     limit_t      lo;
     limit_t      hi;
     limit_t      margin;
-    limit_t      tol;
     limit_t      width;
     hold_limit_t limit;
-    lo               = {2'b00, params.home_lo};
-    hi               = {2'b00, params.home_hi};
-    margin           = {2'b00, OverlapMargin[layer]};
-    tol              = {{(PhiW + 2 - TolW) {1'b0}}, params.tol[layer]};
-    width            = {{(PhiW + 2 - TolW) {1'b0}}, params.max_width[layer]};
-    limit.sure_left  = lo + margin - tol;
-    limit.sure_right = hi - margin + tol;
-    limit.may_left   = lo + margin + width;
-    limit.may_right  = hi - margin - width;
+    lo              = {2'b00, params.home_lo};
+    hi              = {2'b00, params.home_hi};
+    margin          = {2'b00, OverlapMargin[layer]};
+    width           = {{(PhiW + 2 - TolW) {1'b0}}, params.max_width[layer]};
+    limit.may_left  = lo + margin + width;
+    limit.may_right = hi - margin - width;
     return limit;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Which neighbor holds the hit at a run address, from its region or, for
-  // a home hit, from its place and edges.
+  // a home hit, from the store's bits of its words and from its edges. The
+  // store keeps the certain holds of the first and the last eight home hits,
+  // and no other home hit is held for certain.
   function automatic hold_t hold_of(hit_addr_t addr, phi_t lead, phi_t trail, hit_addr_t home_end,
-                                    hold_limit_t limit);
+                                    sure_t sure, hold_limit_t limit);
+    localparam int unsigned BankW = $clog2(NumBanks);
     logic                left;
     logic                right;
     logic                home;
@@ -283,14 +280,14 @@ package wac_rphi_pkg;
     hold_t               hold;
     lead_edge    = {2'b00, lead};
     trail_edge   = {2'b00, trail};
-    ahead        = {1'b0, addr} + (HitAddrW + 1)'(SureDepth);
+    ahead        = {1'b0, addr} + (HitAddrW + 1)'(MaxNbr);
     left         = addr < hit_addr_t'(HomeBase);
     right        = addr >= home_end;
     home         = !left && !right;
-    first        = addr < hit_addr_t'(HomeBase + SureDepth);
+    first        = addr < hit_addr_t'(HomeBase + MaxNbr);
     last         = ahead >= {1'b0, home_end};
-    hold.sure[0] = left || (home && first && (lead_edge < limit.sure_left));
-    hold.sure[1] = right || (home && last && (trail_edge >= limit.sure_right));
+    hold.sure[0] = left || (home && first && sure.left[addr[BankW-1:0]]);
+    hold.sure[1] = right || (home && last && sure.right[addr[BankW-1:0]]);
     hold.may[0]  = left || (home && (trail_edge < limit.may_left));
     hold.may[1]  = right || (home && (lead_edge >= limit.may_right));
     return hold;

@@ -136,6 +136,7 @@ module wac_top
   // INGEST AND EVENT TIMER
   // ==========================================================================
   logic        [    NumLinks-1:0] word_valid;
+  logic        [    NumLinks-1:0] word_drop;
   link_word_t  [    NumLinks-1:0] word;
   logic        [    NumLinks-1:0] word_end;
   seq_t        [    NumLinks-1:0] word_end_seq;
@@ -165,6 +166,7 @@ module wac_top
       .bank_busy_o   (bank_busy),
       .in_flight_o   (in_flight),
       .word_valid_o  (word_valid),
+      .word_drop_o   (word_drop),
       .word_o        (word),
       .word_end_o    (word_end),
       .word_end_seq_o(word_end_seq),
@@ -195,7 +197,10 @@ module wac_top
     localparam int unsigned GeomRows = (Source == SrcHome) ? 1 : NumRows;
     localparam int unsigned EntryW = Disk ? $bits(disk_geom_t) : $bits(geom_t);
     localparam int unsigned ParamW = GeomRows * (TolW + (Disk ? 0 : ZTolW))
-                                   + ((Source == SrcHome) ? 0 : PhiW);
+                                   + ((Source == SrcHome) ? 0 : PhiW)
+                                   + ((Source == SrcHome && !Disk) ? $bits(
+        own_limits_t
+    ) : 0);
     localparam int unsigned SideBase = (Source == SrcRight) ? NumRows * NumModules : 0;
 
     logic [NumBanksCfg-1:0][GeomRows-1:0][NumModules-1:0][EntryW-1:0] link_geom;
@@ -210,7 +215,9 @@ module wac_top
         assign link_params[bank]  = params[bank].disk_tol[HomeRow];
       end else if (Source == SrcHome) begin : gen_barrel_home
         assign link_geom[bank][0] = geom[bank][HomeRow];
-        assign link_params[bank]  = {params[bank].ztol[HomeRow], params[bank].tol[HomeRow]};
+        assign link_params[bank] = {
+          own_limits(params[bank], HomeRow), params[bank].ztol[HomeRow], params[bank].tol[HomeRow]
+        };
       end else begin : gen_side
         logic [NumRows-1:0][NumModules-1:0][EntryW-1:0] home_rows;
         phi_t [NumRows-1:0][NumModules-1:0]             side_origin;
@@ -245,6 +252,7 @@ module wac_top
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .word_valid_i  (word_valid[link]),
+        .word_drop_i   (word_drop[link]),
         .word_i        (word[link]),
         .word_end_i    (word_end[link]),
         .word_end_seq_i(word_end_seq[link]),
@@ -262,6 +270,7 @@ module wac_top
   // HIT STORE
   // ==========================================================================
   run_t         [   NumBufs-1:0][NumLayers-1:0]              run;
+  sure_t        [   NumBufs-1:0][NumLayers-1:0]              sure;
   road_req_t    [           1:0][NumLayers-1:0]              road_req;
   road_rsp_t    [           1:0][NumLayers-1:0]              road_rsp;
   range_req_t   [ NumRanges-1:0]                             range_req;
@@ -303,6 +312,7 @@ module wac_top
       .quad_req_i    (quad_req),
       .quad_rsp_o    (quad_rsp),
       .home_lead_o   (home_lead),
+      .sure_o        (sure),
       .flag_o        (store_flag),
       .cnt_inc_o     (store_cnt)
   );
@@ -350,6 +360,7 @@ module wac_top
       .rphi_i      (rphi_const),
       .rz_i        (rz_const),
       .run_i       (run),
+      .sure_i      (sure),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),

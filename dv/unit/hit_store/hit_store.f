@@ -10,6 +10,7 @@ ${WAC_ROOT}/rtl/wac_bin_index.sv
 ${WAC_ROOT}/rtl/wac_hit_layer.sv
 ${WAC_ROOT}/rtl/wac_hit_copy.sv
 ${WAC_ROOT}/rtl/wac_hit_lead.sv
+${WAC_ROOT}/rtl/wac_hit_sure.sv
 ${WAC_ROOT}/rtl/wac_hit_store.sv
 ${WAC_ROOT}/dv/model/wac_model_pkg.sv
 ${WAC_ROOT}/dv/unit/hit_store/tb_hit_store_pkg.sv
