@@ -29,6 +29,7 @@ module tb_hit_store;
   cnt_inc_t                                                   cnt_inc;
 
   home_lead_t   [   NumBufs-1:0][          1:0]               home_lead;
+  sure_t        [   NumBufs-1:0][NumLayers-1:0]               sure;
 
   wac_hit_store u_dut (
       .clk_i      (clk),
@@ -48,6 +49,7 @@ module tb_hit_store;
       .quad_req_i (quad_req),
       .quad_rsp_o (quad_rsp),
       .home_lead_o(home_lead),
+      .sure_o     (sure),
       .flag_o     (flag),
       .cnt_inc_o  (cnt_inc)
   );
@@ -68,6 +70,7 @@ module tb_hit_store;
   int         beats_before_index;  // share ends in the cycle before their index strobe
   int         entries_checked;
   int         lead_checked;  // home lead pairs
+  int         sure_checked;  // certain-hold bits of home hits
   int         two_open_link = -1;  // the link that interleaves the shares of event pairs
   int         right_passes;  // right hits j sent ahead of the older event's hit j
   int         older_after_newer;  // older hits sent after a newer hit of the layer that is out of their order
@@ -351,10 +354,41 @@ module tb_hit_store;
     end
   endfunction
 
+  // The certain-hold bits of a store's first and last eight home hits
+  // against the note, once per event and store, with its first barrel read.
+  // The model's run holds the handles of the hits that the order check kept.
+  function automatic void check_sure(store_read rd);
+    int     buffer = rd.ev.buffer;
+    int     link = rd.store;
+    int     home_end = rd.ev.model.home_end[rd.store];
+    int     index_of[wac_hit];
+    if (rd.run_sel != RunBarrel || rd.ev.sure_checked[rd.store]) return;
+    rd.ev.sure_checked[rd.store] = 1'b1;
+    foreach (rd.ev.hits[link][i]) index_of[rd.ev.hits[link][i]] = i;
+    for (int addr = HomeBase; addr < home_end; addr++) begin
+      int i = index_of[rd.ev.run_hit(rd.store, RunBarrel, addr)];
+      if (addr < int'(HomeBase + MaxNbr)) begin
+        if (sure[buffer][rd.store].left[addr%NumBanks] !== rd.ev.held_left(link, i))
+          error($sformatf("seq %0d buffer %0d store %0d: left hold of address %0d (hit %0d) is %b, expected %b",
+                          rd.ev.seq, buffer, rd.store, addr, i,
+                          sure[buffer][rd.store].left[addr%NumBanks], rd.ev.held_left(link, i)));
+        sure_checked++;
+      end
+      if (addr >= home_end - int'(MaxNbr)) begin
+        if (sure[buffer][rd.store].right[addr%NumBanks] !== rd.ev.held_right(link, i))
+          error($sformatf("seq %0d buffer %0d store %0d: right hold of address %0d (hit %0d) is %b, expected %b",
+                          rd.ev.seq, buffer, rd.store, addr, i,
+                          sure[buffer][rd.store].right[addr%NumBanks], rd.ev.held_right(link, i)));
+        sure_checked++;
+      end
+    end
+  endfunction
+
   function automatic void check_span(store_read rd, int base, int width, logic [7:0] valid,
                                      hit_t hits[8], string what);
     int stop = rd.ev.run_stop(rd.store, rd.run_sel);
     check_leads(rd);
+    check_sure(rd);
     for (int k = 0; k < width; k++) begin
       bit want_valid = base + k < stop;
       if (valid[k] !== want_valid) begin
@@ -749,6 +783,7 @@ module tb_hit_store;
         hit[link] = ef_out_t'({env.rand32(), env.rand32(), env.rand32()});
         hit[link].valid = 1'b0;
         hit[link].last = 1'b0;
+        hit[link].own.spoil = '0;
         hit[link].cut = idle_cut && env.chance(50);
         if (next_beat[link] >= link_beats[link].size()) continue;
         if (link_beats[link][next_beat[link]].cycle != cycle) continue;
@@ -915,6 +950,22 @@ module tb_hit_store;
         idle_cut = 1'b1;
         test_events(3, 3 * EventPeriod, 8, 1'b1, 1'b0, 24, 4, 1'b0, 0, 0);
       end
+      "own_pair": begin
+        env.pair_percent = 70;
+        test_events(9, 3 * EventPeriod, 8, 1'b1, 1'b0, 20, 4, 1'b0, 0, 0);
+      end
+      "own_tie": begin
+        env.tie_percent = 35;
+        test_events(9, 3 * EventPeriod, 8, 1'b1, 1'b0, 20, 4, 1'b0, 0, 0);
+      end
+      "own_partner": begin
+        env.partner_percent = 35;
+        test_events(9, 3 * EventPeriod, 8, 1'b1, 1'b0, 20, 4, 1'b0, 0, 0);
+      end
+      "own_unclean": begin
+        env.unclean_percent = 60;
+        test_events(9, 3 * EventPeriod, 8, 1'b1, 1'b0, 20, 4, 1'b0, 8, 0);
+      end
       default:             failure = {"unknown test ", test};
     endcase
     repeat (8) @(negedge clk);
@@ -942,7 +993,7 @@ module tb_hit_store;
     else if (failure == "")
       $display("PASS hit_store_%s (%0d events, %0d reads, %0d hits compared, %0d order errors, %0d shares ending just before the index strobe, %0d home lead pairs compared)",
                test, events.size(), reads_checked, entries_checked, want_order_errs,
-               beats_before_index, lead_checked);
+               beats_before_index, lead_checked, sure_checked);
     else $display("FAIL hit_store_%s: %s", test, failure);
     $finish;
   end

@@ -51,6 +51,93 @@ package tb_hit_store_pkg;
 
     bit read_mark[NumStores][NumRuns][StoreMax];
     int reads_done;
+    bit sure_checked[NumStores];
+
+    // Words of each home barrel share, by hit in emission order and by word
+    // (algorithm note, "Candidates that a neighbor copies"). above[k] and
+    // pairs[k] compare word k with word k - 1. inside_left and inside_right
+    // stand for the margin tests that the edge former folds in.
+    int words[NumHome][$];
+    int first[NumHome][$];
+    bit inside_left[NumHome][$];
+    bit inside_right[NumHome][$];
+    bit above[NumHome][$];
+    bit pairs[NumHome][$];
+    bit share_clean[NumHome];
+
+    function int share_words(int link);
+      return words[link].size() == 0 ? 0 : first[link][$] + words[link][$];
+    endfunction
+
+    function bit above_at(int link, int k);
+      return (k <= 0 || k >= share_words(link)) ? 1'b1 : above[link][k];
+    endfunction
+
+    function bit pairs_at(int link, int k);
+      return (k <= 0 || k >= share_words(link)) ? 1'b0 : pairs[link][k];
+    endfunction
+
+    // the terms of the note that the words up to hit i's last word decide
+    function bit alone_early(int link, int i);
+      int f = first[link][i];
+      int l = f + words[link][i] - 1;
+      return above_at(link, f - 1) && above_at(link, f) && !pairs_at(link, f) && above_at(link, l);
+    endfunction
+
+    function bit alone(int link, int i);
+      int l = first[link][i] + words[link][i] - 1;
+      return alone_early(link, i) && above_at(link, l + 1) && !pairs_at(link, l + 1)
+          && above_at(link, l + 2);
+    endfunction
+
+    function bit held_left(int link, int i);
+      return share_clean[link] && alone(link, i) && inside_left[link][i]
+          && first[link][i] + words[link][i] <= int'(MaxNbr);
+    endfunction
+
+    function bit held_right(int link, int i);
+      return share_clean[link] && alone(link, i) && inside_right[link][i]
+          && share_words(link) - first[link][i] <= int'(MaxNbr);
+    endfunction
+
+    // hit whose words hold word k, or the number of hits past the end
+    function int hit_of_word(int link, int k);
+      foreach (first[link][i]) if (k < first[link][i] + words[link][i]) return i;
+      return words[link].size();
+    endfunction
+
+    // The terms of hit i that a later word decides, as far as the words of
+    // hit j decide them. The edge former sends them as a spoil with hit j.
+    function bit later_terms(int link, int i, int j);
+      int l = first[link][i] + words[link][i] - 1;
+      bit terms = 1'b1;
+      if (i < 0 || j >= words[link].size()) return 1'b1;
+      if (hit_of_word(link, l + 1) == j) terms &= above_at(link, l + 1) && !pairs_at(link, l + 1);
+      if (hit_of_word(link, l + 2) == j) terms &= above_at(link, l + 2);
+      return terms;
+    endfunction
+
+    // What the home edge former sends with beat j of a share: the hit's
+    // bits so far, spoils of the two hits before it and, on the last beat,
+    // the clean bit and the tail count.
+    function ef_own_t own_beat(int link, int j, bit last);
+      ef_own_t own = '0;
+      own.spoil_buf = buf_t'(buffer);
+      if (j < words[link].size()) begin
+        own.left  = alone_early(link, j) && inside_left[link][j]
+                 && first[link][j] + words[link][j] <= int'(MaxNbr);
+        own.right = alone_early(link, j) && inside_right[link][j];
+        own.spoil[0] = !later_terms(link, j - 1, j);
+        own.spoil[1] = !later_terms(link, j - 2, j);
+      end
+      if (last) begin
+        int tail = 0;
+        foreach (first[link][i]) tail += int'(first[link][i] >= share_words(link) - int'(MaxNbr));
+        own.clean = share_clean[link];
+        own.tail  = 4'(tail);
+      end
+      return own;
+    endfunction
 
     function bit masked(int link);
       return link >= int'(LinkDisk0) && !link_en[link-int'(LinkDisk0)];
@@ -124,6 +211,10 @@ package tb_hit_store_pkg;
   // ==========================================================================
   class store_env;
     int unsigned rng_state;
+    int pair_percent = 30;  // home hits of two words
+    int tie_percent = 10;  // words that lie on the word before them
+    int partner_percent = 10;  // words that could pair with the word before them
+    int unclean_percent = 10;  // shares with a dropped word or a falling lead
     int per_bin[NumStores][NumRuns][NumBins];  // generated leads of the event being built
 
     function new(int unsigned seed_value);
@@ -287,6 +378,30 @@ package tb_hit_store_pkg;
       endcase
     endfunction
 
+    // Words of a home barrel share, for the ownership bits of its beats.
+    function void plan_words(store_event ev, int link);
+      int k = 0;
+      ev.words[link].delete();
+      ev.first[link].delete();
+      ev.inside_left[link].delete();
+      ev.inside_right[link].delete();
+      ev.above[link].delete();
+      ev.pairs[link].delete();
+      foreach (ev.hits[link][i]) begin
+        int w = chance(pair_percent) ? 2 : 1;
+        ev.words[link].push_back(w);
+        ev.first[link].push_back(k);
+        ev.inside_left[link].push_back(chance(70));
+        ev.inside_right[link].push_back(chance(70));
+        for (int word = 0; word < w; word++) begin
+          ev.above[link].push_back(!chance(tie_percent));
+          ev.pairs[link].push_back(word == 1 || chance(partner_percent));
+        end
+        k += w;
+      end
+      ev.share_clean[link] = !chance(unclean_percent);
+    endfunction
+
     // ========================================================================
     // BEAT TIMES
     // ========================================================================
@@ -298,6 +413,7 @@ package tb_hit_store_pkg;
       int hit_index = 0;
       int need = n - 1;
 
+      if (link < int'(NumHome)) plan_words(ev, link);
       if (n == 0) return;
       for (longint cycle = first; cycle < last && need > 0; cycle++) begin
         if (longint'(rand32() % 1000) * (last - cycle) < longint'(need) * 1000) begin
@@ -341,6 +457,7 @@ package tb_hit_store_pkg;
                                   link - int'(LinkDisk0) : 0);
         out.cut = 1'b0;
       end
+      out.own = (link < int'(NumHome)) ? ev.own_beat(link, hit_index, last) : '0;
       beat.out = out;
       ev.beats[link].push_back(beat);
     endfunction

@@ -13,6 +13,16 @@ package rphi_ref_pkg;
   hit_t store[NumBufs][NumLayers][RunMax];
   run_t run[NumBufs][NumLayers];
 
+  // What the hit store knows of the words of each home hit and share
+  // (algorithm note, "Candidates that a neighbor copies").
+  bit paired[NumBufs][NumLayers][RunMax];
+  int first_word[NumBufs][NumLayers][RunMax];
+  bit alone[NumBufs][NumLayers][RunMax];
+  int share_words[NumBufs][NumLayers];
+  bit share_clean[NumBufs][NumLayers];
+  int store_bank[NumBufs];  // bank of the event in each buffer
+  int event_bank;  // bank of the next event written
+
   localparam real RadiusM[NumLayers] = '{0.25, 0.37, 0.50, 0.65, 0.82, 1.00};
   localparam int HomeLo = 19900;
   localparam int HomeHi = 45636;
@@ -28,11 +38,14 @@ package rphi_ref_pkg;
     int   z_lo;
     int   z_hi;
     src_e src;
+    bit   paired;
+    bit   alone;
   } raw_hit_t;
 
   raw_hit_t pending[NumLayers][$];
   logic pending_cut_left[NumLayers];
   logic pending_cut_right[NumLayers];
+  bit pending_unclean[NumLayers];
 
   // ==========================================================================
   // RANDOM NUMBERS
@@ -108,6 +121,17 @@ package rphi_ref_pkg;
       pending[layer].delete();
       pending_cut_left[layer]  = 1'b0;
       pending_cut_right[layer] = 1'b0;
+      pending_unclean[layer]   = 1'b0;
+    end
+  endfunction
+
+  // Gives the home hit of a layer with this lead its words.
+  function automatic void set_words(int layer, int lead, bit pair, bit stands_alone);
+    foreach (pending[layer][i]) begin
+      if (pending[layer][i].lead == lead) begin
+        pending[layer][i].paired = pair;
+        pending[layer][i].alone  = stands_alone;
+      end
     end
   endfunction
 
@@ -121,8 +145,10 @@ package rphi_ref_pkg;
     hit.lead  = clip16(lead);
     hit.trail = clip16(trail);
     hit.z_lo  = z_lo;
-    hit.z_hi  = z_hi;
-    hit.src   = src;
+    hit.z_hi   = z_hi;
+    hit.src    = src;
+    hit.paired = 1'b0;
+    hit.alone  = 1'b1;
     pending[layer].push_back(hit);
   endfunction
 
@@ -284,22 +310,48 @@ package rphi_ref_pkg;
   endfunction
 
   // A neighbor holds a hit for certain when it lies in that neighbor's
-  // region, or when it is one of the four home hits nearest that boundary
-  // and its edge on the boundary side, less the tolerance, lies inside the
-  // overlap margin.
+  // region, or when it is a home hit of a clean share that stands alone,
+  // whose words the neighbor receives by their leading edges and keeps among
+  // the eight nearest its boundary. The tables are those of the event's bank.
   function automatic bit held_for_certain(int buffer, int bank, int layer, int addr, bit right);
-    hit_t hit;
-    int   home_end;
-    int   margin;
+    hit_t    hit;
+    params_t p;
+    int      home_end;
+    int      margin;
+    int      tol;
+    int      first;
+    int      last;
+    int      low;
     hit      = store[buffer][layer][addr];
+    p        = params[store_bank[buffer]];
     home_end = int'(run[buffer][layer].home_end);
     margin   = int'(OverlapMargin[layer]);
+    tol      = int'(p.tol[layer]);
+    first    = first_word[buffer][layer][addr];
+    last     = first + int'(paired[buffer][layer][addr]);
     if (addr < HomeBase) return !right;
     if (addr >= home_end) return right;
-    if (!right) return addr <= 11
-        && int'(hit.lead) + int'(params[bank].tol[layer]) < int'(params[bank].home_lo) + margin;
-    return addr >= home_end - 4
-        && int'(hit.trail) - int'(params[bank].tol[layer]) >= int'(params[bank].home_hi) - margin;
+    if (!share_clean[buffer][layer] || !alone[buffer][layer][addr]) return 0;
+    if (!right) return int'(hit.lead) + tol < int'(p.home_lo) + margin && last + 1 <= int'(MaxNbr);
+    low = paired[buffer][layer][addr] ? int'(hit.trail) + tol - int'(p.max_width[layer])
+                                      : int'(hit.lead) + tol;
+    return low >= int'(p.home_hi) - margin
+        && share_words[buffer][layer] - first <= int'(MaxNbr);
+  endfunction
+
+  // The store's bits of a buffer: the first eight home addresses for the
+  // left neighbor, the last eight by bank for the right.
+  function automatic sure_t sure_bits(int buffer, int layer);
+    sure_t sure;
+    int    home_end;
+    sure     = '0;
+    home_end = int'(run[buffer][layer].home_end);
+    for (int addr = HomeBase; addr < home_end; addr++) begin
+      if (addr < int'(HomeBase + MaxNbr)) sure.left[addr%NumBanks] = held_for_certain(buffer, 0, layer, addr, 0);
+      if (addr >= home_end - int'(MaxNbr))
+        sure.right[addr%NumBanks] = held_for_certain(buffer, 0, layer, addr, 1);
+    end
+    return sure;
   endfunction
 
   // A neighbor may hold a hit of its region, or a home hit with a cluster
@@ -373,6 +425,7 @@ package rphi_ref_pkg;
         home.sort() with (item.lead);
         left.rsort() with (item.lead);
         right.sort() with (item.lead);
+        share_clean[buffer][layer] = !pending_unclean[layer] && home.size() <= MaxHome;
         while (home.size() > MaxHome) void'(home.pop_back());
         run[buffer][layer]           = '0;
         run[buffer][layer].cut_left  = pending_cut_left[layer];
@@ -390,7 +443,15 @@ package rphi_ref_pkg;
           store[buffer][layer][i] = '0;
         end
         foreach (left[j]) store[buffer][layer][HomeBase-1-j] = to_hit(left[j]);
-        foreach (home[i]) store[buffer][layer][HomeBase+i] = to_hit(home[i]);
+        share_words[buffer][layer] = 0;
+        foreach (home[i]) begin
+          store[buffer][layer][HomeBase+i]      = to_hit(home[i]);
+          paired[buffer][layer][HomeBase+i]     = home[i].paired;
+          alone[buffer][layer][HomeBase+i]      = home[i].alone;
+          first_word[buffer][layer][HomeBase+i] = share_words[buffer][layer];
+          share_words[buffer][layer] += 1 + int'(home[i].paired);
+        end
+        store_bank[buffer] = event_bank;
         addr = HomeBase + home.size();
         foreach (right[j]) store[buffer][layer][addr+j] = to_hit(right[j]);
         run[buffer][layer].start    = hit_addr_t'(HomeBase - left.size());

@@ -20,9 +20,13 @@ typedef struct {
 } edge_case_t;
 
 typedef enum {
-  ProbeEdge,     // the hit's edge on the limit of its layer
-  ProbeAddress,  // home hits between the hit and the boundary
-  ProbeRegion    // hits of the neighbor's region
+  ProbeEdge,      // the hit's leading edge on the limit of its layer
+  ProbeAddress,   // home hits between the hit and the boundary
+  ProbeRegion,    // hits of the neighbor's region
+  ProbePair,      // a pair, with home hits between it and the boundary
+  ProbePairEdge,  // a pair whose trail puts its first word on the right limit
+  ProbeAlone,     // a hit that does not stand alone
+  ProbeUnclean    // a hit of a share that is not clean
 } probe_e;
 
 typedef struct {
@@ -731,36 +735,78 @@ task automatic test_redundancy_owner();
 endtask
 
 // Home P0 candidates with one hit on an edge of what a neighbor holds for
-// certain, the rest well inside it. The edge is the hit's edge on the
-// boundary side, less the tolerance, against the overlap margin, or the run
-// address of a home hit, moved by home hits placed between the hit and the
-// boundary. Tracks with hits in a neighbor's region, and a left neighbor's
-// own candidate, complete the cases.
+// certain, the rest well inside it. The edge is the hit's leading edge, plus
+// the tolerance, against the overlap margin, or the position of its words
+// in the share, moved by home hits placed between the hit and the boundary.
+// Tracks with hits in a neighbor's region, and a left neighbor's own
+// candidate, complete the cases.
 task automatic test_copied_edges();
-  copy_case_t cases[20] = '{
+  copy_case_t cases[$] = '{
     '{0, ProbeEdge, 4, 15.0, 0, 1, "left, layer-4 lead + tol one below home_lo + margin"},
     '{0, ProbeEdge, 4, 15.0, 1, 0, "left, layer-4 lead + tol on home_lo + margin"},
     '{0, ProbeEdge, 5, 17.0, 0, 1, "left, anchor lead + tol one below home_lo + margin"},
     '{0, ProbeEdge, 5, 17.0, 1, 0, "left, anchor lead + tol on home_lo + margin"},
-    '{1, ProbeEdge, 4, 16.0, 0, 1, "right, layer-4 trail - tol on home_hi - margin"},
-    '{1, ProbeEdge, 4, 16.0, 1, 0, "right, layer-4 trail - tol one below home_hi - margin"},
-    '{1, ProbeEdge, 5, 14.0, 0, 1, "right, anchor trail - tol on home_hi - margin"},
-    '{1, ProbeEdge, 5, 14.0, 1, 0, "right, anchor trail - tol one below home_hi - margin"},
-    '{0, ProbeAddress, 2, 16.0, 0, 1, "left, layer-2 hit at run address 11"},
-    '{0, ProbeAddress, 2, 16.0, 1, 0, "left, layer-2 hit at run address 12"},
-    '{0, ProbeAddress, 0, 16.0, 0, 1, "left, inner hit at run address 11"},
-    '{0, ProbeAddress, 0, 16.0, 1, 0, "left, inner hit at run address 12"},
-    '{1, ProbeAddress, 3, 16.0, 0, 1, "right, layer-3 hit at home_end - 4"},
-    '{1, ProbeAddress, 3, 16.0, 1, 0, "right, layer-3 hit at home_end - 5"},
-    '{1, ProbeAddress, 5, 16.0, 0, 1, "right, anchor at home_end - 4"},
-    '{1, ProbeAddress, 5, 16.0, 1, 0, "right, anchor at home_end - 5"},
+    '{1, ProbeEdge, 4, 16.0, 0, 1, "right, layer-4 lead + tol on home_hi - margin"},
+    '{1, ProbeEdge, 4, 16.0, 1, 0, "right, layer-4 lead + tol one below home_hi - margin"},
+    '{1, ProbeEdge, 5, 14.0, 0, 1, "right, anchor lead + tol on home_hi - margin"},
+    '{1, ProbeEdge, 5, 14.0, 1, 0, "right, anchor lead + tol one below home_hi - margin"},
+    '{0, ProbeAddress, 2, 16.0, 0, 1, "left, layer-2 hit on word 7 at run address 15"},
+    '{0, ProbeAddress, 2, 16.0, 1, 0, "left, layer-2 hit on word 8 at run address 16"},
+    '{0, ProbeAddress, 0, 16.0, 0, 1, "left, inner hit on word 7 at run address 15"},
+    '{0, ProbeAddress, 0, 16.0, 1, 0, "left, inner hit on word 8 at run address 16"},
+    '{1, ProbeAddress, 3, 16.0, 0, 1, "right, layer-3 hit at home_end - 8, eight words from it"},
+    '{1, ProbeAddress, 3, 16.0, 1, 0, "right, layer-3 hit at home_end - 9, nine words from it"},
+    '{1, ProbeAddress, 5, 16.0, 0, 1, "right, anchor at home_end - 8"},
+    '{1, ProbeAddress, 5, 16.0, 1, 0, "right, anchor at home_end - 9"},
     '{0, ProbeRegion, 1, 20.0, 0, 1, "left, layers 0 and 1 in the left region"},
     '{1, ProbeRegion, 1, 11.0, 0, 1, "right, layers 0 and 1 in the right region"},
     '{0, ProbeRegion, 5, 16.0, 0, 0, "left neighbor's candidate, every hit in its region"},
     '{1, ProbeRegion, 5, 16.0, 0, 0, "right neighbor's candidate, every hit in its region"}
   };
+  run_copy_cases("copied_edges", cases);
+endtask
 
-  begin_test("copied_edges");
+// A merged pair: its second word counts towards the left neighbor's eight,
+// and the right neighbor receives its first word by a lead of at least
+// trail + tol - maxw.
+task automatic test_own_pair();
+  copy_case_t cases[$] = '{
+    '{0, ProbePair, 2, 16.0, 0, 1, "left, layer-2 pair on words 6 and 7"},
+    '{0, ProbePair, 2, 16.0, 1, 0, "left, layer-2 pair on words 7 and 8"},
+    '{1, ProbePair, 3, 16.0, 0, 1, "right, layer-3 pair with six words above it"},
+    '{1, ProbePair, 3, 16.0, 1, 0, "right, layer-3 pair with seven words above it"},
+    '{1, ProbePairEdge, 4, 16.0, 0, 1, "right, layer-4 pair, trail + tol - maxw on home_hi - margin"},
+    '{1, ProbePairEdge, 4, 16.0, 1, 0, "right, layer-4 pair, trail + tol - maxw one below"},
+    '{1, ProbePairEdge, 5, 14.0, 0, 1, "right, anchor pair, trail + tol - maxw on home_hi - margin"},
+    '{1, ProbePairEdge, 5, 14.0, 1, 0, "right, anchor pair, trail + tol - maxw one below"}
+  };
+  run_copy_cases("own_pair", cases);
+endtask
+
+// A hit with a tie or a possible partner next to its words reaches r-phi as
+// a hit that does not stand alone, whichever of the two it was.
+task automatic test_own_not_alone();
+  copy_case_t cases[$] = '{
+    '{0, ProbeAlone, 2, 16.0, 0, 1, "left, layer-2 hit alone"},
+    '{0, ProbeAlone, 2, 16.0, 1, 0, "left, layer-2 hit with a tie or partner"},
+    '{1, ProbeAlone, 5, 16.0, 0, 1, "right, anchor alone"},
+    '{1, ProbeAlone, 5, 16.0, 1, 0, "right, anchor with a tie or partner"}
+  };
+  run_copy_cases("own_not_alone", cases);
+endtask
+
+task automatic test_own_unclean();
+  copy_case_t cases[$] = '{
+    '{0, ProbeUnclean, 0, 16.0, 0, 1, "left, inner layer clean"},
+    '{0, ProbeUnclean, 0, 16.0, 1, 0, "left, inner layer not clean"},
+    '{1, ProbeUnclean, 3, 16.0, 0, 1, "right, layer 3 clean"},
+    '{1, ProbeUnclean, 3, 16.0, 1, 0, "right, layer 3 not clean"}
+  };
+  run_copy_cases("own_unclean", cases);
+endtask
+
+task automatic run_copy_cases(string name, copy_case_t cases[$]);
+  begin_test(name);
   foreach (cases[i]) begin
     int          seq;
     int          buffer;
@@ -769,9 +815,11 @@ task automatic test_copied_edges();
     int          phi0;
     int          margin;
     int          tol;
+    int          width;
     int          addr;
     int          home_end;
     int          fillers;
+    bit          pair;
     hit_t        probe;
     test_track_t t;
     outcome_t    out;
@@ -782,29 +830,42 @@ task automatic test_copied_edges();
     side   = cases[i].right;
     margin = int'(OverlapMargin[layer]);
     tol    = int'(params[0].tol[layer]);
+    width  = int'(params[0].max_width[layer]);
+    pair   = cases[i].probe inside {ProbePair, ProbePairEdge};
     case (cases[i].probe)
       ProbeEdge: begin
-        if (cases[i].right) phi0 = HomeHi - margin + tol - cases[i].past - 60;
+        if (cases[i].right) phi0 = HomeHi - margin - tol - cases[i].past + 60;
         else phi0 = HomeLo + margin - tol - 1 + cases[i].past + 60;
         phi0 -= track_bend(layer, cases[i].grid);
       end
-      ProbeAddress: phi0 = cases[i].right ? 45000 : 20500;
-      default: begin
+      ProbePairEdge: begin
+        phi0 = HomeHi - margin - tol + width - cases[i].past - 60;
+        phi0 -= track_bend(layer, cases[i].grid);
+      end
+      ProbeRegion: begin
         if (layer == 5) phi0 = cases[i].right ? 47500 : 18000;
         else phi0 = cases[i].right ? 46400 : 19100;
       end
+      default: phi0 = cases[i].right ? 45000 : 20500;
     endcase
 
     // event
     flush_steps();
     clear_pending();
     t = track(phi0, cases[i].grid, 60, 6'b111111);
-    fillers = (cases[i].probe == ProbeAddress) ? 3 + cases[i].past : 0;
+    case (cases[i].probe)
+      ProbeAddress: fillers = 7 + cases[i].past;
+      ProbePair:    fillers = 6 + cases[i].past;
+      default:      fillers = 0;
+    endcase
     for (int n = 0; n < fillers; n++) begin
       int lead;
       lead = cases[i].right ? HomeHi - 15 - 15 * n : HomeLo + 5 + 15 * n;
       add_hit(layer, lead, lead + 5);
     end
+    set_words(layer, t.lead[layer], pair,
+              !(cases[i].probe == ProbeAlone && cases[i].past != 0));
+    pending_unclean[layer] = cases[i].probe == ProbeUnclean && cases[i].past != 0;
     store_event(buffer);
 
     out = add_one(track_seed(seq, buffer, 0, PairP0, t, int'(cases[i].grid) - 4));
@@ -820,20 +881,25 @@ task automatic test_copied_edges();
     home_end = int'(run[buffer][layer].home_end);
     case (cases[i].probe)
       ProbeEdge: begin
-        check(cases[i].right ? int'(probe.trail) - tol == HomeHi - margin - cases[i].past
+        check(cases[i].right ? int'(probe.lead) + tol == HomeHi - margin - cases[i].past
                              : int'(probe.lead) + tol == HomeLo + margin - 1 + cases[i].past,
               $sformatf("%s: hit %0d to %0d", cases[i].what, probe.lead, probe.trail));
       end
-      ProbeAddress: begin
-        check(cases[i].right ? addr == home_end - 4 - cases[i].past : addr == 11 + cases[i].past,
+      ProbePairEdge: begin
+        check(int'(probe.trail) + tol - width == HomeHi - margin - cases[i].past,
+              $sformatf("%s: hit %0d to %0d", cases[i].what, probe.lead, probe.trail));
+      end
+      ProbeAddress, ProbePair: begin
+        check(cases[i].right ? addr == home_end - 1 - fillers : addr == HomeBase + fillers,
               $sformatf("%s: hit at address %0d, home_end %0d", cases[i].what, addr, home_end));
       end
-      default: begin
+      ProbeRegion: begin
         check(cases[i].right ? addr >= home_end : addr < HomeBase,
               $sformatf("%s: layer-%0d hit at address %0d", cases[i].what, layer, addr));
         check((out.cand.owner == SrcHome) == (layer != 5),
               $sformatf("%s: owner %0d", cases[i].what, out.cand.owner));
       end
+      default: ;
     endcase
     for (int other = 0; other < NumLayers; other++) begin
       int other_addr;
@@ -844,7 +910,7 @@ task automatic test_copied_edges();
             $sformatf("%s: layer-%0d hit held for certain", cases[i].what, other));
     end
   end
-  end_test("copied_edges");
+  end_test(name);
 endtask
 
 // Home candidates near one boundary whose hits that neighbor may hold number
@@ -1059,6 +1125,11 @@ function automatic void random_event(int buffer, int num_tracks, int noise, int 
     end
     pending_cut_left[layer]  = rng_range(0, 99) < cut_percent;
     pending_cut_right[layer] = rng_range(0, 99) < cut_percent;
+    pending_unclean[layer]   = rng_range(0, 99) < 10;
+    foreach (pending[layer][i]) begin
+      pending[layer][i].paired = rng_range(0, 99) < 30;
+      pending[layer][i].alone  = rng_range(0, 99) < 80;
+    end
   end
   store_event(buffer);
 endfunction
@@ -1168,11 +1239,13 @@ task automatic test_random(string name, int num_events, int num_tracks, int nois
     buffer = seq % NumBufs;
     bank   = rng_range(0, 1);
     flush_steps();
+    event_bank = bank;
     random_event(buffer, num_tracks, noise, near_percent, edge_percent, cut_percent);
     random_steps(seq, buffer, bank, rng_range(8, 64), fill_percent);
     idle(rng_range(0, 20));
   end
   wrap_percent = 0;
+  event_bank   = 0;
   end_test(name);
 endtask
 
@@ -1220,6 +1293,9 @@ task automatic run_tests(string only);
   if (only == "" || only == "redundancy") test_redundancy();
   if (only == "" || only == "redundancy_owner") test_redundancy_owner();
   if (only == "" || only == "copied_edges") test_copied_edges();
+  if (only == "" || only == "own_pair") test_own_pair();
+  if (only == "" || only == "own_not_alone") test_own_not_alone();
+  if (only == "" || only == "own_unclean") test_own_unclean();
   if (only == "" || only == "cut_drop") test_cut_drop();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();

@@ -19,6 +19,7 @@ module tb_rphi;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_port;
   const_t       [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_port;
   run_t         [    NumBufs-1:0][NumLayers-1:0]              run_port;
+  sure_t        [    NumBufs-1:0][NumLayers-1:0]              sure_port;
   road_req_t    [            1:0][NumLayers-1:0]              road_req;
   road_rsp_t    [            1:0][NumLayers-1:0]              road_rsp;
   logic                                                       cand_valid;
@@ -36,6 +37,7 @@ module tb_rphi;
       .rphi_i      (rphi_port),
       .rz_i        (rz_port),
       .run_i       (run_port),
+      .sure_i      (sure_port),
       .road_req_o  (road_req),
       .road_rsp_i  (road_rsp),
       .cand_valid_o(cand_valid),
@@ -58,7 +60,8 @@ module tb_rphi;
     end
     for (int buffer = 0; buffer < NumBufs; buffer++) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
-        run_port[buffer][layer] = run[buffer][layer];
+        run_port[buffer][layer]  = run[buffer][layer];
+        sure_port[buffer][layer] = sure_bits(buffer, layer);
       end
     end
   endfunction
