@@ -198,22 +198,25 @@ Every hit of a hypothesis carries four hold bits, which tell whether the
 left and the right neighbor hold it for certain and whether they may hold
 it (algorithm note, "Ownership across sectors"). A hit of a neighbor's
 region, run addresses start to 7 or home_end to stop - 1, is held by that
-neighbor in both senses. For a home hit of layer L the tests are moved
-onto limits that depend on the bank alone:
+neighbor in both senses. A home hit at run address r of layer L is held
+for certain by the left neighbor when r < 16 and the store's left bit of
+r is set, and by the right neighbor when r >= home_end - 8 and the right
+bit of bank r mod 8 is set (see Certain holds). It may be held when
 
 .. code-block:: text
 
-   sure left    r <= 11            and  lead  <  home_lo + margin[L] - tol[L]
-   sure right   r >= home_end - 4  and  trail >= home_hi - margin[L] + tol[L]
-   may left                             trail <  home_lo + margin[L] + maxw[L]
-   may right                            lead  >= home_hi - margin[L] - maxw[L]
+   may left     trail <  home_lo + margin[L] + maxw[L]
+   may right    lead  >= home_hi - margin[L] - maxw[L]
 
-The 48 limits of both banks (18-bit signed, so that no sum wraps) are
+The 24 limits of both banks (18-bit signed, so that no sum wraps) are
 registered in ``wac_rphi`` from the parameters and follow a parameter write
 one cycle later, like the seed generator's spread constants. The entry
 forms the hold bits of the seed's two hits in cycle 8 from its context,
 which keeps home_end of every layer, and those of hits A and B of each
-read layer in cycle 9, from the registered selection. The second set is a
+read layer in cycle 9, from the registered selection. It reads the store's
+bits of the seed's buffer in those cycles rather than carrying them. They
+change only with the home beats of the buffer's next event, which come after
+every seed of the buffer has left the entry. The second set is a
 compare on the select's flops, in parallel with the lane subtracts of the
 first layer stage, and the later stages receive the bits through the road
 delay. A stage records the bits of the hit it takes beside its address.
@@ -303,6 +306,41 @@ end of the older share meets the newer share's clusters and the newer
 share's TLAST word follows in the next cycle without pairing. More beats
 would need the ends of three shares of one link in a run of cycles without
 a free output cycle, which ``SpillOverflow`` checks in simulation.
+
+Words of a home share
+~~~~~~~~~~~~~~~~~~~~~
+
+A home barrel edge former also forms what the certain-hold test needs of
+each hit (algorithm note, "Candidates that a neighbor copies"). It keeps,
+for each of the three buffers, the raw edges, module, zseg and row of the
+share's last word, whether that word lay strictly above the one before it,
+whether it started a hit, the word count held at 9, the hit starts of the
+last eight words and the clean bit. The state of a buffer is cleared when
+its share end reaches the merge.
+
+The margin tests use the stored edges of the word whose edge the hit
+keeps, against three limits per bank that ``wac_top`` passes with the
+tolerances:
+
+.. code-block:: text
+
+   left         lead  <  home_lo + margin[L] - tol[L]
+   right        lead  >= home_hi - margin[L] - tol[L]           single hit
+   right pair   trail >= home_hi - margin[L] - tol[L] + maxw[L]
+
+The tables of an event's bank cannot change while the event is in flight
+(interface note, "Bank switch"), so the tests are folded into the hit's
+bits once. A hit leaves when it did before, with the terms of ``alone``
+that its own words decide. A later word that decides a term of one of the
+two hits before it sends a spoil of that hit with its own beat, ahead of
+the beat's hit, or alone when the word sends nothing. A spoil therefore
+never needs a third beat in a cycle, and no hit waits for the words after
+it. The share's last beat carries the clean bit and the tail count, the
+number of its hits whose first word is among its last eight words.
+
+A home word that the ingest drops as malformed or over the cap reaches the
+edge former as ``word_drop`` with its buffer and clears the share's clean
+bit.
 
 Stores
 ------
@@ -522,6 +560,27 @@ of bank home_end mod 8, the last home write of that bank, since home hits
 are written in address order. The two leads are meaningful only when
 home_end >= 16, which is the only case in which they are read.
 
+Certain holds
+~~~~~~~~~~~~~
+
+``wac_hit_sure``, one per store, keeps for each buffer a left bit for each
+of run addresses 8 to 15 and a right bit for each bank of the last eight
+home addresses, 16 flops, with eight more that record which of the share's
+last eight home hits the order check kept. No other home hit can be held
+for certain, because a hit of the left neighbor's eight words lies at most
+at address 15 and a hit with at most eight words from its first to the
+share's end at home_end - 8 or above. A home beat writes its hit's bits at
+the address it takes. A spoil clears the bits of the kept hit that it
+names, found from home_end and the record, and names nothing when the order
+check dropped that hit. The cycle after the share's last beat, every bit
+is cleared unless the share is clean, and a right bit stays only when its
+hit is among the kept ones of the share's last tail-count hits. The bits
+are meaningful once the buffer's home share has ended and are read only
+after its index is ready.
+
+The bits are flops for the reason of the home leads: any road read can need
+any of them in any cycle, and the six stores keep 432 of them.
+
 Reads
 ~~~~~
 
@@ -680,9 +739,12 @@ fields of a beat are meaningful as follows:
 - ``data.seq`` and ``data.buffer`` whenever ``valid`` or ``last`` is set;
 - the rest of ``data`` only with ``valid``;
 - ``cut`` only with ``valid`` on a neighbor link. A home link holds ``cut``
-  low on every beat with ``valid`` or ``last`` set.
+  low on every beat with ``valid`` or ``last`` set;
+- on a home barrel link, ``own.left`` and ``own.right`` with ``valid``,
+  ``own.clean`` and ``own.tail`` with ``last``, and ``own.spoil_buf``
+  whenever ``own.spoil`` is not zero. The other links hold ``own`` at zero.
 
-A beat with ``valid`` and ``last`` both low carries nothing. The store gives
+A beat with ``valid`` and ``last`` both low and no spoil carries nothing. The store gives
 none of its fields a meaning, ``cut`` included.
 
 Area and timing of the disk front end
@@ -787,6 +849,9 @@ Memories
    * - home leads of stores 0 and 1
      - 3 buffers x 2 layers x 9 leads of 16 bits, 864 flops
      - none, flops (see below)
+   * - certain holds of every store
+     - 3 buffers x 6 layers x 24 bits, 432 flops
+     - none, flops (see Certain holds)
    * - disk boundary constants (tables 10 and 11)
      - 2 tables x 2 banks x 928 words of 16 bits, 59,392 flops
      - none, flops (see below)

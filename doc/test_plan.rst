@@ -580,6 +580,17 @@ event's. The splits are drawn until an older hit follows a newer hit of its
 layer with a higher lead (home) or a lower lead (left), and each test fails
 when no pair has one.
 
+Every test of the hit-store testbench gives each home share words by hit
+(pairs, ties and possible partners between and inside hits) and a clean
+bit, and sends with each beat what the home edge former would: the hit's
+bits known at the hit, the spoils of the two hits before it, and the clean
+bit and tail count on the last beat. With each event's first barrel read of
+a store it checks the certain-hold bits of the first and last eight home
+addresses against the note, past hits that the order check dropped.
+``own_pair``, ``own_tie``, ``own_partner`` and ``own_unclean`` raise the
+share of pairs (70 %), ties and possible partners (35 % of the words) and
+shares that are not clean (60 %).
+
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
 removal and the fitter have testbenches of their own that use the reference
@@ -620,7 +631,14 @@ it:
   the neighbor holds for certain, save one probe hit. The cases are listed
   below. Each case checks both copy bits, and the stimulus is checked: the
   probe on its edge or at its run address, and every other hit held for
-  certain.
+  certain. The reference keeps the words of each home hit and share, and the
+  store's bits that the testbench drives follow from it.
+- ``own_pair`` moves a pair onto the same limits: its second word as word 7
+  or 8 on the left, six or seven words above it on the right, and
+  trail + tol - maxw on home_hi - margin or one below.
+- ``own_not_alone`` and ``own_unclean`` take a probe that is held in every
+  other way and give it a tie or possible partner, which r-phi sees only as
+  a hit that does not stand alone, or a share that is not clean.
 - ``cut_drop`` builds home P0 candidates whose hits in layers 0 to 2 the
   neighbor may hold, with the layer-2 hit on the limit (trail - maxw one
   below home_lo + margin on the left, lead + maxw on home_hi - margin on
@@ -645,17 +663,17 @@ it:
      - the same
      - the same
    * - layer-4 hit on the right, grid point 16
-     - trail - tol = home_hi - margin
-     - trail - tol = home_hi - margin - 1
+     - lead + tol = home_hi - margin
+     - lead + tol = home_hi - margin - 1
    * - anchor on the right, grid point 14
      - the same
      - the same
-   * - layer-2 hit or inner hit on the left, behind three or four home hits
-     - run address 11
-     - run address 12
-   * - layer-3 hit or anchor on the right, behind three or four home hits
-     - home_end - 4
-     - home_end - 5
+   * - layer-2 hit or inner hit on the left, behind seven or eight home hits
+     - word 7, run address 15
+     - word 8, run address 16
+   * - layer-3 hit or anchor on the right, below seven or eight home hits
+     - home_end - 8
+     - home_end - 9
    * - layers 0 and 1 in the neighbor's region, the others at home
      - on either side
      -
