@@ -35,6 +35,7 @@ module row27_miter
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rphi_i,
     input const_t     [NumBanksCfg-1:0][NumLayers-1:0][NumGrid-1:0] rz_i,
     input run_t       [    NumBufs-1:0][NumLayers-1:0]              run_i,
+    input sure_t      [    NumBufs-1:0][NumLayers-1:0]              sure_i,
     input hold_limit_t [NumBanksCfg-1:0][NumLayers-1:0]             limit_i,
     input road_rsp_t  [  NumLayers-1:0]                             road_rsp_i
 );
@@ -55,6 +56,7 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
+      .sure_i      (sure_i),
       .limit_i     (limit_i),
       .road_req_o  (road_req[0]),
       .road_rsp_i  (road_rsp_i),
@@ -74,6 +76,7 @@ module row27_miter
       .rphi_i      (rphi_i),
       .rz_i        (rz_i),
       .run_i       (run_i),
+      .sure_i      (sure_i),
       .limit_i     (limit_i),
       .road_req_o  (road_req[1]),
       .road_rsp_i  (road_rsp_i),

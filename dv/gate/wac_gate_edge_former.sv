@@ -5,12 +5,15 @@ module wac_edge_former
     parameter bit Disk = 1'b0,
     localparam int unsigned GeomRows = (Source == SrcHome) ? 1 : (Disk ? NumDisks : NumLayers),
     localparam int unsigned EntryW = Disk ? $bits(disk_geom_t) : $bits(geom_t),
+    localparam bit Own = (Source == SrcHome) && !Disk,
     localparam int unsigned ParamW = GeomRows * (TolW + (Disk ? 0 : ZTolW))
                                    + ((Source == SrcHome) ? 0 : PhiW)
+                                   + (Own ? $bits(own_limits_t) : 0)
 ) (
     input  logic                                                                   clk_i,
     input  logic                                                                   rst_ni,
     input  logic                                                                   word_valid_i,
+    input  logic                                                                   word_drop_i,
     input  link_word_t                                                             word_i,
     input  logic                                                                   word_end_i,
     input  seq_t                                                                   word_end_seq_i,
