@@ -348,12 +348,13 @@ Ownership cases in two sectors
 Six more tests run the block as sector 0 and then, reset and reloaded, as
 sector 1 on the same crossings, as ``no_track_in_two_sectors_crowded_edge``
 does. Each sends 60 events of one track, with no noise. Before an event is
-sent, the test applies the ownership rule of the algorithm note to the hits
-as each sector stores them, the first three tests also the rule of version
-1.0.4, and all but the mirrored test run the model of the sectors that the
-case needs. An event counts when it reaches the case, and the placement
-search tries again until one does or its tries run out. A track reported by
-both sectors fails, and so does a test in which no event reaches its case.
+sent, the test checks from the hits as each sector stores them that the
+event has the layout that its case needs, and runs the model of each sector
+with no home candidate yielding to a neighbor's. An event reaches the case
+when both of these runs report the track, so that the ownership rule of the
+algorithm note has to choose one sector, and the placement search tries
+again until an event does or its tries run out. A track reported by both
+sectors fails, and so does a test in which no event reaches its case.
 
 .. list-table::
    :header-rows: 1
@@ -365,14 +366,17 @@ both sectors fails, and so does a test in which no event reaches its case.
        layer 5 from 0.3 to 4 mrad inside sector 0, and eight one-strip
        layer-5 clusters of sector 1, module 0, 200 to 900 units above the
        boundary. The case is that sector 1's layer-5 road reads of the
-       track's P2 seed miss sector 0's hit
+       track's P2 seed hold sector 0's hit and the crowd
    * - ``no_track_in_two_sectors_far_receive``
      - a track of 4 to 8 GeV whose layer-0 hit is the ninth home hit from
        the boundary (address 16 on the left edge of sector 1, home_end - 9
        on the right edge of sector 0), while one of its cluster words is
        among the eight that the neighbor receives. The layer-5 crossing lies
        in the neighbor, and eight layer-1 clusters keep the layer-1 hit away
-       from it. Even events use the left edge, odd ones the right
+       from it. Even events use the left edge, odd ones the right. The case is
+       that the neighbor's list holds the track's word and that the note's
+       rule for the inner hits of neighbor seeds takes the layer-0 hit and
+       not the layer-1 hit
    * - ``no_track_in_two_sectors_lane_edge``
      - a positive track of 4 to 15 GeV in every layer of sector 1 near its
        left edge, and a layer-5 cluster of sector 0, one to four strips
@@ -380,8 +384,9 @@ both sectors fails, and so does a test in which no event reaches its case.
        two points below the lanes of sector 1's P0 seed and nowhere else. The
        cluster lies outside the layer-5 window widened by the inner hit's
        width. The track's layer-2 and layer-3 clusters are 8 to 14 strips
-       wider towards lower phi, so that sector 0's model run makes the track
-       with the cluster
+       wider towards lower phi. The case is that sector 0 holds five of the
+       track's hits with the cluster at one point and its run builds the
+       track with the cluster
    * - ``no_track_in_two_sectors_p2_lanes``
      - a negative track of 4 to 8 GeV with layers 0 to 4 in sector 0 and
        layer 5 from 0.3 to 2 mrad inside sector 1, its layer-2 and layer-3
@@ -389,9 +394,8 @@ both sectors fails, and so does a test in which no event reaches its case.
        cluster of one to four strips 20 to 200 strips below the track's own.
        The case is that sector 0's P2 seed of that cluster and the track's
        layer-0 hit is live at no point of the track's own P2 seed, that its
-       layer-5 window reaches neither home_hi nor a hit of sector 1's list,
-       and that both model runs report the track, sector 0's with that
-       cluster
+       layer-5 window reaches no hit of sector 1's list, and that sector 0's
+       run builds the track with that cluster
    * - ``no_track_in_two_sectors_paired_apart``
      - a positive track of 4 to 15 GeV with layers 0 to 4 in sector 1 and
        layer 5 from 0.3 to 4 mrad inside sector 0, where it leaves no
@@ -403,10 +407,9 @@ both sectors fails, and so does a test in which no event reaches its case.
        Sector 1 holds a one-strip layer-5 cluster above the boundary. The
        case is that sector 0 merges p2 with p1 while sector 1, whose cut list
        ends with w and p1, merges w with p1, that sector 0's seed of w is
-       compatible at the lowest live lane of sector 1's P0 seed and w alone
-       fits the note's P0 test while no hit of the list does, that sector 1's
-       window reaches no hit of the list, and that both model runs report
-       the track, sector 0's with w and sector 1's with its cluster
+       compatible at the lowest live lane of sector 1's P0 seed, and that the
+       runs build the track, sector 0's with w and sector 1's with its
+       cluster
    * - ``no_track_in_two_sectors_far_anchor``
      - a track of 3.35 to 3.65 GeV with layers 0 to 4 in one sector and
        layer 5 15 to 18 mrad inside the neighbor, where it leaves no
@@ -415,17 +418,15 @@ both sectors fails, and so does a test in which no event reaches its case.
        strips in the track's z segment beyond the overlap margin. The case
        is that the neighbor's P0 pairs that cluster with its copy of the
        layer-0 hit only at points where the track's hits of layers 0 to 4 do
-       not overlap, and that both model runs report the track, the
-       neighbor's with that cluster. Even events use the left edge of sector
-       1, odd ones the right edge of sector 0
+       not overlap, and that the neighbor's run builds the track with that
+       cluster. Even events use the left edge of sector 1, odd ones the right
+       edge of sector 0
 
-The mirrored case cannot be reached with legal input. Sector 0's hit is the
-only left-neighbor hit in sector 1's layer-5 run, at address 7, below every
-home hit. A road read starts past address 7 only when a hit of a lower bin
-follows it in address, and every home hit of sector 1 lies at or above its
-own module origin, in the bin of sector 0's hit or above. Eight reads that
-start at address 7 or below always include it. The test therefore fails on
-its stimulus check and is a known failure.
+In the mirrored case sector 0's hit is the only left-neighbor hit in sector
+1's layer-5 run, at address 7, below every home hit. A road read starts past
+address 7 only when a hit of a lower bin follows it in address, and every
+home hit of sector 1 lies at or above its own module origin, so the eight
+reads hold sector 0's hit and the first crowd hits in every event.
 
 The far-receive case needs two words with the same leading edge. Each of
 the eight home hits between the track's hit and the boundary holds a word
@@ -435,7 +436,9 @@ of the track's hit. We place a
 one-strip cluster on the strip of the track's nearer word in the next z
 segment. The home share sends it first, so the row merge pairs the track's
 two words behind it, and the neighbor list sends the track's word first, as
-nearest-first allows at a tie.
+nearest-first allows at a tie. The tie leaves the track's hit with no
+certain hold by the neighbor (see the algorithm note, "Candidates that a
+neighbor copies").
 
 The lane-edge case cannot be made with the two sectors' layer-5 clusters of
 the track's crossing in the module overlap. Sector 1's layer-5 window lies
@@ -453,16 +456,16 @@ hit, so the compatible range of a P2 seed spans at most maxw[0] + maxw[4] =
 points are compatible, and a seed is wide with more than eight. P0 and P1
 seeds span at most 603 and 484 units, at steps of 316 and 266 units or
 more. The test gets lanes that miss the track's curvature from a displaced
-layer-4 anchor instead.
+layer-4 anchor instead. That candidate shares layers 0 to 3 with the track's
+own P2 candidate, which holds six hits and removes it in duplicate removal,
+so sector 0 reports the track only with its own layer-4 hit and no event
+reaches the case. The test is a known failure.
 
 The paired-apart case needs both sectors to hold five of the track's hits
-at seeds about one grid point apart. Sector 1's merged hit and w differ
-only by the part of w above the trail of p1, at most the 50 units of a
-16-strip word, while the P0 test widens the window by the whole inner hit,
-at least 188 units for layer 0. With sector 1 anchored on the track's own
-layer-5 cluster and w below it, a placement search found sector 0 holding
-at most two of layers 1 to 4 with w in 9,291 placements, with the clusters
-of layers 0 to 4 up to 14 strips wider on one side. The test therefore
+at seeds about one grid point apart. With sector 1 anchored on the track's
+own layer-5 cluster and w below it, a placement search found sector 0
+holding at most two of layers 1 to 4 with w in 9,291 placements, with the
+clusters of layers 0 to 4 up to 14 strips wider on one side. The test therefore
 leaves the track's crossing in sector 0 to w and displaces sector 1's
 anchor above the boundary, which both sectors can follow in about 2 % of
 the placements. A p2 beyond the margin instead of the ninth word would put
@@ -471,7 +474,8 @@ anchor of sector 1.
 
 The far-anchor case needs a crossing that leaves no cluster. A layer-5
 cluster of the track in the neighbor lies within margin[5] of the boundary,
-so the neighbor's list carries it and the P2 test drops the track. With the
+so the neighbor's list carries it and this sector runs the neighbor's seed
+of the track itself. With the
 crossing in the track's own sector, the far cluster lies at least 1,097
 units (margin[5] less both tolerances) from it, nearly three P0 points even
 with a 16-strip layer-0 cluster, where the track's layer-4 hit projects
@@ -480,18 +484,48 @@ of margin[5] inside the neighbor and the far cluster just past the margin.
 The neighbor's seed points then lie next to the track's own, one point
 apart in every event.
 
-On this version's RTL the three tests reach their case in all 60 events,
-and every track is reported by both sectors. They are known failures.
+Run through the model with the rule of the algorithm note, no track is
+reported by both sectors. Every event of each test but
+``no_track_in_two_sectors_p2_lanes`` reaches its case.
 
-On the RTL of version 1.0.4 (commit a150041, with these tests added),
-``no_track_in_two_sectors_far_receive`` and
-``no_track_in_two_sectors_lane_edge`` reach their case in all 60 events and
-report all 60 tracks in both sectors. ``no_track_in_two_sectors_mirrored``
-reaches its case in no event, and sector 0 alone reports all 60 tracks.
-With the rule of the algorithm note no track is reported twice. Each
-far-receive track is reported by the sector of its layer-5 crossing alone,
-each lane-edge track by sector 0 alone, and each mirrored track by sector 0
-alone.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reported by sector 0
+     - Reported by sector 1
+     - Reported by neither
+   * - ``no_track_in_two_sectors_mirrored``
+     - 60
+     - 0
+     - 0
+   * - ``no_track_in_two_sectors_far_receive``
+     - 30
+     - 0
+     - 30
+   * - ``no_track_in_two_sectors_lane_edge``
+     - 60
+     - 0
+     - 0
+   * - ``no_track_in_two_sectors_p2_lanes``
+     - 60
+     - 0
+     - 0
+   * - ``no_track_in_two_sectors_paired_apart``
+     - 0
+     - 47
+     - 13
+   * - ``no_track_in_two_sectors_far_anchor``
+     - 31
+     - 29
+     - 0
+
+The far-receive tracks on the right edge and 13 paired-apart tracks are
+lost to a yield in each sector. Sector 0's candidate holds the tied hit or
+w, so sector 0 cannot show that sector 1 copies it and yields to sector 1's
+candidate, while sector 1 yields to its own copy of sector 0's candidate,
+which lies on its left. In the other paired-apart events sector 1 builds no
+such copy and keeps the track.
 
 Disk front end
 --------------

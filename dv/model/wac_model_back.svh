@@ -155,6 +155,7 @@ class wac_back;
   wac_track fitted[$];  // fit order
   wac_track reported[$];  // output order
   int class_count[NumClasses];
+  bit no_yield;
 
   function new(wac_tables event_tables);
     tables = event_tables;
@@ -292,7 +293,7 @@ class wac_back;
   // A home track yields to a neighbor's copy of it when the neighbor is the
   // left one, or when the neighbor does not copy it.
   function bit yields(wac_track home, wac_track copy);
-    return duplicates(home, copy) &&
+    return !no_yield && duplicates(home, copy) &&
            (copy.seed_side == SrcLeft || !home.copied[int'(copy.seed_side)-1]);
   endfunction
 

@@ -5,6 +5,7 @@ class wac_event_proc;
   wac_tables tables;
   int num_hyp;
   bit fixed_priority;  // engine A first in every step, for tests that show what alternation buys
+  bit no_yield;  // no home candidate yields to a neighbor, for tests that ask what a sector builds alone
   model_flags_t flags;
   longint unsigned counts[NumCounters];
 
@@ -956,7 +957,7 @@ class wac_event_proc;
     foreach (cands[i]) begin
       if (redundant(cands[i])) continue;
       cands[i].copied = copied_by(cands[i]);
-      if (behind_cut(cands[i])) begin
+      if (!no_yield && behind_cut(cands[i])) begin
         flags[FlagXsecDrop] = 1'b1;
         count(CntXsecDrop);
         continue;
@@ -985,6 +986,7 @@ class wac_event_proc;
     wac_track tracks[$];
 
     back = new(tables);
+    back.no_yield = no_yield;
     foreach (kept[i]) begin
       wac_track track = new();
       track.from_cand(kept[i]);

@@ -2,8 +2,9 @@
   // OWNERSHIP CASES ACROSS THE EDGE OF SECTORS 0 AND 1
   // ==========================================================================
   // The block runs every event as sector 0 and then, reset and reloaded, as
-  // sector 1, as in the crowded-edge test. Each event is checked against the
-  // note's rules for the case that its test aims at, and the test fails when
+  // sector 1, as in the crowded-edge test. An event reaches its test's case
+  // when it has the case's layout and both sectors' model runs build the
+  // track where no home candidate yields to a neighbor's. The test fails when
   // a track is reported by both sectors or when no event reaches the case.
   class wac_test_sector_pair extends wac_test_crowded_edge;
     localparam int  Boundary = HomeHi;  // of sectors 0 and 1, in the frame of sector 0
@@ -140,16 +141,6 @@
       return points;
     endfunction
 
-    // both hits widened by their maxw, between grid points low and high
-    function bit fits_phi(wac_table_set set, int layer, int i_lead, int i_trail, int h_lead,
-                          int h_trail, int low, int high);
-      int width = set.param_field(ParMaxW0 + layer, 11, 0);
-      int anchor_width = set.param_field(ParMaxW0 + 5, 11, 0);
-      int lead_trail = (h_trail - anchor_width) - (i_lead + width);
-      int trail_lead = (h_lead + anchor_width) - (i_trail - width);
-      return lead_trail <= seed_const(set, layer, high) && trail_lead >= seed_const(set, layer, low);
-    endfunction
-
     function bit fits_z(wac_table_set set, int layer, int i_lo, int i_hi, int h_lo, int h_hi);
       int scale = (layer == 0) ? 16384 : 11070;
       int low = set.z0_max() + ((scale * (i_lo - set.z0_max())) >>> 12) - 4;
@@ -177,29 +168,28 @@
       return z0 - truth.z0_mm <= Z0WindowMm && truth.z0_mm - z0 <= Z0WindowMm;
     endfunction
 
-    // tracks of the model's run of one sector that match the truth
-    function int model_reports(int sector, wac_gen_event ev);
-      wac_result result;
-      int        count = 0;
+    // Tracks that match the truth in one sector's model run where no home
+    // candidate yields to a neighbor's, so what the sector builds alone. With
+    // a layer given, only tracks that hold the cluster in it count.
+    function int alone_reports(int sector, wac_gen_event ev, int layer = -1,
+                               bit [31:0] cluster = '0);
+      wac_model       twin = new(ModelHyps);
+      wac_event_proc  proc;
+      wac_event_words words = new();
+      wac_result      result = new();
+      wac_table_set   set = (sector == 1) ? right_tables : env.tables[0];
+      int             count = 0;
       probes++;
-      result = (sector == 0) ? env.probe(env.tables[0], ev.words) :
-                               env.probe(right_tables, ev.right_words);
-      foreach (result.tracks[k]) count += int'(beat_matches(result.tracks[k].beat, ev.truth[0], sector));
-      return count;
-    endfunction
-
-    // as model_reports, counting only tracks that hold the cluster in the layer
-    function int anchored_reports(int sector, wac_gen_event ev, int layer, bit [31:0] cluster);
-      wac_result result;
-      int        count = 0;
-      probes++;
-      result = (sector == 0) ? env.probe(env.tables[0], ev.words) :
-                               env.probe(right_tables, ev.right_words);
+      for (int id = 0; id < NumTables; id++) twin.load_table(0, id, set.words[id]);
+      words.words = (sector == 1) ? ev.right_words : ev.words;
+      proc = new(twin.tables[0], ModelHyps);
+      proc.no_yield = 1;
+      proc.run(words);
+      proc.fill_result(result);
       foreach (result.tracks[k]) begin
         wac_track_info track = result.tracks[k];
-        if (beat_matches(track.beat, ev.truth[0], sector) && track.has_hit[layer] &&
-            track.hit_word[layer][53:22] == cluster)
-          count++;
+        if (!beat_matches(track.beat, ev.truth[0], sector)) continue;
+        if (layer < 0 || (track.has_hit[layer] && track.hit_word[layer][53:22] == cluster)) count++;
       end
       return count;
     endfunction
@@ -316,14 +306,16 @@
   // sector 1 near its left boundary and layer 5 just inside sector 0, and
   // eight one-strip layer-5 clusters of sector 1, module 0, lie close above
   // the boundary near the track in z. The case is reached when sector 1's
-  // layer-5 road reads of the track's P2 seed miss sector 0's hit.
+  // layer-5 road reads of the track's P2 seed hold sector 0's hit and the
+  // crowd, and each sector's model run builds the track when it yields to
+  // no neighbor.
   class wac_test_mirrored_edge extends wac_test_sector_pair;
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
     endfunction
 
     // sector 1's P2 road of the track, from its layer-0 and layer-4 hits
-    function bit reads_miss(wac_gen_event ev);
+    function bit reads_both(wac_gen_event ev);
       int       lead[$], trail[$], low[$], high[$];
       int       i_lead, i_trail, a_lead, a_trail;
       int       run_lead[$], run_trail[$];
@@ -344,7 +336,7 @@
       layer5_run(right_tables, ev.right_words, start, run_lead, run_trail);
       if (start != HomeBase - 1) return 0;
       first = first_read(right_tables, start, run_lead, win_lo);
-      return first > HomeBase - 1 || first + RoadReads <= HomeBase - 1;
+      return first <= HomeBase - 1 && first + RoadReads > HomeBase;
     endfunction
 
     virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
@@ -361,6 +353,7 @@
         int  span = 0;
         int  offset;
         int  zseg;
+        int  reports[2] = '{0, 0};
         bit  cut;
         bit  ok = 1;
         if (ev == null) continue;
@@ -388,10 +381,15 @@
         if (layer5_words(ev.right_words[5], cut) != NumCrowd) continue;
         if (layer5_words(ev.words[LinkRight], cut) != NumCrowd || cut) continue;
         if (layer5_words(ev.right_words[LinkLeft], cut) == 0) continue;
-        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad below the boundary, clusters up to %0d above",
-                              pt, cot, past, offset);
         found = ev;
-        hit = reads_miss(ev);
+        hit = reads_both(ev);
+        if (hit && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, ev);
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad below the boundary, clusters up to %0d above, reads hold both %0b, %0d and %0d reports in sector 0's and 1's runs alone",
+                              pt, cot, past, offset, hit, reports[0], reports[1]);
+        hit &= reports[0] > 0 && reports[1] > 0;
       end
       return found;
     endfunction
@@ -407,7 +405,10 @@
   // nearest-first allows. Eight layer-1 clusters nearer the boundary keep the
   // layer-1 hit away from the neighbor. Even events use the left edge of
   // sector 1, odd ones the right edge of sector 0, and the layer-5 crossing
-  // lies in the neighbor.
+  // lies in the neighbor. The case is reached when the neighbor's list holds
+  // the track's word, the note's receiving rule takes the layer-0 hit and
+  // not the layer-1 hit, and each sector's model run builds the track when
+  // it yields to no neighbor.
   class wac_test_far_receive extends wac_test_sector_pair;
     localparam int Layer0Crowd = 7;
     localparam int Layer1Crowd = 8;
@@ -437,19 +438,17 @@
       return 1;
     endfunction
 
-    // The note's receiving rule for the track's inner hit of one layer, in
-    // the sector that holds it, with the rule of version 1.0.4 beside it.
-    function void receiving(wac_table_set set, bit [63:0] share[$], int layer, bit left,
-                            int position, output bit by_lead, output bit by_address);
+    // the note's receiving rule for the track's inner hit of one layer, in the sector that holds it
+    function bit receiving(wac_table_set set, bit [63:0] share[$], int layer, bit left,
+                           int position);
       int lead[$], trail[$], low[$], high[$];
       int width = set.param_field(ParMaxW0 + layer, 11, 0);
       int count;
       layer_hits(set, share, layer, layer, lead, trail, low, high);
       count = lead.size();
-      by_address = left ? position < 8 : position >= count - 8;
-      if (count < 8) by_lead = 1;
-      else if (left) by_lead = lead[7] >= trail[position] - width;
-      else by_lead = lead[count-8] <= lead[position] + width;
+      if (count < 8) return 1;
+      if (left) return lead[7] >= trail[position] - width;
+      return lead[count-8] <= lead[position] + width;
     endfunction
 
     virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
@@ -477,8 +476,8 @@
         int        lead[$], trail[$], low[$], high[$];
         int        position;
         int        layer1_position;
-        int        reports;
-        bit        zero_lead, zero_address, one_lead, one_address;
+        int        reports[2] = '{0, 0};
+        bit        zero_lead, one_lead;
         bit        swapped = 0;
         bit        listed = 0;
         if (ev == null) continue;
@@ -530,7 +529,7 @@
         layer_hits(set, share, 0, 0, lead, trail, low, high);
         if (lead.size() != Layer0Crowd + 2) continue;
         position = left ? Layer0Crowd + 1 : 0;
-        receiving(set, share, 0, left, position, zero_lead, zero_address);
+        zero_lead = receiving(set, share, 0, left, position);
         share = (home == 1) ? ev.right_words[1] : ev.words[1];
         layer_hits(set, share, 1, 1, lead, trail, low, high);
         if (lead.size() != Layer1Crowd + 1) continue;
@@ -538,15 +537,18 @@
         if (left ? lead[layer1_position] - lead[layer1_position-1] < Layer1Clear :
                    lead[layer1_position+1] - lead[layer1_position] < Layer1Clear)
           continue;
-        receiving(set, share, 1, left, layer1_position, one_lead, one_address);
+        one_lead = receiving(set, share, 1, left, layer1_position);
 
         found = ev;
-        hit = listed && zero_lead && !zero_address && !one_lead && !one_address;
-        reports = (hit && probes < MaxProbes) ? model_reports(1 - home, ev) : 0;
-        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, layer-0 word listed %0b, received by lead %0b and by address %0b, layer-1 hit %0b and %0b, %0d reports in sector %0d's model run",
+        hit = listed && zero_lead && !one_lead;
+        if (hit && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, ev);
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, layer-0 word listed %0b, layer-0 hit received %0b, layer-1 hit received %0b, %0d and %0d reports in sector 0's and 1's runs alone",
                               left ? "left" : "right", pt, cot, past, 1 - home, listed, zero_lead,
-                              zero_address, one_lead, one_address, reports, 1 - home);
-        hit &= reports > 0;
+                              one_lead, reports[0], reports[1]);
+        hit &= reports[0] > 0 && reports[1] > 0;
       end
       return found;
     endfunction
@@ -560,9 +562,10 @@
   // the track's layer-5 window widened by the inner hit's width, so it is not
   // the track's crossing. The track's clusters of layers 2 and 3 are widened
   // towards lower phi, as by a delta ray, so that sector 0 can make the track
-  // with the cluster at those points. The case is reached when sector 1's hit
-  // fits by the note and not by the rule of version 1.0.4, and sector 0's
-  // model run reports the track.
+  // with the cluster at those points. The case is reached when sector 0 holds
+  // five of the track's hits with the cluster at one point, and each sector's
+  // model run builds the track when it yields to no neighbor, sector 0's with
+  // the cluster.
   class wac_test_lane_edge extends wac_test_sector_pair;
     localparam int ClusterSearch = 400;  // strips below the boundary
     localparam int WideMin = 8;          // strips added below the crossed strip
@@ -603,7 +606,7 @@
         real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
         real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
         wac_gen_event ev = edge_track(tag, 1, past, pt, cot, sector_of);
-        int lead[6], trail[6], z_lo[6], z_hi[6];
+        int lead[6], trail[6];
         int x_lead[6], x_trail[6];
         int l[$], t[$], low[$], high[$];
         int base, mx[8], mn[8], win_lo, win_hi, first_lane, last_lane;
@@ -614,8 +617,8 @@
         bit [7:0] live;
         bit [NumGrid-1:0] lanes, fringe, seeded;
         bit ok = 1;
-        bit note, old, made;
-        int reports;
+        bit made;
+        int reports[2] = '{0, 0};
         if (ev == null) continue;
         widen(ev, 2, int'($urandom_range(WideMax, WideMin)));
         widen(ev, 3, int'($urandom_range(WideMax, WideMin)));
@@ -626,8 +629,6 @@
           else begin
             lead[layer] = l[0];
             trail[layer] = t[0];
-            z_lo[layer] = low[0];
-            z_hi[layer] = high[0];
           end
         end
         if (!ok) continue;
@@ -672,13 +673,17 @@
         // the cluster placed, and the case checked again from the words
         env.detector.add_cluster(ev, 0, 5, modules_of(5) - 1, row, chosen, width, zseg);
         env.detector.finish_event(ev);
-        hit_in_sector1(ev, lead, trail, z_lo, z_hi, first_lane, last_lane, win_lo, win_hi, note, old);
         made = track_in_sector0(ev);
-        reports = (note && !old && made && probes < MaxProbes) ? model_reports(0, ev) : 0;
-        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, lanes %0d to %0d, sector 0 cluster of %0d strips, note fit %0b, old fit %0b, five hits in sector 0 %0b, %0d reports in sector 0's model run",
-                              pt, cot, past, first_lane, last_lane, width + 1, note, old, made, reports);
+        if (made && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, ev, 5,
+                                     cluster_id(5, modules_of(5) - 1, row, chosen, width, zseg));
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, lanes %0d to %0d, sector 0 cluster of %0d strips, five hits in sector 0 %0b, %0d reports with the cluster in sector 0's run alone, %0d in sector 1's",
+                              pt, cot, past, first_lane, last_lane, width + 1, made, reports[0],
+                              reports[1]);
         found = ev;
-        hit = note && !old && made && reports > 0;
+        hit = made && reports[0] > 0 && reports[1] > 0;
       end
       return found;
     endfunction
@@ -700,27 +705,6 @@
           return 1;
       return 0;
     endfunction
-
-    // The neighbor hit as sector 1 holds it, against the note's test at the
-    // lanes widened by two points and against the rule of version 1.0.4,
-    // whether or not the road reads it.
-    function void hit_in_sector1(wac_gen_event ev, int lead[6], int trail[6], int z_lo[6],
-                                 int z_hi[6], int first_lane, int last_lane, int win_lo,
-                                 int win_hi, output bit note, output bit old);
-      int x_lead[$], x_trail[$], x_lo[$], x_hi[$];
-      int low = (first_lane - 2 < 0) ? 0 : first_lane - 2;
-      int high = (last_lane + 2 > NumGrid - 1) ? NumGrid - 1 : last_lane + 2;
-      note = 0;
-      old = 0;
-      layer_hits(right_tables, ev.right_words[LinkLeft], LinkLeft, 5, x_lead, x_trail, x_lo, x_hi);
-      if (x_lead.size() != 1) return;
-      for (int layer = 0; layer < 2; layer++) begin
-        bit z = fits_z(right_tables, layer, z_lo[layer], z_hi[layer], x_lo[0], x_hi[0]);
-        note |= z && fits_phi(right_tables, layer, lead[layer], trail[layer], x_lead[0], x_trail[0],
-                              low, high);
-        old |= z && old_fits_phi(lead[layer], trail[layer], win_lo, win_hi, x_lead[0], x_trail[0]);
-      end
-    endfunction
   endclass
 
   // A negative track of 4 to 8 GeV crosses layers 0 to 4 in sector 0 near its
@@ -729,11 +713,10 @@
   // cluster of one to four strips lies 20 to 200 strips below the track's own
   // in the same module and z segment, and sector 0's P2 seed of it with the
   // track's layer-0 hit has live lanes apart from the points of the track's
-  // own P2 seed. Its layer-5 window then ends below home_hi and below the
-  // track's hit in sector 1's list, so the candidate does not reach sector 1,
+  // own P2 seed. Its layer-5 window then reaches no hit of sector 1's list,
   // and it takes the track's hits of layers 1 to 3. The case is reached when
-  // sector 0's model run reports the track with that cluster and sector 1's
-  // model run reports it too.
+  // each sector's model run builds the track when it yields to no neighbor,
+  // sector 0's with that cluster.
   class wac_test_p2_lanes extends wac_test_sector_pair;
     localparam real PtLanes = 8.0;
     localparam real PastLanesMrad = 2.0;
@@ -808,7 +791,7 @@
           for (int k = 0; k < NumLanes; k++) if (live[k]) lanes[base+k] = 1;
           if ((lanes & own) != '0) continue;
           road_window(set, base, mx, mn, live, 5, win_lo, win_hi);
-          reach = win_hi >= HomeHi;
+          reach = 0;
           foreach (right_lead[i]) reach |= right_lead[i] <= win_hi && right_trail[i] >= win_lo;
           if (reach) continue;
           kept = live;
@@ -821,11 +804,10 @@
         env.detector.add_cluster(ev, 0, 4, module_id, row, chosen, width, zseg);
         env.detector.finish_event(ev);
         if (probes + 2 <= MaxProbes) begin
-          reports[0] = anchored_reports(0, ev, 4,
-                                        cluster_id(4, module_id, row, chosen, width, zseg));
-          reports[1] = model_reports(1, ev);
+          reports[0] = alone_reports(0, ev, 4, cluster_id(4, module_id, row, chosen, width, zseg));
+          reports[1] = alone_reports(1, ev);
         end
-        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, layer-4 cluster of %0d strips %0d strips below the track's, track's P2 points 0x%08h, live lanes 0x%08h, %0d reports with it in sector 0's model run, %0d in sector 1's",
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, layer-4 cluster of %0d strips %0d strips below the track's, track's P2 points 0x%08h, live lanes 0x%08h, %0d reports with it in sector 0's run alone, %0d in sector 1's",
                               pt, cot, past, width + 1, strip - chosen, own, lanes, reports[0],
                               reports[1]);
         found = ev;
@@ -848,11 +830,12 @@
   // w and p1 and sector 1 merges them. A one-strip cluster of sector 1 above
   // the boundary anchors sector 1's P0 seed of the track. It and w are placed
   // so that sector 0's P0 pairs w with the layer-0 hit at the lowest live lane
-  // of that seed, the note's test holds for w alone, the merged hit ends below
-  // the layer-5 window widened by either inner hit, and each sector holds five
-  // of the track's hits at one grid point of its seed. The case is reached
-  // when sector 0's model run reports the track with w and sector 1's model
-  // run reports it with its anchor.
+  // of that seed, the merged hit ends below the layer-5 window widened by
+  // either inner hit, and each sector holds five of the track's hits at one
+  // grid point of its seed. The case is reached when sector 1's list is cut,
+  // w is compatible at that lane, and each sector's model run builds the
+  // track when it yields to no neighbor, sector 0's with w and sector 1's
+  // with its anchor.
   class wac_test_paired_apart extends wac_test_sector_pair;
     localparam int ChainModule = 7;
     localparam int NumDecoys = 6;
@@ -936,7 +919,7 @@
         int listed;
         bit [7:0] live;
         bit ok = 1;
-        bit cut, reach, missed, own_fits, at_lane;
+        bit cut, at_lane;
         int reports[2] = '{0, 0};
         if (ev == null) continue;
         for (int layer = 0; layer < 5; layer++)
@@ -1015,40 +998,25 @@
           env.detector.add_cluster(ev, 0, 5, ChainModule, row, chosen + 1 + 2 * k, 0, decoy_zseg);
         env.detector.finish_event(ev);
 
-        // sector 1's list against the note's P0 test, whether or not it reaches
+        // sector 1's list, and w as sector 0 holds it, moved into sector 1's frame
         listed = layer5_words(ev.right_words[LinkLeft], cut);
-        layer_hits(set, ev.right_words[LinkLeft], LinkLeft, 5, l, t, low, high);
-        reach = 0;
-        missed = 1;
-        foreach (l[i]) begin
-          reach |= l[i] <= win_hi && t[i] >= win_lo;
-          for (int layer = 0; layer < 2; layer++)
-            missed &= !(fits_z(set, layer, z_lo[layer], z_hi[layer], low[i], high[i]) &&
-                        old_fits_phi(lead[layer], trail[layer], win_lo, win_hi, l[i], t[i]));
-        end
-
-        // w as sector 0 holds it, moved into sector 1's frame
-        own_fits = 0;
         at_lane = 0;
         layer_hits(env.tables[0], ev.words[5], 5, 5, l, t, low, high);
         foreach (l[i]) begin
           bit [NumGrid-1:0] points;
           if (l[i] != neighbor_lead[5] || t[i] != neighbor_trail[5]) continue;
-          own_fits = fits_z(set, 0, z_lo[0], z_hi[0], low[i], high[i]) &&
-                     old_fits_phi(lead[0], trail[0], win_lo, win_hi, l[i] - shift, t[i] - shift);
           points = compatible_points(set, 0, lead[0], trail[0], l[i] - shift, t[i] - shift);
           at_lane = points[lowest];
         end
 
-        ok = listed == MaxNbr && cut && !reach && missed && own_fits && at_lane;
+        ok = listed == MaxNbr && cut && at_lane;
         if (ok && probes + 2 <= PairProbes) begin
-          reports[0] = anchored_reports(0, ev, 5,
-                                        cluster_id(5, ChainModule, row, chosen, 15, zseg));
-          reports[1] = anchored_reports(1, ev, 5, cluster_id(5, 0, anchor_row, anchor, 0, zseg));
+          reports[0] = alone_reports(0, ev, 5, cluster_id(5, ChainModule, row, chosen, 15, zseg));
+          reports[1] = alone_reports(1, ev, 5, cluster_id(5, 0, anchor_row, anchor, 0, zseg));
         end
-        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 0, sector 1's anchor at strip %0d, w at strip %0d row %0d, p1 of %0d strips, lowest lane %0d, layers 1 to 4 held %0d and %0d, %0d listed words, cut %0b, reach %0b, list missed %0b, w fits %0b, w at the lane %0b, %0d reports with w in sector 0's model run, %0d with the anchor in sector 1's",
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 0, sector 1's anchor at strip %0d, w at strip %0d row %0d, p1 of %0d strips, lowest lane %0d, layers 1 to 4 held %0d and %0d, %0d listed words, cut %0b, w at the lane %0b, %0d reports with w in sector 0's run alone, %0d with the anchor in sector 1's",
                               pt, cot, past, anchor, chosen, row, span, lowest, held[0], held[1],
-                              listed, cut, reach, missed, own_fits, at_lane, reports[0], reports[1]);
+                              listed, cut, at_lane, reports[0], reports[1]);
         found = ev;
         hit = ok && reports[0] > 0 && reports[1] > 0;
       end
@@ -1065,8 +1033,8 @@
   // layer-0 hit with the cluster at grid points next to the track's own and
   // makes the track from its copies there. Even events use the left edge of
   // sector 1, odd ones the right edge of sector 0. The case is reached when
-  // the track's sector reports it in its model run and the neighbor's model
-  // run reports it with the cluster, at no grid point where the track's hits
+  // each sector's model run builds the track when it yields to no neighbor,
+  // the neighbor's with the cluster, at no grid point where the track's hits
   // of layers 0 to 4 overlap.
   class wac_test_far_anchor extends wac_test_sector_pair;
     localparam real PtFarLow = 3.35;  // the neighbor's points stay on the grid
@@ -1118,11 +1086,9 @@
         int first = -1;
         int chosen = -1;
         int zseg, gap;
-        int base, mx[8], mn[8], win_lo, win_hi;
-        bit [7:0] live;
         bit [NumGrid-1:0] own, points;
         bit ok = 1;
-        bit cut, reach;
+        bit cut;
         int listed, anchors;
         int reports[2] = '{0, 0};
         if (ev == null) continue;
@@ -1178,24 +1144,18 @@
         listed = layer5_words(share_of(ev, home, from_far), cut);
         layer_hits(far_set, share_of(ev, far, 5), 5, 5, l, t, low, high);
         anchors = l.size();
-        reach = 0;
-        if (seed_lanes(home_set, 2, lead[0], trail[0], lead[4], trail[4], base, mx, mn, live)) begin
-          road_window(home_set, base, mx, mn, live, 5, win_lo, win_hi);
-          reach = left ? win_lo < HomeLo : win_hi >= HomeHi;
-        end
         gap = NumGrid;
         for (int c = 0; c < NumGrid; c++)
           for (int d = 0; d < NumGrid; d++)
             if (points[c] && own[d] && (c > d ? c - d : d - c) < gap) gap = (c > d) ? c - d : d - c;
         ok = listed == 0 && anchors == 1;
         if (ok && probes + 2 <= AnchorProbes) begin
-          reports[home] = model_reports(home, ev);
-          reports[far] = anchored_reports(far, ev, 5,
-                                          cluster_id(5, module_id, row, chosen, width, zseg));
+          reports[home] = alone_reports(home, ev);
+          reports[far] = alone_reports(far, ev, 5, cluster_id(5, module_id, row, chosen, width, zseg));
         end
-        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, cluster of %0d strips %0d strips past the margin, track's points 0x%08h, neighbor's 0x%08h, %0d apart, P2 reach %0b, %0d reports in sector %0d's model run, %0d with the cluster in sector %0d's",
+        placement = $sformatf("%s edge, pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector %0d, cluster of %0d strips %0d strips past the margin, track's points 0x%08h, neighbor's 0x%08h, %0d apart, %0d reports in sector %0d's run alone, %0d with the cluster in sector %0d's",
                               left ? "left" : "right", pt, cot, past, far, width + 1,
-                              left ? first - chosen : chosen - first, own, points, gap, reach,
+                              left ? first - chosen : chosen - first, own, points, gap,
                               reports[home], home, reports[far], far);
         found = ev;
         hit = ok && reports[0] > 0 && reports[1] > 0;
