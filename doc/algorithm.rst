@@ -514,7 +514,8 @@ these reasons:
   every order that the contract allows no word falls between the two words
   of a pair, and the words next to h are words f - 1 and l + 1. Neither can
   pair with h, so X forms h alone or as the same pair, with the same
-  edges.
+  edges. Hits formed from a list in order of leading edge keep the order of
+  their stream, so X drops none of them as an order error.
 
 A share that is not clean, or a hit with a tie or a possible partner next to
 it, is held for certain by nobody. In particular, two words of one row at
