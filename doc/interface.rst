@@ -206,11 +206,10 @@ cycle is that the lower link's tag is framed first.
 
 A word on link *k* with tag *T* is handled as follows, in order:
 
-#. Block not enabled, link *k* not yet armed, or *T* in the arming record
-   while the record still applies to link *k* (see "Enable and disable"):
-   the word is dropped and counted as a disabled drop, unless *T* is the tag
-   of an open slot in which link *k* has not yet ended its share (step 3).
-   In each of these cases steps 2, 4 and 5 do not apply.
+#. *T* is not the tag of an open slot, and it is the tag of a closed event
+   still in flight or of one of the last four framed events: the word is
+   dropped as a late word. Steps 2 to 5 do not apply, so a late word ends no
+   share.
 #. Link *k* has an unfinished share in an open slot that is older than the
    event of *T* (every open slot counts as older when *T* is not the tag of
    an open slot): that share is ended as if TLAST had come, the event gets
@@ -219,11 +218,14 @@ A word on link *k* with tag *T* is handled as follows, in order:
    sent a word of it.
 #. *T* is the tag of an open slot in which link *k* has not yet ended its
    share: the word belongs to that event.
-#. *T* is the tag of an open slot whose share on link *k* has ended, of a
-   closed event still in flight, or of one of the last four framed events:
-   the word is dropped as a late word.
+#. *T* is the tag of an open slot whose share on link *k* has ended: the
+   word is dropped as a late word.
 #. Otherwise a new event opens with t0 equal to this cycle, if a slot is
    free. If both slots are busy, the word is dropped as a late word.
+
+The framed events are all events that opened, accepted or not, in the order
+in which they opened. Framing runs in the same way whether the block is
+enabled or not (see "Enable and disable").
 
 An event closes when every enabled link has ended its share or at
 t0 + W_IN, whichever comes first, but never before or together with an older
@@ -261,13 +263,16 @@ time are fixed to s: the bin index is built at s + 88, seeding starts at
 S_SEED = s + 96, and the fitter starts at S_FIT = s + 252.
 
 A masked link takes no part in framing. Its words never open an event,
-join one or end a share. Its share of every accepted event ends in the
-cycle in which the event opens, with no word, no flag and no count. It
+join one or end a share. Its share of every event ends in the cycle in
+which the event opens, with no word, no flag and no count. The share
 counts as ended wherever a share's end is awaited: for the close, and in the
 hit store, where the right-neighbor hits of a disk are placed once the
 disk's home share has ended. With the home link of a disk masked and the
 right disk neighbor link enabled, those hits are placed from run address 88,
-as behind an empty home share. Every word taken on a masked link, in any
+as behind an empty home share. A ``LINK_EN`` write that takes effect while an
+event is open (only an unaccepted event can be) ends a newly masked link's
+share of it at once, and a newly enabled link's share of it counts as ended
+from the event's opening. Every word taken on a masked link, in any
 state of the block, is dropped and counts in counter 26, and it counts
 nowhere else.
 
@@ -303,49 +308,38 @@ the loaded bank and sets ``CTRL.enable``. A new ``CTRL.enable`` value takes
 effect at the end of its access, so the words taken in the cycle in which the
 access completes are framed under the old value.
 
-On enable every enabled link is unarmed. A link becomes armed-pending when
-it sends a TLAST. When every enabled link has sent a TLAST since enable, all
-links are armed. A word is taken as armed when every enabled link sent such
-a TLAST in an earlier cycle or on a lower link in the same cycle, so in the
-cycle of the last TLAST the words of lower links and of the link that sends
-it are not yet armed. A tag that a lower link records in a cycle is already
-in the record for the words of higher links in that cycle.
+Framing runs whether the block is enabled or not. An event that opens while
+the block is disabled, in the cycle in which the enabling access completes
+included, is unaccepted. It takes a slot, absorbs its words, closes and ends
+its shares like any other event, and it is one of the framed events of step
+1, but it is never released, takes no sequence number and no hit-store
+buffer, leaves s_prev as it is and sets no flag in any header. Every word
+taken while the block is disabled, and every word that an unaccepted event
+absorbs, is dropped, counts as a disabled drop and nowhere else, and sets
+no flag. Its
+effect on other events is that of any word: its step 2 can end a share of an
+accepted event, which then gets ``no_tlast`` and counts in counter 7.
 
-The block records the tag of every word that is not yet armed on an enabled
-link, as a set of all 256 tags. No word removes a tag from the record. It is
-cleared at disable and starts again empty at enable.
+So the framer knows at an enable which events the links are sending. A
+share of an event that opened before the enable is absorbed by that
+unaccepted event while the event is open, and is a late word after it
+closes, while its tag is one of the last four framed events. A link that
+lags inside the window therefore opens no event with a stale share, and the
+first event that opens after the enable is accepted and whole on every link
+that sends its share inside the event's window. A link that stalls or lags
+costs only its own shares: the other links' events open and are released
+as while the block runs.
 
-The record applies to the words of link *k* from enable until link *k*
-takes an armed word whose tag is not in the record and that opens an event
-or joins an event opened since the links armed. That word and every later
-word of link *k* are framed without the record, until the block is
-disabled. A link sends its shares in event order, so once it has sent a word
-of an event opened since the links armed, its stale shares (its shares of
-events that other links sent while arming) are behind it, and a later word
-with a recorded tag belongs to a new event whose tag recurs. A late word,
-or a word of an event opened before the enable, does not end the record,
-because it can come from a lagging link whose stale shares are still to
-come.
+A stale share is known by its tag alone, as a late word is while the block
+runs. A share whose event is neither open, nor in flight, nor one of the
+last four framed events, because its link lags further behind, opens a new
+event as a share of a new tag does. After reset the framer knows no share
+that began before the reset, so a rest of such a share that arrives after
+an enable opens an event too.
 
-An armed word whose tag is in the record, on a link to which the record
-still applies, is handled by step 1 of the framing: it joins an open share
-of its tag on its link or is dropped as a disabled drop. Such a word never
-opens an event, ends a share or counts as a late word, so a lagging link's
-stale shares are dropped. The first event is opened by the first armed word
-with any other tag. It is whole on every link that sends its share inside
-the event's window, and a link that lags by more than the window cannot be.
-Every link that sends a word of the first event inside its window ends its
-record there, so a later event is framed on those links as usual, even when
-its tag was seen while arming.
-
-The record does not cover a link that lags so far that it sends a stale
-share whose tag no link sent while the links were arming. Such a share can
-still open an event.
-
-On disable no new event opens. Words of events already open keep being
-framed, and every accepted event is released. Words that would open a new
-event are dropped as disabled drops. Enable after disable starts the arming
-again.
+On disable no event opens as accepted. Words of events already open keep
+being framed, and every accepted event is released. Enable after disable
+needs no other step.
 
 Output beats
 ------------
@@ -569,16 +563,14 @@ PSLVERR, and writes to them are ignored with PSLVERR. Writes to ``ID`` and
    * - 0x008
      - ``STATUS``
      - RO
-     - bit 0 ``armed`` (all links armed), bit 1 ``active_bank``, bit 2
+     - bit 0 ``armed`` (new events are accepted), bit 1 ``active_bank``, bit 2
        ``switch_pending``, bits 10:8 events in flight. An accepted event is
        in flight for an access that completes at edge t0 + 2 to t0 + 381.
        This span decides bits 10:8, ``switch_pending``, the bank rule and
-       the ``LINK_EN`` and ``DISK_Z`` rule. ``armed`` reads 1 from the
-       second edge after the one at which the TLAST that completes the
-       arming is taken, one cycle after framing treats the links as armed.
-       After a disable, an access that completes two edges after the
-       disabling access still reads 1, and one that completes three or more
-       edges after it reads 0 until the links arm again
+       the ``LINK_EN`` and ``DISK_Z`` rule. ``armed`` follows ``enable``:
+       an access that completes two edges after the access that changes
+       ``enable`` still reads the old value, and one that completes three
+       or more edges after it reads the new one
    * - 0x00C
      - ``TBL_SEL``
      - RW
