@@ -7,7 +7,6 @@ ${WAC_ROOT}/rtl/wac_config_tables.sv
 ${WAC_ROOT}/rtl/wac_config.sv
 ${WAC_ROOT}/rtl/wac_event_timer.sv
 ${WAC_ROOT}/rtl/wac_ingest_framer.sv
-${WAC_ROOT}/rtl/wac_ingest_arming.sv
 ${WAC_ROOT}/rtl/wac_ingest_opener.sv
 ${WAC_ROOT}/rtl/wac_ingest.sv
 ${WAC_ROOT}/rtl/wac_edge_former.sv

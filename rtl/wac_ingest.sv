@@ -50,17 +50,13 @@ module wac_ingest
   // ==========================================================================
   // INPUT REGISTER
   // ==========================================================================
-  // A word of a masked link is dropped here, so the arming and the framer
-  // never see it. It only counts.
+  // A word of a masked link is dropped here, so the framer never sees it. It
+  // only counts.
   logic       [    NumLinks-1:0] link_on;
   logic       [    NumLinks-1:0] port_valid;
-  logic       [    NumLinks-1:0] pass;
-  logic       [    NumLinks-1:0] armed_event;
-  logic                          armed;
   logic       [    NumLinks-1:0] in_valid_q;
   link_word_t [    NumLinks-1:0] in_word_q;
   logic       [    NumLinks-1:0] in_last_q;
-  logic       [    NumLinks-1:0] in_pass_q;
   logic                          in_enable_q;
   logic                          in_bank_q;
   logic       [NumDiskLinks-1:0] in_link_en_q;
@@ -71,27 +67,10 @@ module wac_ingest
   assign link_on    = {link_en_i, {NumBarrelLinks{1'b1}}};
   assign port_valid = link_tvalid_i & link_on;
 
-  // The arming takes the words at the ports, a cycle ahead of the framer, so
-  // that the framer reads its pass bits from a register. The armed status is
-  // delayed by the same cycle.
-  wac_ingest_arming u_arming (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (port_valid),
-      .word_i       (link_tdata_i),
-      .last_i       (link_tlast_i),
-      .enable_i     (enable_i),
-      .enabled_i    (link_on),
-      .armed_event_i(armed_event),
-      .pass_o       (pass),
-      .armed_o      (armed)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q   <= '0;
       in_last_q    <= '0;
-      in_pass_q    <= '0;
       in_enable_q  <= 1'b0;
       in_bank_q    <= 1'b0;
       in_link_en_q <= '0;
@@ -101,12 +80,11 @@ module wac_ingest
     end else begin
       in_valid_q   <= port_valid;
       in_last_q    <= link_tlast_i;
-      in_pass_q    <= pass;
       in_enable_q  <= enable_i;
       in_bank_q    <= active_bank_i;
       in_link_en_q <= link_en_i;
       in_masked_q  <= link_tvalid_i[NumLinks-1:NumBarrelLinks] & ~link_en_i;
-      armed_q      <= armed;
+      armed_q      <= in_enable_q;
       time_q       <= time_q + 1'b1;
     end
   end
@@ -169,9 +147,9 @@ module wac_ingest
       .valid_i         (in_valid_q),
       .word_i          (in_word_q),
       .last_i          (in_last_q),
-      .pass_i          (in_pass_q),
       .enable_i        (in_enable_q),
       .enabled_i       (in_link_on),
+      .enabled_next_i  (link_on),
       .bank_i          (in_bank_q),
       .window_i        (window),
       .early_i         (early),
@@ -191,7 +169,6 @@ module wac_ingest
       .flag_entry_o    (flag_entry),
       .flag_bits_o     (flag_bits),
       .late_o          (late),
-      .armed_event_o   (armed_event),
       .fwd_valid_o     (fwd_valid),
       .fwd_seq_o       (fwd_seq),
       .fwd_buf_o       (fwd_buf),

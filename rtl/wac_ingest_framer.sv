@@ -16,11 +16,11 @@ module wac_ingest_framer
     input logic       [NumLinks-1:0] valid_i,
     input link_word_t [NumLinks-1:0] word_i,
     input logic       [NumLinks-1:0] last_i,
-    input logic       [NumLinks-1:0] pass_i,     // armed, goes through every step
-    input logic       [NumLinks-1:0] enabled_i,  // takes part in framing, masked links do not
+    input logic       [NumLinks-1:0] enabled_i,       // takes part in framing, masked links do not
+    input logic       [NumLinks-1:0] enabled_next_i,  // the same for the next cycle
     input logic                      enable_i,
     input logic                      bank_i,
-    input logic       [         6:0] window_i,   // W_IN, 1 to 80
+    input logic       [         6:0] window_i,        // W_IN, 1 to 80
 
     // state of the event timer
     input logic                   early_i,
@@ -42,7 +42,6 @@ module wac_ingest_framer
     output logic       [NumSlots-1:0][EntryW-1:0] flag_entry_o,
     output evt_flags_t [NumSlots-1:0]             flag_bits_o,
     output logic                                  late_o,
-    output logic       [NumLinks-1:0]             armed_event_o,  // event opened since arming
 
     // per link outcome, the last end applies after the word and the others before it
     output logic     [NumLinks-1:0]                   fwd_valid_o,
@@ -73,8 +72,8 @@ module wac_ingest_framer
   typedef struct packed {
     logic                open;
     logic                accepted;
-    logic                after_arming;  // opened since the links armed
-    logic [6:0]          left;          // window cycles still to come
+    logic                disabled;  // opened while the block was disabled
+    logic [6:0]          left;      // window cycles still to come
     tag_t                tag;
     logic [EntryW-1:0]   entry;
     seq_t                seq;
@@ -155,10 +154,11 @@ module wac_ingest_framer
   logic  [    NumLinks-1:0][    NumSlots-1:0] slot_match;  // tag of a slot open at cycle start
   logic  [    NumLinks-1:0][    NumSlots-1:0] slot_join;  // step 3 into such a slot
   logic  [    NumLinks-1:0]                   any_join;
+  logic  [    NumLinks-1:0]                   any_match;
   logic  [    NumLinks-1:0]                   known;  // open or in flight
   logic  [    NumLinks-1:0][HistoryDepth-1:0] framed;
   logic  [    NumLinks-1:0][    NumOpens-1:0] cand;  // opens at step 5 after n openings
-  logic  [    NumLinks-1:0]                   step2;
+  logic  [    NumLinks-1:0]                   step2_base;  // before any opening in this cycle
   logic  [    NumLinks-1:0]                   cluster;
   logic  [    NumLinks-1:0]                   malformed;
 
@@ -182,6 +182,7 @@ module wac_ingest_framer
         slot_join[k][s]  = slot_match[k][s] && !slot_q[s].ended[k];
       end
       any_join[k] = |slot_join[k];
+      any_match[k] = |slot_match[k];
 
       known[k] = |slot_match[k] || (released_valid_i && word_i[k].tag == released_tag_i);
       for (int e = 0; e < MaxInFlight; e++) begin
@@ -194,12 +195,14 @@ module wac_ingest_framer
       // Every opening in this cycle pushes the oldest framed tag out of the
       // history for the links above it.
       for (int n = 0; n < NumOpens; n++) begin
-        cand[k][n] = pass_i[k] && !known[k] && !(|(framed[k] & kept(n)));
+        cand[k][n] = valid_i[k] && !known[k] && !(|(framed[k] & kept(n)));
       end
 
-      // A join by step 1 (disabled, unarmed or a recorded tag) ends no older
-      // share, so a link can then hold two open shares.
-      step2[k]   = enable_i && pass_i[k];
+      // Step 1 leaves a word of a framed or in-flight tag out of step 2.
+      // A word of a slot that lower links close in this cycle is late as
+      // well, but the only share it could end is the newer slot's, which the
+      // held ends below spare anyway.
+      step2_base[k] = any_match[k] || cand[k][0];
 
       cluster[k] = !word_i[k].empty;
       if (k < NumHome) begin
@@ -241,38 +244,17 @@ module wac_ingest_framer
   // free-slot search.
   logic [NumLinks-1:0][NumSlots-1:0] forced_base;
   logic [NumSlots-1:0][NumLinks-1:0] end_base;
-  logic [NumLinks-1:0][NumSlots-1:0] closed_base;  // by the ends of lower links
   logic [NumSlots-1:0][NumLinks-1:0] held;
-  logic [NumLinks-1:0][NumSlots-1:0] forced;
-  logic [NumSlots-1:0][NumLinks-1:0] end_exist;
-  logic [NumLinks-1:0]               exist_open;  // tag of a slot still open at this link
+  logic [NumSlots-1:0][NumLinks-1:0] pushed_end;  // once an opening below pushes the tag out
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
       for (int s = 0; s < NumSlots; s++) begin
-        forced_base[k][s] = step2[k] && slot_live[s] && !slot_q[s].ended[k] && !slot_match[k][s];
-        end_base[s][k]    = forced_base[k][s] || (slot_join[k][s] && last_i[k]);
-      end
-    end
-    for (int k = 0; k < NumLinks; k++) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        closed_base[k][s] = !slot_wait[s] && &(slot_q[s].ended | (end_base[s] & below(k)));
-      end
-    end
-
-    for (int s = 0; s < NumSlots; s++) begin
-      for (int k = 0; k < NumLinks; k++) begin
-        held[s][k] = forced_base[k][s] && (older_q != 1'(s)) && slot_match[k][1-s]
-                   && !closed_base[k][1-s];
-        forced[k][s] = forced_base[k][s] && !held[s][k];
-        end_exist[s][k] = end_base[s][k] && !held[s][k];
-      end
-    end
-
-    for (int k = 0; k < NumLinks; k++) begin
-      exist_open[k] = 1'b0;
-      for (int s = 0; s < NumSlots; s++) begin
-        exist_open[k] |= slot_match[k][s] && !(closed_base[k][s] && !(|(held[s] & below(k))));
+        forced_base[k][s] = step2_base[k] && slot_live[s] && !slot_q[s].ended[k]
+                          && !slot_match[k][s];
+        end_base[s][k] = forced_base[k][s] || (slot_join[k][s] && last_i[k]);
+        held[s][k] = forced_base[k][s] && (older_q != 1'(s)) && slot_match[k][1-s];
+        pushed_end[s][k] = cand[k][1] && !cand[k][0] && slot_live[s] && !slot_q[s].ended[k];
       end
     end
   end
@@ -283,11 +265,13 @@ module wac_ingest_framer
   // A slot is free for an opener once every share has ended, counting the
   // ends made below it and its own forced end, and no older slot is open.
   logic [NumLinks-1:0][NumSlots-1:0] free;
+  logic [NumLinks-1:0][NumLinks-1:0] free_second;  // other slot, after opener i
   tag_t [NumLinks-1:0]               tag;
   logic                              first_found;
   logic                              first_slot;
   tag_t                              first_tag;
   logic [NumLinks-1:0]               after_first;
+  logic [NumLinks-1:0]               after_second;
   logic [NumLinks-1:0]               in_first;
   logic [NumLinks-1:0]               forced_first;
   logic                              first_closes;
@@ -308,12 +292,28 @@ module wac_ingest_framer
              !(|(held[s] & through(k))));
       end
     end
+
+    // The second event opens in the slot that the first opener left. For
+    // that search the links above the first opener also end the shares of
+    // words whose tag the opening pushed out of the history.
+    for (int i = 0; i < NumLinks; i++) begin
+      for (int k = 0; k < NumLinks; k++) begin
+        logic [NumSlots-1:0] free_after;
+
+        for (int s = 0; s < NumSlots; s++) begin
+          free_after[s] = !slot_live[s] ||
+              (!slot_wait[s] &&
+               &(slot_q[s].ended | ((end_base[s] | (pushed_end[s] & ~through(i))) & through(k))) &&
+              !(|(held[s] & through(k))));
+        end
+        free_second[i][k] = free[i][0] ? free_after[1] : free_after[0];
+      end
+    end
   end
 
   wac_ingest_opener u_opener (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .pass_i         (pass_i),
       .enabled_i      (enabled_i),
       .last_link_i    (last_link),
       .tag_i          (tag),
@@ -321,7 +321,7 @@ module wac_ingest_framer
       .same_tag_i     (same_tag),
       .cand_i         (cand),
       .free_i         (free),
-      .exist_open_i   (exist_open),
+      .free_second_i  (free_second),
       .idle_i         (idle),
       .first_found_o  (first_found),
       .first_slot_o   (first_slot),
@@ -332,6 +332,7 @@ module wac_ingest_framer
       .first_closes_o (first_closes),
       .second_found_o (second_found),
       .second_tag_o   (second_tag),
+      .after_second_o (after_second),
       .in_second_o    (in_second),
       .forced_second_o(forced_second),
       .reopen_o       (reopen)
@@ -348,35 +349,50 @@ module wac_ingest_framer
   logic                early_reopen;
   logic                overrun_reopen;
   logic [NumLinks-1:0] in_reopen;
+  logic [NumLinks-1:0] unplaced;  // late by framing, in any state of the block
   logic [NumLinks-1:0] late;
-  logic [NumLinks-1:0] dropped;
+  logic [NumLinks-1:0] absorbed;  // by an event opened while disabled
+  logic [NumLinks-1:0] dropped;  // disabled drop
 
-  // Events opened after the first one in a cycle share its verdict, so they
-  // are early when it is accepted.
-  assign accept_first   = first_found && !early_i && !overrun_i;
-  assign early_first    = first_found && early_i;
-  assign overrun_first  = first_found && !early_i && overrun_i;
-  assign early_second   = second_found && (early_i || !overrun_i);
-  assign overrun_second = second_found && !early_i && overrun_i;
-  assign early_reopen   = reopen && (early_i || !overrun_i);
-  assign overrun_reopen = reopen && !early_i && overrun_i;
+  // Events opened while the block is disabled are neither accepted nor
+  // early. Events opened after the first one in a cycle share its verdict,
+  // so they are early when it is accepted.
+  assign accept_first   = first_found && enable_i && !early_i && !overrun_i;
+  assign early_first    = first_found && enable_i && early_i;
+  assign overrun_first  = first_found && enable_i && !early_i && overrun_i;
+  assign early_second   = second_found && enable_i && (early_i || !overrun_i);
+  assign overrun_second = second_found && enable_i && !early_i && overrun_i;
+  assign early_reopen   = reopen && enable_i && (early_i || !overrun_i);
+  assign overrun_reopen = reopen && enable_i && !early_i && overrun_i;
   assign in_reopen      = last_link & {NumLinks{reopen}};
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      late[k]    = pass_i[k] && !any_join[k] && !in_first[k] && !in_second[k] && !in_reopen[k];
-      dropped[k] = valid_i[k] && !pass_i[k] && !any_join[k];
+      absorbed[k] = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        absorbed[k] |= slot_join[k][s] && slot_q[s].disabled;
+      end
+      unplaced[k] = valid_i[k] && !any_join[k] && !in_first[k] && !in_second[k] && !in_reopen[k];
+      late[k] = enable_i && unplaced[k];
+      dropped[k] = valid_i[k] && (!enable_i || absorbed[k]);
     end
   end
 
-  // A passing word that opens an event or joins one opened since the links
-  // armed ends the arming record for its link. A join of an event framed
-  // before a re-enable does not, because such a link can still be behind.
+  // step 2 after the openings
+  // A word whose tag only an opening below pushed out of the history takes
+  // step 2 as a new tag. It matches no slot, so none of its ends is held.
+  logic [NumLinks-1:0]               pushed;
+  logic [NumLinks-1:0][NumSlots-1:0] forced;
+  logic [NumSlots-1:0][NumLinks-1:0] end_exist;
+
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      armed_event_o[k] = in_first[k] || in_second[k] || in_reopen[k];
+      pushed[k] = !step2_base[k] &&
+          ((cand[k][1] && after_first[k]) || (cand[k][2] && after_second[k]));
       for (int s = 0; s < NumSlots; s++) begin
-        armed_event_o[k] |= pass_i[k] && slot_join[k][s] && slot_q[s].after_arming;
+        forced[k][s] = (forced_base[k][s] && !held[s][k])
+                     || (pushed[k] && slot_live[s] && !slot_q[s].ended[k]);
+        end_exist[s][k] = forced[k][s] || (slot_join[k][s] && last_i[k]);
       end
     end
   end
@@ -398,7 +414,7 @@ module wac_ingest_framer
       full          = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_join[k][s]) begin
-          accepted_word = slot_q[s].accepted;
+          accepted_word = enable_i && slot_q[s].accepted;
           full          = at_cap(slot_q[s].count, k, word_i[k].layer);
         end
       end
@@ -408,7 +424,7 @@ module wac_ingest_framer
       nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && !home_link(k);
       fwd_valid_o[k] = accepted_word && cluster[k] && !malformed[k] && !full;
       for (int s = 0; s < NumSlots; s++) begin
-        keep_join[k][s] = slot_join[k][s] && cluster[k] && !malformed[k] && !full;
+        keep_join[k][s] = enable_i && slot_join[k][s] && cluster[k] && !malformed[k] && !full;
       end
 
       fwd_seq_o[k]  = open_seq_i;
@@ -462,6 +478,8 @@ module wac_ingest_framer
     end
   end
 
+  logic [NumSlots-1:0] no_tlast;
+
   // Event flags of the open slots. They are worked out from the joins alone,
   // apart from the new event's outcome, and sent in every cycle of an
   // accepted slot, because ORing no flag changes nothing.
@@ -469,7 +487,7 @@ module wac_ingest_framer
     for (int s = 0; s < NumSlots; s++) begin
       flag_bits_o[s] = '0;
       for (int k = 0; k < NumLinks; k++) begin
-        if (slot_join[k][s] && cluster[k]) begin
+        if (enable_i && slot_join[k][s] && cluster[k]) begin
           if (malformed[k]) begin
             flag_bits_o[s].order_err = 1'b1;
           end else if (at_cap(slot_q[s].count, k, word_i[k].layer)) begin
@@ -487,6 +505,7 @@ module wac_ingest_framer
         flag_bits_o[s].no_tlast |= forced[k][s];
       end
       flag_valid_o[s] = slot_q[s].open && slot_q[s].accepted;
+      no_tlast[s]     = flag_bits_o[s].no_tlast;
       flag_entry_o[s] = slot_q[s].entry;
     end
 
@@ -627,6 +646,7 @@ module wac_ingest_framer
         members            = in_first;
         forced_here        = forced_first;
         slot_d[s].accepted = accept_first;
+        slot_d[s].disabled = !enable_i;
         slot_d[s].tag      = first_tag;
       end
       if (second_found && first_slot != 1'(s)) begin
@@ -634,22 +654,25 @@ module wac_ingest_framer
         members            = in_second;
         forced_here        = forced_second;
         slot_d[s].accepted = 1'b0;
+        slot_d[s].disabled = !enable_i;
         slot_d[s].tag      = second_tag;
       end
       if (reopen && first_slot == 1'(s)) begin
         members            = in_reopen;
         forced_here        = '0;
         slot_d[s].accepted = 1'b0;
+        slot_d[s].disabled = !enable_i;
         slot_d[s].tag      = last_tag;
       end
       if (opened) begin
-        slot_d[s].ended        = (members & last_i) | forced_here | ~enabled_i;
-        slot_d[s].open         = !(first_closes && first_slot == 1'(s) && !reopen);
-        slot_d[s].after_arming = 1'b1;
+        slot_d[s].ended = (members & last_i) | forced_here | ~enabled_i;
+        slot_d[s].open  = !(first_closes && first_slot == 1'(s) && !reopen);
       end
-      if (!enable_i) begin
-        slot_d[s].after_arming = 1'b0;
-      end
+
+      // A LINK_EN write can only meet an event opened while disabled. A
+      // newly masked share ends as the write takes effect, and a newly
+      // enabled one stays ended from the open.
+      slot_d[s].ended |= ~enabled_next_i;
     end
 
     // age of the slots
@@ -709,11 +732,17 @@ module wac_ingest_framer
   `WAC_ASSERT_NEVER(SlotsShareTag,
                     slot_q[0].open && slot_q[1].open && slot_q[0].tag == slot_q[1].tag)
   `WAC_ASSERT_NEVER(ForwardUnaccepted, |(fwd_valid_o & (in_second | in_reopen | dropped | late)))
-  `WAC_ASSERT_NEVER(ForcedWhileDisabled, !enable_i && |{forced, forced_first, forced_second})
-  `WAC_ASSERT_NEVER(OpenWhileDisabled, !enable_i && first_found)
+  `WAC_ASSERT_NEVER(AcceptedWhileDisabled, !enable_i && alloc_o)
+  `WAC_ASSERT_NEVER(EarlyWhileDisabled, !enable_i && |{early_first, early_second, early_reopen})
+  `WAC_ASSERT_NEVER(OverrunWhileDisabled,
+                    !enable_i && |{overrun_first, overrun_second, overrun_reopen})
+  `WAC_ASSERT_NEVER(DisabledWordKept, !enable_i && |{fwd_valid_o, order_err, home_trunc, nbr_trunc})
   `WAC_ASSERT_NEVER(FirstClosesBehindOlder, first_closes && !idle)
   `WAC_COVER(ForcedInNewEvent, |forced_first)
-  `WAC_COVER(UnarmedJoin, |(valid_i & ~pass_i & any_join) && enable_i)
+  `WAC_COVER(DisabledEventJoined, enable_i && |absorbed)
+  `WAC_COVER(OpenWhileDisabled, !enable_i && first_found)
+  `WAC_COVER(ForcedWhileDisabled, !enable_i && |(flag_valid_o & no_tlast))
+  `WAC_COVER(PushedTagOpens, |(pushed & (in_first | in_second | in_reopen)))
   `WAC_COVER(DiskReopen, reopen && !last_link[LinkRight])
   `WAC_COVER(DiskTrunc, |home_trunc[NumLinks-1:NumBarrelLinks])
   `WAC_COVER(DiskNbrTrunc, |nbr_trunc[NumLinks-1:NumBarrelLinks])
@@ -746,13 +775,20 @@ module wac_ingest_framer
 
   for (genvar k = 0; k < NumLinks; k++) begin : gen_link_assert
     `WAC_ASSERT(OutcomeExclusive, $onehot0(
-                {dropped[k], late[k], in_first[k], in_second[k], in_reopen[k], any_join[k]}))
-    `WAC_ASSERT(
-        OutcomeComplete,
-        valid_i[k] |-> |{dropped[k], late[k], in_first[k], in_second[k], in_reopen[k], any_join[k]})
+                {unplaced[k], in_first[k], in_second[k], in_reopen[k], any_join[k]}))
+    `WAC_ASSERT(OutcomeComplete,
+                valid_i[k] |-> |{unplaced[k], in_first[k], in_second[k], in_reopen[k], any_join[k]})
+    `WAC_ASSERT_NEVER(CountedTwice, $countones({dropped[k], late[k], fwd_valid_o[k]}) > 1)
+    // step 1, a word of a framed or in-flight tag outside the open slots ends no share
+    `WAC_ASSERT_NEVER(StaleWordEnds,
+                      valid_i[k] && !any_match[k] && !cand[k][NumOpens-1]
+                      && (|forced[k] || forced_first[k] || forced_second[k]))
+    `WAC_COVER(StaleTailSpared,
+               valid_i[k] && !any_match[k] && !cand[k][NumOpens-1]
+               && ((slot_live[0] && !slot_q[0].ended[k]) || (slot_live[1] && !slot_q[1].ended[k])))
     `WAC_ASSERT(AtMostTwoEnds, $countones(end_valid_o[k]) <= 2)
     `WAC_ASSERT(MaskedSilent,
-                !enabled_i[k] |-> !(|{valid_i[k], pass_i[k], in_first[k], in_second[k],
+                !enabled_i[k] |-> !(|{valid_i[k], in_first[k], in_second[k],
                 in_reopen[k], any_join[k], fwd_valid_o[k], end_valid_o[k], forced_first[k],
                 forced_second[k], forced[k]}))
     `WAC_ASSERT_NEVER(ForcedEndedShare,

@@ -12,16 +12,15 @@ module wac_ingest_opener
     /* verilator lint_on SYNCASYNCNET */
 
     // per link, after the slots open at cycle start
-    input logic [NumLinks-1:0]               pass_i,
-    input logic [NumLinks-1:0]               enabled_i,     // masked links take no part
-    input logic [NumLinks-1:0]               last_link_i,   // highest enabled link
+    input logic [NumLinks-1:0]               enabled_i,      // masked links take no part
+    input logic [NumLinks-1:0]               last_link_i,    // highest enabled link
     input tag_t [NumLinks-1:0]               tag_i,
     input logic [NumLinks-1:0]               last_i,
     input logic [NumLinks-1:0][NumLinks-1:0] same_tag_i,
-    input logic [NumLinks-1:0][NumOpens-1:0] cand_i,        // opens after n openings below
+    input logic [NumLinks-1:0][NumOpens-1:0] cand_i,         // opens after n openings below
     input logic [NumLinks-1:0][NumSlots-1:0] free_i,
-    input logic [NumLinks-1:0]               exist_open_i,
-    input logic                              idle_i,        // no slot open at cycle start
+    input logic [NumLinks-1:0][NumLinks-1:0] free_second_i,  // other slot, after opener i
+    input logic                              idle_i,         // no slot open at cycle start
 
     // events opened
     output logic                first_found_o,
@@ -33,6 +32,7 @@ module wac_ingest_opener
     output logic                first_closes_o,
     output logic                second_found_o,
     output tag_t                second_tag_o,
+    output logic [NumLinks-1:0] after_second_o,
     output logic [NumLinks-1:0] in_second_o,
     output logic [NumLinks-1:0] forced_second_o,
     output logic                reopen_o
@@ -61,16 +61,13 @@ module wac_ingest_opener
   // ==========================================================================
   // Worked out for every possible first opener in parallel and selected once
   // the first is known, to keep the two searches off one serial path.
-  logic [NumLinks-1:0]               branch_slot;
   logic [NumLinks-1:0][NumLinks-1:0] second_open_br;
   logic [NumLinks-1:0][NumLinks-1:0] second_hot_br;
 
   always_comb begin
     for (int i = 0; i < NumLinks; i++) begin
-      branch_slot[i] = !free_i[i][0];
       for (int k = 0; k < NumLinks; k++) begin
-        second_open_br[i][k] = (k > i) && cand_i[k][1] && !same_tag_i[i][k]
-                             && free_i[k][!branch_slot[i]];
+        second_open_br[i][k] = (k > i) && cand_i[k][1] && !same_tag_i[i][k] && free_second_i[i][k];
       end
       second_hot_br[i] = second_open_br[i] & ~(second_open_br[i] - 1'b1);
     end
@@ -86,7 +83,7 @@ module wac_ingest_opener
     first_tag_o  = '0;
     for (int i = 0; i < NumLinks; i++) begin
       second_hot |= {NumLinks{first_hot[i]}} & second_hot_br[i];
-      first_slot_o |= first_hot[i] && branch_slot[i];
+      first_slot_o |= first_hot[i] && !free_i[i][0];
       first_tag_o |= {TagW{first_hot[i]}} & tag_i[i];
     end
     second_found_o = |second_hot;
@@ -102,9 +99,9 @@ module wac_ingest_opener
 
     for (int k = 0; k < NumLinks; k++) begin
       after_first_o[k] = |(first_hot & below(k));
-      in_first_o[k] = first_hot[k] || (after_first_o[k] && pass_i[k] && same_as_first[k]);
-      in_second_o[k] = second_hot[k] ||
-          (|(second_hot & below(k)) && pass_i[k] && same_as_second[k]);
+      after_second_o[k] = |(second_hot & below(k));
+      in_first_o[k] = first_hot[k] || (after_first_o[k] && same_as_first[k]);
+      in_second_o[k] = second_hot[k] || (after_second_o[k] && same_as_second[k]);
     end
   end
 
@@ -112,21 +109,26 @@ module wac_ingest_opener
   // FORCED ENDS IN NEW EVENTS
   // ==========================================================================
   // A share of an event opened in this cycle is unfinished on every higher
-  // link, so a word of a newer or unknown tag ends it. Worked out for every
-  // opener and selected, as in the second search.
+  // link, so a word of a newer tag ends it. A word of a framed or in-flight
+  // tag is late and ends nothing, and a tag that the openings below pushed
+  // out of the history counts as new. Worked out for every opener and
+  // selected, as in the second search.
   logic [NumLinks-1:0][NumLinks-1:0] forced_br;
+  logic [NumLinks-1:0][NumLinks-1:0] forced_second_br;
 
   always_comb begin
     for (int i = 0; i < NumLinks; i++) begin
       for (int k = 0; k < NumLinks; k++) begin
-        forced_br[i][k] = (k > i) && pass_i[k] && !same_tag_i[i][k] && !exist_open_i[k];
+        forced_br[i][k] = (k > i) && !same_tag_i[i][k] &&
+            (cand_i[k][1] || (cand_i[k][2] && |(second_hot_br[i] & below(k))));
+        forced_second_br[i][k] = (k > i) && !same_tag_i[i][k] && cand_i[k][2];
       end
     end
     forced_first_o  = '0;
     forced_second_o = '0;
     for (int i = 0; i < NumLinks; i++) begin
       forced_first_o |= {NumLinks{first_hot[i]}} & forced_br[i];
-      forced_second_o |= {NumLinks{second_hot[i]}} & forced_br[i];
+      forced_second_o |= {NumLinks{second_hot[i]}} & forced_second_br[i];
     end
     forced_second_o &= ~same_as_first;
   end
@@ -148,8 +150,7 @@ module wac_ingest_opener
   always_comb begin
     zero_end[0] = last_i[0];
     for (int k = 1; k < NumLinks; k++) begin
-      zero_end[k] = forced_br[0][k] || (pass_i[k] && same_tag_i[0][k] && last_i[k])
-                  || !enabled_i[k];
+      zero_end[k] = forced_br[0][k] || (same_tag_i[0][k] && last_i[k]) || !enabled_i[k];
     end
     first_closes_o = openable[0] && &zero_end && idle_i;
 
