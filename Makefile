@@ -136,10 +136,12 @@ PNR_CTS_REPAIR          := SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/c
 # The former's inputs went to the same hold repair as the hit copy's in its
 # earlier layouts, and the wider allowance costs nothing where it is not used.
 PNR_FLOW_wac_edge_former := $(PNR_CTS_REPAIR)
-# With the 256-tag arming record, hold repair in clock-tree synthesis stopped
-# at the default limit after 8,608 buffers with 1,286 endpoints left. With the
-# wider allowance, global routing at 45 % utilization ended with an overflow
-# of 150 in a few hot spots of M2 to M7 (51,702 nets).
+# The ingest takes the wider hold allowance and 35 % utilization. In its last
+# layout, hold repair in clock-tree synthesis stopped at the default limit
+# after 8,608 buffers with 1,286 endpoints left, and global routing at 45 %
+# ended with an overflow of 150 in a few hot spots of M2 to M7 (51,702 nets).
+# That layout still held a 256-tag record that the ingest no longer has, so
+# both settings may be more than it needs now.
 PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR) CORE_UTILIZATION=35
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2

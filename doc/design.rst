@@ -252,42 +252,44 @@ has mn >= mx inside the luminous window.
 Front end
 ---------
 
-Arming
-~~~~~~
+Framing while disabled
+~~~~~~~~~~~~~~~~~~~~~~
 
-``wac_ingest_arming`` decides for every word at the ports whether it passes
-to framing steps 2 to 5, one cycle ahead of the framer, which reads the pass
-bits from its input register. A word passes when it is armed and either its
-tag is not recorded or the record no longer applies to its link.
+The framer runs in every state of the block. ``enable_i`` is registered with
+the words, so the words of the cycle in which an access changes
+``CTRL.enable`` are framed under the old value. An event that opens while
+the block is disabled is marked in its slot (``disabled``) and sends no
+allocation to the event timer, so it takes no sequence number and no buffer,
+and s_prev stays as it is. It is not counted as early or overrun, so it sets
+no ``early_prev`` or ``overrun_prev``. While the block is disabled no word is
+forwarded, checked or counted against a cap. Every such word, and every word
+that joins a ``disabled`` slot, counts as a disabled drop. A forced end sets
+``no_tlast`` in an accepted slot and counts in counter 7 in either state.
+``armed_o`` is ``enable_i`` behind the input register and one more, which
+gives ``STATUS.armed`` the delay of the interface note.
 
-The record is a register of 256 bits, one per tag. Every word taken on an
-enabled link while not yet armed sets the bit of its tag, and a lower link's
-unarmed word counts for the links above it in the same cycle. No word
-clears a bit, and the whole record is cleared while the block is disabled.
-The lookup is one 256:1 select per link on the tag at the port, beside the
-same-cycle tag compares, so nothing on the word path depends on how many
-tags were seen.
+Whether a word takes step 2 is known before the opening search for every
+word that matches a slot open at cycle start or that could open an event
+with no opening below it. A word that matches no open slot and whose tag
+is in flight or among the two newest framed tags is late by step 1 whatever
+opens below it, and it ends no share. A word whose tag is only third or fourth in the history is late
+unless one or two events open below it in the same cycle. Such a word is
+settled after the search (``pushed``), and its ends join those of the
+slots. The second search needs them in the slot that the first opener
+leaves, so the framer works out that slot's free bit for every first opener
+(``free_second``), in the same way as the opener's branches.
 
-Whether the record applies is kept as one bit per link (``stale_q``). Every
-bit is set while the block is disabled. The framer clears a link's bit with
-``armed_event_o`` when the link's passing word opens an event or joins a slot
-opened since the links armed. Each slot has a bit for that
-(``after_arming``), set when the slot opens and cleared while the block is
-disabled, so a slot that stays open across a disable and enable ends no
-record. The framer takes a word a cycle after the ports, so its outcome
-for a link's word reaches the arming in the cycle of the link's next word
-and masks the record for that word directly, ahead of ``stale_q``. The pass
-bits therefore depend on the framer's opening search, with a few gates
-between the search and the framer's input register. In ``make synth-unit
-UNIT=wac_ingest`` the arming takes 1,408.6 um2, and this path, from a framer
-slot to ``stale_q``, has 359.2 ps of slack before placement. ``armed_o`` is the registered armed bit, so ``STATUS.armed``
-keeps its timing.
+A word of a slot that lower links close in the same cycle is late by step
+1. The only share it could end is the newer slot's, and the held ends spare
+that share whenever the word has the older slot's tag. The held ends
+therefore do not depend on the older slot's close.
 
-The framer applies step 2 only to words that pass. A join by step 1, while
-the block is disabled, on an unarmed link or with a tag that the record
-still holds for its link, ends no older share. A link can then have
-unfinished shares in both slots and send words of the newer one first, and
-its older share ends later at its close.
+A ``LINK_EN`` write can take effect only while the block is disabled and no
+accepted event is in flight, so it can meet only a ``disabled`` slot. Each
+slot ORs the inverse of the next cycle's link enables into its ended bits.
+A newly masked share is then ended in the first cycle under the new mask,
+and a newly enabled share stays ended from the open, which keeps
+``MaskedShareEnded`` true.
 
 Row merge
 ~~~~~~~~~
@@ -392,13 +394,10 @@ and the pop. A right entry is therefore ready one cycle after both its push
 and the end of its home share, when its address has caught up with the
 final home_end.
 
-The two slots of a j or k are taken and chosen independently. While the
-block is disabled, or on a link that is not yet armed, link 7 or 14 can
-send the newer open event's hit j before the older event's hit j
-(interface note, "Event framing", step 1). In a first-in first-out queue
-the older hit would then wait behind one whose home share ends only after
-the older event's index is ready, and it would be written too late. With
-free slots each hit is chosen as soon as its own home share has ended. Each
+The two slots of a j or k are taken and chosen independently, so each hit
+is chosen as soon as its own home share has ended. The framer hands a
+link's hits over in event order, because a word of the newer open event
+ends the link's share of the older one (step 2). Each
 event puts at most one hit into a j or k, and at most two events have right
 hits waiting, so two slots are enough. The choice takes the slots of a
 sealed buffer first, as for the queues, so the older event's hits are never
@@ -641,11 +640,11 @@ Disk front end
 
 The ingest takes the seven disk links beside the eight barrel links.
 ``LINK_EN`` arrives as ``link_en_i`` and is registered with the link words.
-TVALID of a masked link is cleared at the ports, so the arming and the
-framer never see its words, which only count in counter 26. The share of a
+TVALID of a masked link is cleared at the ports, so the framer never sees
+its words, which only count in counter 26. The share of a
 masked link never ends with a beat, because the ingest sends no end for it.
 Instead it counts as ended when its event opens, in the framer and in the
-hit store alike, so the close, the arming and the placement of right disk
+hit store alike, so the close and the placement of right disk
 hits wait for the enabled links only. The ingest passes the event's disk
 link enables to the store with the open strobe (``open_link_en_i``), and
 ``wac_hit_ends`` marks the home, left and right shares of a masked link as
@@ -662,12 +661,8 @@ works this out for links 7 to 14 in parallel and picks one with the
 registered mask.
 
 With fifteen links, the link-order logic in front of the opening decision
-grows, and we moved four pieces off that path:
+grows, and we moved three pieces off that path:
 
-- The arming works on the words at the ports, one cycle ahead of the
-  framer, and the framer reads the pass bits from the input register.
-  ``armed_o`` is delayed by one register, so ``STATUS.armed`` keeps its
-  timing.
 - The framer sends the flags of an open accepted slot in every cycle,
   worked out from the joins alone. A flag update with no flag set changes
   nothing.

@@ -158,7 +158,7 @@ module wac_ingest_framer
   logic  [    NumLinks-1:0]                   known;  // open or in flight
   logic  [    NumLinks-1:0][HistoryDepth-1:0] framed;
   logic  [    NumLinks-1:0][    NumOpens-1:0] cand;  // opens at step 5 after n openings
-  logic  [    NumLinks-1:0]                   step2_base;  // before any opening in this cycle
+  logic  [    NumLinks-1:0]                   step2;  // before any opening in this cycle
   logic  [    NumLinks-1:0]                   cluster;
   logic  [    NumLinks-1:0]                   malformed;
 
@@ -202,7 +202,7 @@ module wac_ingest_framer
       // A word of a slot that lower links close in this cycle is late as
       // well, but the only share it could end is the newer slot's, which the
       // held ends below spare anyway.
-      step2_base[k] = any_match[k] || cand[k][0];
+      step2[k]   = any_match[k] || cand[k][0];
 
       cluster[k] = !word_i[k].empty;
       if (k < NumHome) begin
@@ -240,8 +240,7 @@ module wac_ingest_framer
   // ==========================================================================
   // Both slots are first taken as the older one, which needs no age. The
   // newer slot then holds the shares of links whose word has the older slot's
-  // tag while that slot is still open. This keeps the age select off the
-  // free-slot search.
+  // tag. This keeps the age select off the free-slot search.
   logic [NumLinks-1:0][NumSlots-1:0] forced_base;
   logic [NumSlots-1:0][NumLinks-1:0] end_base;
   logic [NumSlots-1:0][NumLinks-1:0] held;
@@ -250,8 +249,7 @@ module wac_ingest_framer
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
       for (int s = 0; s < NumSlots; s++) begin
-        forced_base[k][s] = step2_base[k] && slot_live[s] && !slot_q[s].ended[k]
-                          && !slot_match[k][s];
+        forced_base[k][s] = step2[k] && slot_live[s] && !slot_q[s].ended[k] && !slot_match[k][s];
         end_base[s][k] = forced_base[k][s] || (slot_join[k][s] && last_i[k]);
         held[s][k] = forced_base[k][s] && (older_q != 1'(s)) && slot_match[k][1-s];
         pushed_end[s][k] = cand[k][1] && !cand[k][0] && slot_live[s] && !slot_q[s].ended[k];
@@ -387,8 +385,7 @@ module wac_ingest_framer
 
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
-      pushed[k] = !step2_base[k] &&
-          ((cand[k][1] && after_first[k]) || (cand[k][2] && after_second[k]));
+      pushed[k] = !step2[k] && ((cand[k][1] && after_first[k]) || (cand[k][2] && after_second[k]));
       for (int s = 0; s < NumSlots; s++) begin
         forced[k][s] = (forced_base[k][s] && !held[s][k])
                      || (pushed[k] && slot_live[s] && !slot_q[s].ended[k]);
