@@ -671,9 +671,10 @@ grows, and we moved three pieces off that path:
 - The event timer keeps the next sequence number in a register. It is stale
   in the cycle after a step, which never accepts an event.
 
-``make synth-unit UNIT=wac_ingest`` then gives 5,262 um2 in 39,068 cells
-with the arming record of all 256 tags, and the worst path before placement
-has 72.2 ps of slack, from a framer slot register through the opening
+``make synth-unit UNIT=wac_ingest`` gives 3,942.8 um2 in 27,013 cells, and
+the worst path before placement misses by 31.8 ps. It runs from an entry
+valid bit of the event timer through the step 1 tag lookup, which now
+decides which words take step 2, the free-slot search and the opening
 decision to a deferred share end's buffer.
 
 The seven disk links have their own edge formers, one per link, which
