@@ -372,7 +372,7 @@ module wac_ingest_framer
       end
       unplaced[k] = valid_i[k] && !any_join[k] && !in_first[k] && !in_second[k] && !in_reopen[k];
       late[k] = enable_i && unplaced[k];
-      dropped[k] = valid_i[k] && (!enable_i || absorbed[k]);
+      dropped[k] = absorbed[k] || (!enable_i && valid_i[k] && !any_join[k]);
     end
   end
 
@@ -411,7 +411,7 @@ module wac_ingest_framer
       full          = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_join[k][s]) begin
-          accepted_word = enable_i && slot_q[s].accepted;
+          accepted_word = slot_q[s].accepted;
           full          = at_cap(slot_q[s].count, k, word_i[k].layer);
         end
       end
@@ -421,7 +421,7 @@ module wac_ingest_framer
       nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && !home_link(k);
       fwd_valid_o[k] = accepted_word && cluster[k] && !malformed[k] && !full;
       for (int s = 0; s < NumSlots; s++) begin
-        keep_join[k][s] = enable_i && slot_join[k][s] && cluster[k] && !malformed[k] && !full;
+        keep_join[k][s] = slot_join[k][s] && cluster[k] && !malformed[k] && !full;
       end
 
       fwd_seq_o[k]  = open_seq_i;
@@ -484,7 +484,7 @@ module wac_ingest_framer
     for (int s = 0; s < NumSlots; s++) begin
       flag_bits_o[s] = '0;
       for (int k = 0; k < NumLinks; k++) begin
-        if (enable_i && slot_join[k][s] && cluster[k]) begin
+        if (slot_join[k][s] && cluster[k]) begin
           if (malformed[k]) begin
             flag_bits_o[s].order_err = 1'b1;
           end else if (at_cap(slot_q[s].count, k, word_i[k].layer)) begin
@@ -541,7 +541,17 @@ module wac_ingest_framer
     logic                              accepted;
   } tally_t;
 
-  tally_t tally_q;
+  tally_t                              tally_q;
+  logic   [NumLinks-1:0][NumSlots-1:0] forced_counted;
+
+  // A forced end of a share of an event opened while disabled counts nowhere.
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        forced_counted[k][s] = forced[k][s] && !slot_q[s].disabled;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -553,9 +563,9 @@ module wac_ingest_framer
           late      : late,
           order_err : order_err,
           dropped   : dropped,
-          forced    : forced,
-          forced_first: forced_first,
-          forced_second: forced_second,
+          forced    : forced_counted,
+          forced_first: forced_first & {NumLinks{enable_i}},
+          forced_second: forced_second & {NumLinks{enable_i}},
           early     : {early_reopen, early_second, early_first},
           overrun   : {overrun_reopen, overrun_second, overrun_first},
           accepted  : accept_first
@@ -733,12 +743,14 @@ module wac_ingest_framer
   `WAC_ASSERT_NEVER(EarlyWhileDisabled, !enable_i && |{early_first, early_second, early_reopen})
   `WAC_ASSERT_NEVER(OverrunWhileDisabled,
                     !enable_i && |{overrun_first, overrun_second, overrun_reopen})
-  `WAC_ASSERT_NEVER(DisabledWordKept, !enable_i && |{fwd_valid_o, order_err, home_trunc, nbr_trunc})
+  `WAC_ASSERT_NEVER(DisabledEventKept,
+                    |((fwd_valid_o | order_err | home_trunc | nbr_trunc) & absorbed))
   `WAC_ASSERT_NEVER(FirstClosesBehindOlder, first_closes && !idle)
   `WAC_COVER(ForcedInNewEvent, |forced_first)
   `WAC_COVER(DisabledEventJoined, enable_i && |absorbed)
   `WAC_COVER(OpenWhileDisabled, !enable_i && first_found)
   `WAC_COVER(ForcedWhileDisabled, !enable_i && |(flag_valid_o & no_tlast))
+  `WAC_COVER(KeptWhileDisabled, !enable_i && |fwd_valid_o)
   `WAC_COVER(PushedTagOpens, |(pushed & (in_first | in_second | in_reopen)))
   `WAC_COVER(DiskReopen, reopen && !last_link[LinkRight])
   `WAC_COVER(DiskTrunc, |home_trunc[NumLinks-1:NumBarrelLinks])
