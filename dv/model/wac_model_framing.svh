@@ -9,6 +9,7 @@ class wac_frame;
   bit bank;
   int window;
   bit accepted;
+  bit unaccepted;  // opened while the block was disabled
   bit [7:0] seq;
   int buffer;  // hit-store buffer of an accepted event
   bit closed;
@@ -54,13 +55,6 @@ class wac_model;
   bit active_bank;
   bit [NumDiskLinks-1:0] link_en;
 
-  // arming
-  bit armed;
-  bit [NumLinks-1:0] tlast_seen;
-  bit [255:0] record;  // tags seen while arming
-  bit [NumLinks-1:0] record_links;  // links whose words the record still applies to
-  longint armed_frames;  // frames opened before the links armed
-
   // framing
   wac_frame slot[2];
   longint last_close;  // cycle in which the latest close took effect
@@ -104,11 +98,6 @@ class wac_model;
     enabled = 1'b0;
     active_bank = 1'b0;
     link_en = '0;
-    armed = 1'b0;
-    tlast_seen = '0;
-    record = '0;
-    record_links = '0;
-    armed_frames = 0;
     slot[0] = null;
     slot[1] = null;
     last_close = -1;
@@ -164,24 +153,33 @@ class wac_model;
   // A CTRL write takes effect at the end of its access, so it is applied to
   // words of later cycles only. This also makes the model independent of
   // the order in which a testbench reports a write and a word of one cycle.
-  // Only a rising enable restarts the arming and the record on every link,
-  // and only a falling one clears the record. s_prev survives both.
   function void apply_ctrl(longint last_cycle);
     while (ctrl_cycle.size() > 0 && ctrl_cycle[0] <= last_cycle) begin
+      longint    cycle = ctrl_cycle.pop_front();
       bit [31:0] value = ctrl_value.pop_front();
-      void'(ctrl_cycle.pop_front());
       if (ctrl_link_en.pop_front()) begin
-        link_en = value[NumDiskLinks-1:0];
+        apply_link_en(value[NumDiskLinks-1:0], cycle);
         continue;
       end
-      if (value[0] && !enabled) begin
-        armed = 1'b0;
-        tlast_seen = '0;
-        record_links = '1;
-      end
-      if (!value[0] && enabled) record = '0;
       enabled = value[0];
       if (value[1]) active_bank = !active_bank;
+    end
+  endfunction
+
+  // A LINK_EN write is taken only while disabled, so only an unaccepted
+  // event can be open. A newly masked link's share ends at once, without a
+  // flag, and a newly enabled link's share counts as ended from the opening.
+  function void apply_link_en(bit [NumDiskLinks-1:0] value, longint cycle);
+    bit [NumLinks-1:0] previous = enabled_links();
+    bit [NumLinks-1:0] masked;
+    link_en = value;
+    masked = previous & ~enabled_links();
+    foreach (slot[i]) begin
+      wac_frame frame = slot[i];
+      if (frame == null) continue;
+      frame.ended |= enabled_links() & ~previous;
+      for (int link = 0; link < NumLinks; link++)
+        if (masked[link] && !frame.ended[link]) end_share(frame, link, cycle + 1);
     end
   endfunction
 
@@ -190,8 +188,6 @@ class wac_model;
   // ==========================================================================
   function void link_word(longint cycle, int link, bit [63:0] data, bit last);
     bit [7:0] tag = data[63:56];
-    wac_frame share;
-    wac_frame frame;
 
     apply_ctrl(cycle - 1);
 
@@ -200,44 +196,7 @@ class wac_model;
       count(CntMaskedDrop);
       return;
     end
-    share = open_share(tag, link);
-
-    // While disabled a word either joins its open share or is a disabled drop,
-    // late words included, and no share is ended by force.
-    if (!enabled) begin
-      if (share != null) add_word(share, link, data, last, cycle);
-      else count(CntDisabledDrop);
-      return;
-    end
-
-    // The word that arms the links is itself not yet armed. Unarmed and
-    // recorded words only join their open share, and no share is ended by
-    // force for them.
-    if (!armed) begin
-      record[tag] = 1'b1;
-      if (last) tlast_seen[link] = 1'b1;
-      if ((tlast_seen | ~enabled_links()) == '1) begin
-        armed = 1'b1;
-        armed_frames = frames_opened;
-      end
-      if (share != null) add_word(share, link, data, last, cycle);
-      else count(CntDisabledDrop);
-      return;
-    end
-
-    // recorded tag on a link still under the record
-    if (record_links[link] && record[tag]) begin
-      if (share != null) add_word(share, link, data, last, cycle);
-      else count(CntDisabledDrop);
-      return;
-    end
-
-    // The record ends on a link once one of its words with an unrecorded tag
-    // opens or joins an event opened since arming. A late word, or one of an
-    // event still open from before the enable, can come from a link whose
-    // stale shares are yet to come, so it keeps the record.
-    frame = frame_word(cycle, link, tag, data, last);
-    if (frame != null && frame.number >= armed_frames) record_links[link] = 1'b0;
+    void'(frame_word(cycle, link, tag, data, last));
   endfunction
 
   function wac_frame open_slot(bit [7:0] tag);
@@ -245,22 +204,24 @@ class wac_model;
     return null;
   endfunction
 
-  function wac_frame open_share(bit [7:0] tag, int link);
-    wac_frame frame = open_slot(tag);
-    if (frame != null && !frame.ended[link]) return frame;
-    return null;
-  endfunction
-
-  // Returns the event that took the word, or null for a late word.
+  // Framing is the same whether the block is enabled or not. Returns the
+  // event that took the word, or null for a late word.
   function wac_frame frame_word(longint cycle, int link, bit [7:0] tag, bit [63:0] data,
                                 bit last);
     wac_frame frame = open_slot(tag);
     int free_slot = -1;
 
+    // step 1, word of a closed event
+    if (frame == null && is_framed_tag(tag, cycle)) begin
+      late_word(cycle);
+      return null;
+    end
+
     // step 2, forced end of older shares
     // A share is unfinished from t0, so a link that skipped an open event is
-    // ended and flagged here as well. Ending a share can close its event and
-    // free the slot for step 5.
+    // ended here as well. Every forced end counts, and only an event with a
+    // header can carry the flag. Ending a share can close its event and free
+    // the slot for step 5.
     foreach (slot[i]) begin
       if (slot[i] == null || slot[i] == frame || slot[i].ended[link]) continue;
       if (frame != null && slot[i].number > frame.number) continue;
@@ -275,8 +236,8 @@ class wac_model;
       return frame;
     end
 
-    // step 4, late words
-    if (is_late_tag(tag, link, cycle)) begin
+    // step 4, share already ended
+    if (frame != null) begin
       late_word(cycle);
       return null;
     end
@@ -299,8 +260,7 @@ class wac_model;
   endfunction
 
   // An event is in flight from t0 up to the cycle before its release.
-  function bit is_late_tag(bit [7:0] tag, int link, longint cycle);
-    foreach (slot[i]) if (slot[i] != null && slot[i].tag == tag && slot[i].ended[link]) return 1'b1;
+  function bit is_framed_tag(bit [7:0] tag, longint cycle);
     foreach (in_flight[i])
       if (in_flight[i].closed && in_flight[i].tag == tag && in_flight[i].release_cycle() > cycle)
         return 1'b1;
@@ -308,8 +268,13 @@ class wac_model;
   endfunction
 
   // A late word flags the newest accepted event whose header is not yet
-  // built (cycle below t0 + 380), and otherwise keeps only its count.
+  // built (cycle below t0 + 380), and otherwise keeps only its count. While
+  // disabled it is a disabled drop.
   function void late_word(longint cycle);
+    if (!enabled) begin
+      count(CntDisabledDrop);
+      return;
+    end
     count(CntLateWord);
     for (int i = in_flight.size() - 1; i >= 0; i--) begin
       if (cycle < in_flight[i].release_cycle() - 4) begin
@@ -320,7 +285,14 @@ class wac_model;
     end
   endfunction
 
+  // Words taken while disabled, and the words of an unaccepted event, are
+  // dropped, but a TLAST among them still ends its share.
   function void add_word(wac_frame frame, int link, bit [63:0] data, bit last, longint cycle);
+    if (!enabled || frame.unaccepted) begin
+      count(CntDisabledDrop);
+      if (last) end_share(frame, link, cycle);
+      return;
+    end
     frame.words.words[link].push_back(data);
     frame.words.split[link].push_back(1'b0);
     if (converts(frame, link, data)) begin
@@ -363,6 +335,12 @@ class wac_model;
     frame.window = tables[frame.bank].window_cycles();
     framed_tags.push_back(tag);
     if (framed_tags.size() > 4) void'(framed_tags.pop_front());
+
+    // An event opened while disabled leaves s_prev and every count alone.
+    if (!enabled) begin
+      frame.unaccepted = 1'b1;
+      return frame;
+    end
 
     if (has_s_prev && cycle < s_prev + longint'(EventPeriod) - longint'(StartJitter)) begin
       early_pending = 1'b1;

@@ -81,8 +81,8 @@
     for (int i = 0; i <= MaxNbr; i++) words[14].push_back(disk_word(tag, 4, 0, 1'b0, 10 * i, 0, 0, 1'b0));
   endfunction
 
-  // Plays the arming shares and the directed event into the model. TLAST
-  // is on the last word of every share.
+  // Plays an empty event while disabled and then the directed event into
+  // the model. TLAST is on the last word of every share.
   function automatic void directed_framing(wac_model model, wac_scoreboard board, int link_en,
                                            int fault);
     bit [63:0] words[NumLinks][$];
@@ -95,7 +95,7 @@
 
     directed_tables(model.tables[0]);
     model.link_en_write(1, 32'(link_en));
-    model.ctrl_write(2, 32'd1);
+    model.ctrl_write(6, 32'd1);
     directed_words(8'h02, words);
 
     // the model's edge former output, as beats two cycles after their words
@@ -127,7 +127,7 @@
     if (fault == 2) beats[12][63].cycle = DirectedT0 + IndexOffset + 2;
 
     for (longint c = 0; c < last_cycle; c++) begin
-      // arming shares at cycle 5, the event from DirectedT0
+      // empty event at cycle 5, before the enable, the event from DirectedT0
       if (c == 5)
         for (int link = 0; link < NumLinks; link++) model.link_word(c, link, empty_word(8'h01), 1'b1);
       if (c >= DirectedT0) begin
@@ -193,7 +193,7 @@
     frame = model.closed_frames[0];
     proc = frame.proc;
 
-    // framing: arming words are disabled drops, link 11 counts in 26 only
+    // framing: the empty event's words are disabled drops, link 11 counts in 26 only
     expect_int("counter 6", model.counts[CntDisabledDrop], NumLinks - 1);
     expect_int("counter 26", model.counts[CntMaskedDrop], 4);
     expect_int("counter 3", model.counts[CntOrderErr], 6);
