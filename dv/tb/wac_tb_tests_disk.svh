@@ -81,9 +81,9 @@
       ctrl(CtrlSwitch);
       write_disk_z();
       env.write(RegLinkEn, 32'(disk_enables));
-      ctrl(CtrlEnable);
       void'(env.send_empty(8'hff, env.cycle + 2));
       env.wait_cycles(EventPeriod);
+      ctrl(CtrlEnable);
     endtask
 
     task write_disk_z(bit expect_err = 0);
@@ -419,7 +419,7 @@
   // MASKED LINK
   // ==========================================================================
   // One disk link is masked and sends all the same, never with TLAST: words
-  // while disabled, while arming, and every share of the events. In each
+  // while disabled, around the enable, and every share of the events. In each
   // round event A ends early on every enabled link, B follows 30 cycles
   // after it (early) and C 60 cycles after it. Were A and B waiting for the
   // masked link, both slots would be busy when C starts. With home_masked
@@ -480,15 +480,15 @@
       write_disk_z();
       env.write(RegLinkEn, 32'(disk_enables));
 
-      // while disabled, then while the other links arm
+      // while disabled, with the empty event, then after the enable
       for (int i = 0; i < 3; i++) void'(masked_word(8'he0 + 8'(i), env.cycle + 2 + 4 * i));
+      void'(env.send_empty(8'hff, env.cycle + 6));
       env.wait_cycles(20);
       ctrl(CtrlEnable);
       for (int i = 0; i < 3; i++) void'(masked_word(8'he4 + 8'(i), env.cycle + 1 + 3 * i));
-      void'(env.send_empty(8'hff, env.cycle + 20));
       env.wait_cycles(EventPeriod + 20);
       env.read(RegStatus, value);
-      check(value[0], "STATUS.armed clear with a masked link that never sent TLAST");
+      check(value[0], "STATUS.armed clear after the enable with a masked link");
 
       // plain events, then the rounds of short events
       for (int i = 0; i < num_events; i++) begin

@@ -104,16 +104,17 @@ package wac_tb_tests_pkg;
     // ------------------------------------------------------------------------
     // SETUP
     // ------------------------------------------------------------------------
-    // Both banks are loaded, the block switches to bank 1 and is enabled. An
-    // empty event follows to arm every link, and it is dropped by design.
+    // Both banks are loaded, the block switches to bank 1 and is enabled.
+    // An empty event of tag 0xff goes ahead of the enable, so every test
+    // keeps it as its first sent event, and it is framed but never released.
     task setup(bit readback = 0, bit enable = 1);
       env.load_bank(0, env.tables[0], readback);
       env.load_bank(1, env.tables[1], readback);
       ctrl(CtrlSwitch);
       if (enable) begin
-        ctrl(CtrlEnable);
         void'(env.send_empty(8'hff, env.cycle + 2));
         env.wait_cycles(EventPeriod);
+        ctrl(CtrlEnable);
       end
     endtask
 
@@ -423,7 +424,7 @@ package wac_tb_tests_pkg;
       check(value == 0, "unmapped address does not read zero");
       setup(1);
       env.read(RegStatus, value);
-      check(value[0] == 1 && value[1] == 1, $sformatf("STATUS 0x%08h after arming", value));
+      check(value[0] == 1 && value[1] == 1, $sformatf("STATUS 0x%08h after enable", value));
       stream(env.cycle + 8);
       env.drain();
       check_all_released(1);
