@@ -5,6 +5,8 @@
   // word-exact timing. Every link is idle when its next share is due, so each
   // share starts exactly in its cycle.
   class wac_test_placed extends wac_test;
+    localparam int EventTries = 200;
+
     wac_sent_event placed[int];  // by tag
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
@@ -70,17 +72,83 @@
                         tag, k, rx_event.beats[k], result.tracks[k].beat));
       end
     endfunction
+
+    // the released beats of an event against the model run on the given words
+    function void check_words(wac_rx_event rx_event, bit [63:0] words[NumLinks][$], string what);
+      wac_result result = env.probe(env.tables[active_bank], words);
+      check(rx_event.ntracks() == result.tracks.size(),
+            $sformatf("%s: %0d tracks, its words give %0d", what, rx_event.ntracks(),
+                      result.tracks.size()));
+      foreach (result.tracks[k]) begin
+        if (k >= rx_event.beats.size()) break;
+        check(rx_event.beats[k] == result.tracks[k].beat,
+              $sformatf("%s: track %0d reads %032h, its words give %032h", what, k,
+                        rx_event.beats[k], result.tracks[k].beat));
+      end
+    endfunction
+
+    // the header of the tag presented in exactly that cycle and taken in its slot
+    function wac_rx_event released_at(bit [7:0] tag, longint cycle);
+      foreach (env.rx.events[i])
+        if (env.rx.events[i].tag() == tag && env.rx.events[i].present_cycle == cycle &&
+            env.rx.events[i].taken_in_slot)
+          return env.rx.events[i];
+      return null;
+    endfunction
+
+    // an event with at least one cluster word on every barrel link
+    function wac_gen_event noisy_event(bit [7:0] tag, int min_words = 1, int link_of_min = 0);
+      for (int attempt = 0; attempt < EventTries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        bit           every = ev.words[link_of_min].size() >= min_words;
+        for (int link = 0; link < NumBarrelLinks; link++) begin
+          bit cluster = 0;
+          foreach (ev.words[link][i]) cluster |= !ev.words[link][i][55];
+          every &= cluster;
+        end
+        if (every) return ev;
+      end
+      return null;
+    endfunction
+
+    // one word a link, the first home cluster on links 0 to 5 and an empty
+    // word on the neighbor links
+    function wac_gen_event one_word_event(bit [7:0] tag);
+      for (int attempt = 0; attempt < EventTries; attempt++) begin
+        wac_gen_event ev = env.new_event(tag);
+        wac_gen_event twin;
+        bit           every = 1;
+        for (int link = 0; link < NumHome; link++)
+          every &= ev.words[link].size() > 0 && !ev.words[link][0][55];
+        if (!every) continue;
+        twin = blank_event(tag);
+        twin.truth = ev.truth;
+        for (int link = 0; link < NumBarrelLinks; link++)
+          twin.words[link].push_back((link < NumHome) ? ev.words[link][0] : stray_word(tag, link));
+        return twin;
+      end
+      return null;
+    endfunction
+
+    // a share with no event record, for a word that belongs to no new event
+    function wac_link_share push_word(int link, bit [63:0] word, longint at);
+      wac_link_share share = new();
+      share.words.push_back(word);
+      share.earliest = at;
+      env.links[link].queue.push_back(share);
+      return share;
+    endfunction
   endclass
 
   // ==========================================================================
-  // STALE TAGS AFTER ARMING
+  // LAGGING LINKS AFTER THE ENABLE
   // ==========================================================================
   // The block is enabled before any word. Link 7 runs two events behind the
-  // others, and link 3 holds its first share open until cycle c = E + 320,
-  // where its TLAST arms the links while links 0 to 2 send A + 5 and link 7
-  // sends A + 3. Every tag up to A + 5 is recorded, so A + 6 is the first
-  // event and neither lagging link opens one.
-  class wac_test_arming_two_behind extends wac_test_placed;
+  // others, and link 3 stalls after its first word of A and sends the rest
+  // at E + 320, five events behind. Every stale share comes while its event
+  // is in flight, so it is a late word and ends no share. All nine events
+  // are released, without links 3 and 7.
+  class wac_test_enable_two_behind extends wac_test_placed;
     localparam int NumTags = 9;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
@@ -90,14 +158,14 @@
     virtual task body();
       bit [7:0] first = next_tag;
       longint   start;
-      longint   armed;
+      longint   resumed;
       int       expected[$];
 
       setup(0, 0);
       check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
       ctrl(CtrlEnable);
       start = env.cycle + 8;
-      armed = start + 5 * period;
+      resumed = start + 5 * period;
 
       for (int link = 0; link < NumBarrelLinks; link++) begin
         for (int n = 0; n < NumTags; n++) begin
@@ -106,9 +174,9 @@
             3: begin
               if (n == 0) begin
                 put_empty(tag, link, start, 1);
-                put_empty(tag, link, armed);
+                put_empty(tag, link, resumed);
               end else begin
-                put_empty(tag, link, armed + n * period);
+                put_empty(tag, link, resumed + n * period);
               end
             end
             7: put_empty(tag, link, start + 2 * period + n * period);
@@ -119,32 +187,39 @@
       next_tag += 8'(NumTags);
       env.drain();
 
-      // Before c: 30 words of links 0 to 2 and 4 to 6, 3 of link 7 and one
-      // of link 3. In c: 6 of the lower links, link 3's TLAST and link 7's
-      // A + 3. After c: link 3's A + 1 to A + 5 and link 7's A + 4 and A + 5.
-      for (int n = 6; n < NumTags; n++) expected.push_back(first + n);
+      for (int n = 0; n < NumTags; n++) begin
+        bit [7:0]    tag = first + 8'(n);
+        bit [63:0]   words[NumLinks][$] = placed[tag].ev.words;
+        wac_rx_event rx_event = released_at(tag, start + n * period + Latency);
+        expected.push_back(tag);
+        if (n == 0) void'(words[3].pop_back());
+        else words[3].delete();
+        words[7].delete();
+        if (rx_event == null) fail($sformatf("A + %0d not released at t0 + 384", n));
+        else check_words(rx_event, words, $sformatf("A + %0d", n));
+      end
       check_released_tags(expected);
-      for (int n = 0; n < 6; n++)
-        check(env.rx.find(first + n) == null, $sformatf("tag 0x%02h seen while arming released",
-                                                        first + n));
-      check_counter(CntDisabledDrop, 49, "disabled drops");
-      check_counter(CntLateWord, 6, "late words");
+
+      // nine stale shares on link 7, and A's rest and eight shares on link 3
+      check_counter(CntLateWord, 2 * NumTags, "late words");
+      check_counter(CntDisabledDrop, 0, "disabled drops");
+      check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntOverrun, 0, "overrun events");
       check_counter(CntLost, 0, "lost events");
-      check_counter(CntEvents, NumTags - 6, "accepted events");
-      min_events = NumTags - 6;
+      check_counter(CntEvents, NumTags, "accepted events");
+      min_events = NumTags;
     endtask
   endclass
 
-  // Link 2 stalls inside its first share (tag 1) for 420 cycles while the
+  // Link 2 stalls inside its first share (tag 1) for 360 cycles while the
   // other links send tags 1 to 14 every 64 cycles, and then sends tags 2 to
-  // 14 at the contract's 56 cycles apart. Tags 1 to 7 are recorded by the
-  // arming, so link 2's shares of them are disabled drops, and its later
-  // shares come after their events have closed and are late words.
-  class wac_test_arming_stalled_share extends wac_test_placed;
+  // 14 at the contract's 56 cycles apart. Each of its shares comes after its
+  // event has closed and before its release, so it is a late word, and
+  // every event is released without link 2.
+  class wac_test_enable_stalled_share extends wac_test_placed;
     localparam int NumTags = 14;
-    localparam int Stall = 420;
+    localparam int Stall = 360;
     localparam int LagLink = 2;
     localparam int CatchUp = 56;
 
@@ -175,32 +250,38 @@
       end
       env.drain();
 
-      // Before and in the arming cycle: tags 1 to 7 on seven links and link
-      // 2's two words of tag 1. After it: link 2's tags 2 to 7.
-      for (int tag = 8; tag <= NumTags; tag++) expected.push_back(tag);
+      for (int tag = 1; tag <= NumTags; tag++) begin
+        bit [63:0]   words[NumLinks][$] = placed[tag].ev.words;
+        wac_rx_event rx_event = released_at(8'(tag), start + (tag - 1) * period + Latency);
+        expected.push_back(tag);
+        if (tag == 1) void'(words[LagLink].pop_back());
+        else words[LagLink].delete();
+        if (rx_event == null) fail($sformatf("tag %0d not released at t0 + 384", tag));
+        else check_words(rx_event, words, $sformatf("tag %0d", tag));
+      end
       check_released_tags(expected);
-      check_counter(CntDisabledDrop, 57, "disabled drops");
-      check_counter(CntLateWord, NumTags - 7, "late words");
+      check_counter(CntLateWord, NumTags, "late words");
+      check_counter(CntDisabledDrop, 0, "disabled drops");
+      check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntOverrun, 0, "overrun events");
       check_counter(CntLost, 0, "lost events");
-      check_counter(CntEvents, NumTags - 7, "accepted events");
-      min_events = NumTags - 7;
+      check_counter(CntEvents, NumTags, "accepted events");
+      min_events = NumTags;
     endtask
   endclass
 
   // ==========================================================================
-  // RECORDED TAG OF A LATER EVENT
+  // RECURRING TAG
   // ==========================================================================
   // The block is enabled before any word, and every link sends an empty share
-  // of tag 0 in cycle E, which arms the links. Event n (n = 1 to 80) starts at
-  // E + 64n with tag 8n mod 256 and noise on every link, so tag 0 comes back
-  // with events 32 and 64. Each link ends its record with its share of event
-  // 1, and all 80 events must be released.
-  class wac_test_arming_tag_recurs extends wac_test_placed;
+  // of tag 0 in cycle E, which is the first event. Event n (n = 1 to 80)
+  // starts at E + 64n with tag 8n mod 256 and noise on every link, so tag 0
+  // comes back with events 32 and 64, long after its first event. All 81
+  // events must be released.
+  class wac_test_enable_tag_recurs extends wac_test_placed;
     localparam int NumEvents = 80;
     localparam int TagStep = 8;
-    localparam int Tries = 200;
 
     wac_sent_event events[NumEvents];
 
@@ -214,33 +295,18 @@
       env.detector.pt_max_gev = 20.0;
       env.detector.noise_per_layer = 3;
       foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
-      min_events = NumEvents;
-    endfunction
-
-    // an event with at least one cluster word on every barrel link
-    function wac_gen_event noisy_event(bit [7:0] tag);
-      for (int attempt = 0; attempt < Tries; attempt++) begin
-        wac_gen_event ev = env.new_event(tag);
-        bit           every = 1;
-        for (int link = 0; link < NumBarrelLinks; link++) begin
-          bit cluster = 0;
-          foreach (ev.words[link][i]) cluster |= !ev.words[link][i][55];
-          every &= cluster;
-        end
-        if (every) return ev;
-      end
-      return null;
+      min_events = NumEvents + 1;
     endfunction
 
     virtual task body();
-      wac_sent_event arming;
-      longint        armed;
+      wac_sent_event first;
+      longint        start;
 
       setup(0, 0);
       check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
       ctrl(CtrlEnable);
-      armed = env.cycle + 8;
-      arming = env.send_empty(8'h00, armed);
+      start = env.cycle + 8;
+      first = env.send_empty(8'h00, start);
       for (int n = 1; n <= NumEvents; n++) begin
         wac_gen_event ev = noisy_event(8'(TagStep * n));
         if (ev == null) begin
@@ -248,65 +314,68 @@
                          8'(TagStep * n)));
           return;
         end
-        events[n-1] = env.send(ev, armed + n * period, traffic);
+        events[n-1] = env.send(ev, start + n * period, traffic);
       end
       env.drain();
 
       // stimulus timing
       for (int link = 0; link < NumBarrelLinks; link++)
-        check(arming.shares[link].first_cycle == armed,
+        check(first.shares[link].first_cycle == start,
               $sformatf("stimulus: link %0d sent its tag-0 share at E + %0d", link,
-                        arming.shares[link].first_cycle - armed));
+                        first.shares[link].first_cycle - start));
       foreach (events[i]) begin
         for (int link = 0; link < NumBarrelLinks; link++) begin
           wac_link_share share = events[i].shares[link];
           if (share.first_cycle != events[i].start ||
               share.last_cycle != share.first_cycle + share.words.size() - 1) begin
             fail($sformatf("stimulus: event %0d on link %0d taken from E + %0d to E + %0d", i + 1,
-                           link, share.first_cycle - armed, share.last_cycle - armed));
+                           link, share.first_cycle - start, share.last_cycle - start));
             break;
           end
         end
       end
 
-      // every event in order at its t0 + 384, events 32 and 64 with tag 0
-      check(env.rx.events.size() == NumEvents,
-            $sformatf("%0d headers, expected %0d", env.rx.events.size(), NumEvents));
+      // every event in order at its t0 + 384, the first and events 32 and 64 with tag 0
+      check(released_at(8'h00, start + Latency) != null, "tag 0 at E not released at E + 384");
+      check(released_at(8'h00, start + 32 * period + Latency) != null,
+            "tag 0 at E + 2,048 not released at its t0 + 384");
+      check(env.rx.events.size() == NumEvents + 1,
+            $sformatf("%0d headers, expected %0d", env.rx.events.size(), NumEvents + 1));
       foreach (events[i]) begin
-        wac_rx_event rx_event = (i < env.rx.events.size()) ? env.rx.events[i] : null;
+        wac_rx_event rx_event = (i + 1 < env.rx.events.size()) ? env.rx.events[i+1] : null;
         if (rx_event == null) break;
         if (rx_event.tag() != events[i].ev.tag) begin
           fail($sformatf("header %0d carries tag 0x%02h, expected event %0d with tag 0x%02h",
-                         i + 1, rx_event.tag(), i + 1, events[i].ev.tag));
+                         i + 2, rx_event.tag(), i + 1, events[i].ev.tag));
           break;
         end
         if (rx_event.present_cycle != events[i].start + Latency || !rx_event.taken_in_slot) begin
           fail($sformatf("event %0d (tag 0x%02h) released at E + %0d, expected E + %0d", i + 1,
-                         rx_event.tag(), rx_event.present_cycle - armed,
-                         events[i].start + Latency - armed));
+                         rx_event.tag(), rx_event.present_cycle - start,
+                         events[i].start + Latency - start));
           break;
         end
       end
 
-      check_counter(CntDisabledDrop, NumBarrelLinks, "disabled drops");
+      check_counter(CntDisabledDrop, 0, "disabled drops");
       check_counter(CntLateWord, 0, "late words");
       check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntOverrun, 0, "overrun events");
       check_counter(CntLost, 0, "lost events");
-      check_counter(CntEvents, NumEvents, "accepted events");
+      check_counter(CntEvents, NumEvents + 1, "accepted events");
     endtask
   endclass
 
   // ==========================================================================
-  // LATE WORD AFTER RE-ENABLE
+  // LATE WORDS AFTER A RE-ENABLE
   // ==========================================================================
-  // CTRL.enable goes to 0 and back while A and A + 1 are in flight and
-  // link 7 is inside its share of A. Links 0 to 6 send A + 2 while the links
-  // arm, link 7's TLAST of A arms them, and its share of A + 1 is then a late
-  // word. A late word does not end the record, so link 7's A + 2 is still a
-  // disabled drop and A + 3 is the first event, whole on all eight links.
-  class wac_test_arming_record_after_late_word extends wac_test_placed;
+  // CTRL.enable goes to 0 and back while A and A + 1 are in flight and link 7
+  // is inside its share of A. Links 0 to 6 send A + 2 after the re-enable.
+  // Link 7 then sends the rest of A and its shares of A + 1 and A + 2, each
+  // after its event has closed, so all three are late words that set
+  // late_word in A + 2. A + 3 is whole on all eight links and carries no flag.
+  class wac_test_enable_late_word_after_reenable extends wac_test_placed;
     localparam int NumTags = 4;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
@@ -349,7 +418,7 @@
       for (int link = 0; link < NumHome + 1; link++)
         foreach (events[n]) put_first_word(events[n], link, start + home_cycle[n]);
       put_empty(first, LinkRight, start, 1);
-      put_empty(first, LinkRight, start + 200);
+      void'(push_word(LinkRight, stray_word(first, LinkRight), start + 200));
       put_empty(first + 1, LinkRight, start + 210);
       put_empty(first + 2, LinkRight, start + 270);
       put_empty(first + 3, LinkRight, start + 330);
@@ -361,35 +430,45 @@
       check(on_cycle < start + 2 * period, "stimulus: enable written after A + 2 was sent");
       env.drain();
 
-      expected = '{first, first + 1, first + 3};
+      expected = '{first, first + 1, first + 2, first + 3};
       check_released_tags(expected);
       check(placed[first+3].t0 == start + 300, "stimulus: A + 3 did not start at T + 300");
+      for (int n = 0; n < NumTags - 1; n++) begin
+        bit [63:0] words[NumLinks][$] = placed[first+n].ev.words;
+        if (n > 0) words[LinkRight].delete();
+        rx_event = header_of(placed[first+n]);
+        if (rx_event != null) check_words(rx_event, words, $sformatf("A + %0d", n));
+      end
+      rx_event = header_of(placed[first+2]);
+      if (rx_event != null)
+        check(rx_event.flags()[FlagBitLateWord] && !rx_event.flags()[FlagBitNoTlast],
+              $sformatf("A + 2 carries flags 0x%06h, expected late_word alone of the framing flags",
+                        rx_event.flags()));
       rx_event = header_of(placed[first+3]);
       if (rx_event != null)
         check(!rx_event.flags()[FlagBitNoTlast] && !rx_event.flags()[FlagBitLateWord] &&
               !rx_event.flags()[FlagBitEarly],
               $sformatf("A + 3 carries flags 0x%06h", rx_event.flags()));
       check_alone(first + 3, "A + 3");
-      check_counter(CntDisabledDrop, drops + 9, "disabled drops");
-      check_counter(CntLateWord, late + 1, "late words");
-      check_counter(CntEvents, accepted + 3, "accepted events");
+      check_counter(CntDisabledDrop, drops, "disabled drops");
+      check_counter(CntLateWord, late + 3, "late words");
+      check_counter(CntEvents, accepted + NumTags, "accepted events");
+      check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntLost, 0, "lost events");
-      min_events = 3;
+      min_events = NumTags;
     endtask
   endclass
 
   // ==========================================================================
-  // RECORD END ON EACH LINK
+  // STALE WORD INSIDE A LAGGING SHARE
   // ==========================================================================
-  // Every link sends an empty share of A in cycle c, so link 7's TLAST arms
-  // the links and A is recorded. Event B starts at c + 64, on link 7 Lag
-  // cycles late. Link 7 sends A again at c + 96, before its share of B, and
-  // the word is a disabled drop because the record still applies to link 7.
-  // Event A then starts at c + 128, again Lag cycles late on link 7. Every
-  // link has ended its record with B, so A opens an event and is released
-  // whole.
-  class wac_test_arming_record_lapse extends wac_test_placed;
+  // Every link sends an empty share of A in cycle c, the first event after
+  // the enable. Event B starts at c + 64, on link 7 Lag cycles late, and
+  // link 7 sends a stale word of A at c + 96, before its share of B. A is in
+  // flight, so the word is a late word and ends no share. B and then C, at
+  // c + 128 and Lag cycles late on link 7 again, are released whole.
+  class wac_test_enable_stale_word_lagging extends wac_test_placed;
     localparam longint Lag = 40;
     localparam longint StaleAt = 96;
     localparam longint ReadDelay = 20;
@@ -406,15 +485,6 @@
       foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
     endfunction
 
-    // A share with no event record, so the tag's t0 is left to the event sent later.
-    function wac_link_share push_word(int link, bit [63:0] word, longint at);
-      wac_link_share share = new();
-      share.words.push_back(word);
-      share.earliest = at;
-      env.links[link].queue.push_back(share);
-      return share;
-    endfunction
-
     function void put_event(wac_gen_event ev, longint at);
       for (int link = 0; link < NumBarrelLinks; link++) begin
         bit [63:0] words[$] = ev.words[link];
@@ -426,75 +496,62 @@
     virtual task body();
       bit [7:0]      tag_a = next_tag;
       bit [7:0]      tag_b = next_tag + 1;
-      wac_gen_event  ev_a, ev_b;
-      wac_link_share arming[NumBarrelLinks];
+      bit [7:0]      tag_c = next_tag + 2;
+      wac_gen_event  ev_b, ev_c;
       wac_link_share stale;
-      longint        armed;
+      wac_rx_event   rx_b;
+      longint        start;
       int            value;
       int            expected[$];
 
       setup(0, 0);
       check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
-      ev_a = env.new_event(tag_a);
       ev_b = env.new_event(tag_b);
-      next_tag += 2;
+      ev_c = env.new_event(tag_c);
+      next_tag += 3;
       ctrl(CtrlEnable);
-      armed = env.cycle + 8;
+      start = env.cycle + 8;
 
-      // arming, the stale A on link 7, then B
-      for (int link = 0; link < NumBarrelLinks; link++)
-        arming[link] = push_word(link, stray_word(tag_a, link), armed);
-      stale = push_word(LinkRight, stray_word(tag_a, LinkRight), armed + StaleAt);
-      put_event(ev_b, armed + period);
+      for (int link = 0; link < NumBarrelLinks; link++) put_empty(tag_a, link, start);
+      put_event(ev_b, start + period);
+      stale = push_word(LinkRight, stray_word(tag_a, LinkRight), start + StaleAt);
+      put_event(ev_c, start + 2 * period);
 
-      // event A, made once the arming words are taken so that they give it no t0
-      env.wait_until(armed + 1);
-      put_event(ev_a, armed + 2 * period);
-
-      // A counter may lag its word by a few cycles, so each is read well after.
-      env.wait_until(armed + ReadDelay);
-      read_counter_value(CntDisabledDrop, value);
-      check(value == NumBarrelLinks,
-            $sformatf("%0d disabled drops while arming, expected %0d", value, NumBarrelLinks));
-      env.wait_until(armed + StaleAt + ReadDelay);
-      read_counter_value(CntDisabledDrop, value);
-      check(value == NumBarrelLinks + 1,
-            $sformatf("%0d disabled drops after the stale A on link 7, expected %0d", value,
-                      NumBarrelLinks + 1));
-      read_counter_value(CntEvents, value);
-      check(value == 1, $sformatf("%0d events accepted after the stale A on link 7, expected 1",
+      // A counter may lag its word by a few cycles, so it is read well after.
+      env.wait_until(start + StaleAt + ReadDelay);
+      read_counter_value(CntLateWord, value);
+      check(value == 1, $sformatf("%0d late words after the stale A on link 7, expected 1", value));
+      read_counter_value(CntNoTlast, value);
+      check(value == 0, $sformatf("%0d missing TLAST after the stale A on link 7, expected 0",
                                   value));
-      check(env.cycle < armed + 2 * period, "stimulus: counters read after A started");
+      check(env.cycle < start + 2 * period, "stimulus: counters read after C started");
       env.drain();
 
-      foreach (arming[link])
-        check(arming[link].first_cycle == armed,
-              $sformatf("stimulus: link %0d sent its arming share at c + %0d", link,
-                        arming[link].first_cycle - armed));
-      check(stale.first_cycle == armed + StaleAt &&
-            placed[tag_b].shares[LinkRight].first_cycle == armed + period + Lag,
+      check(stale.first_cycle == start + StaleAt &&
+            placed[tag_b].shares[LinkRight].first_cycle == start + period + Lag,
             $sformatf("stimulus: link 7 sent A at c + %0d and B at c + %0d",
-                      stale.first_cycle - armed,
-                      placed[tag_b].shares[LinkRight].first_cycle - armed));
+                      stale.first_cycle - start,
+                      placed[tag_b].shares[LinkRight].first_cycle - start));
+      check(placed[tag_a].t0 == start && placed[tag_b].t0 == start + period &&
+            placed[tag_c].t0 == start + 2 * period,
+            $sformatf("stimulus: A, B and C taken at c + %0d, %0d and %0d", placed[tag_a].t0 - start,
+                      placed[tag_b].t0 - start, placed[tag_c].t0 - start));
 
-      // The testbench gives t0 only to a tag unseen for 768 cycles, so A's is
-      // taken from its first word.
-      placed[tag_a].t0 = placed[tag_a].first_word();
-      check(placed[tag_a].t0 == armed + 2 * period,
-            $sformatf("stimulus: A taken at c + %0d", placed[tag_a].t0 - armed));
-      check(placed[tag_b].t0 == armed + period,
-            $sformatf("stimulus: B taken at c + %0d", placed[tag_b].t0 - armed));
-
-      expected = '{tag_b, tag_a};
+      expected = '{tag_a, tag_b, tag_c};
       check_released_tags(expected);
       check_alone(tag_b, "B");
-      check_alone(tag_a, "A");
-      check_counter(CntDisabledDrop, NumBarrelLinks + 1, "disabled drops");
-      check_counter(CntLateWord, 0, "late words");
+      check_alone(tag_c, "C");
+      rx_b = header_of(placed[tag_b]);
+      if (rx_b != null)
+        check(rx_b.flags()[FlagBitLateWord] && !rx_b.flags()[FlagBitNoTlast],
+              $sformatf("B carries flags 0x%06h, expected late_word alone of the framing flags",
+                        rx_b.flags()));
+      check_counter(CntDisabledDrop, 0, "disabled drops");
+      check_counter(CntLateWord, 1, "late words");
       check_counter(CntNoTlast, 0, "missing TLAST");
       check_counter(CntEarly, 0, "early events");
-      check_counter(CntEvents, 2, "accepted events");
-      min_events = 2;
+      check_counter(CntEvents, 3, "accepted events");
+      min_events = 3;
     endtask
   endclass
 
@@ -607,7 +664,7 @@
       check(off_cycle > start + period && off_cycle < start + join_offset,
             $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
 
-      // arming again, then clean events
+      // enabled again, then clean events
       env.wait_until(start + 3 * period);
       ctrl(CtrlEnable);
       void'(env.send_empty(8'hfe, env.cycle + 2));
@@ -745,7 +802,7 @@
       check(off_cycle > start + period && off_cycle < close_cycle - 1 - index,
             $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
 
-      // arming again, then clean events
+      // enabled again, then clean events
       env.wait_until(start + 3 * period);
       ctrl(CtrlEnable);
       void'(env.send_empty(8'hfe, env.cycle + 2));
@@ -878,7 +935,7 @@
       check(off_cycle > start + period && off_cycle < start + join_offset,
             $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
 
-      // arming again, then clean events
+      // enabled again, then clean events
       env.wait_until(start + 3 * period);
       ctrl(CtrlEnable);
       void'(env.send_empty(8'hfe, env.cycle + 2));
@@ -906,29 +963,29 @@
   endclass
 
   // ==========================================================================
-  // ARMING AND ROW MERGE TESTS
+  // FRAMING AND ROW MERGE TESTS
   // ==========================================================================
-  function automatic wac_test wac_make_arming_test(string name, virtual wac_tb_if vif,
+  function automatic wac_test wac_make_framing_test(string name, virtual wac_tb_if vif,
                                                    int unsigned seed);
     case (name)
-      "arming_two_behind": begin
-        wac_test_arming_two_behind test = new(name, vif, seed);
+      "enable_two_behind": begin
+        wac_test_enable_two_behind test = new(name, vif, seed);
         return test;
       end
-      "arming_stalled_share": begin
-        wac_test_arming_stalled_share test = new(name, vif, seed);
+      "enable_stalled_share": begin
+        wac_test_enable_stalled_share test = new(name, vif, seed);
         return test;
       end
-      "arming_record_after_late_word": begin
-        wac_test_arming_record_after_late_word test = new(name, vif, seed);
+      "enable_late_word_after_reenable": begin
+        wac_test_enable_late_word_after_reenable test = new(name, vif, seed);
         return test;
       end
-      "arming_record_lapse": begin
-        wac_test_arming_record_lapse test = new(name, vif, seed);
+      "enable_stale_word_lagging": begin
+        wac_test_enable_stale_word_lagging test = new(name, vif, seed);
         return test;
       end
-      "arming_tag_recurs": begin
-        wac_test_arming_tag_recurs test = new(name, vif, seed);
+      "enable_tag_recurs": begin
+        wac_test_enable_tag_recurs test = new(name, vif, seed);
         return test;
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin

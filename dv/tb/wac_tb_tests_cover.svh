@@ -6,7 +6,6 @@
   // there, and take no expected value from it.
   typedef enum int {
     WatchForcedInNewEvent,
-    WatchUnarmedJoin,
     WatchSecondOpened,
     WatchReopened,
     WatchSpillSeen,
@@ -278,64 +277,6 @@
       end
       env.read_counter(CntLost, value);
       check(value == 32'hffff_ffff, $sformatf("lost-event counter 0x%08h, expected 0xffffffff", value));
-      check_watches();
-    endtask
-  endclass
-
-  // ==========================================================================
-  // UNARMED JOIN
-  // ==========================================================================
-  // The block is disabled and enabled again a few cycles after an event
-  // opens. Its lagging links are then unarmed, and their words must still
-  // join the open event.
-  class wac_test_cover_unarmed_join extends wac_test_cover;
-    localparam int Target = 3;
-    localparam int Lag = 40;
-
-    function new(string name, virtual wac_tb_if vif, int unsigned seed);
-      super.new(name, vif, seed);
-      num_events = 8;
-    endfunction
-
-    virtual function void configure();
-      env.detector.num_tracks = 2;
-      env.detector.noise_per_layer = 4;
-      env.detector.pt_min_gev = 4.0;
-      foreach (traffic.lag[link]) traffic.lag[link] = (link inside {2, 3, 4, 5}) ? Lag : 0;
-      min_events = Target;
-    endfunction
-
-    virtual task body();
-      wac_sent_event target;
-      wac_rx_event   rx_target;
-      longint        on_cycle;
-      int            joined = 0;
-
-      setup();
-      watch(WatchUnarmedJoin);
-      for (int i = 0; i < num_events; i++) begin
-        wac_gen_event ev = env.new_event(next_tag);
-        for (int layer = 0; layer < NumHome; layer++) trim_share(ev.words[layer], 14);
-        void'(send_next(env.cycle + 8 + i * period, ev));
-      end
-      target = env.sent[Target];
-      env.wait_t0(target);
-      ctrl(0);
-      ctrl(CtrlEnable);
-      on_cycle = env.cycle;
-      env.drain();
-
-      for (int link = 0; link < NumLinks; link++) begin
-        if (target.shares[link].first_cycle > on_cycle &&
-            target.shares[link].last_cycle < target.t0 + env.tables[active_bank].win_in())
-          joined++;
-      end
-      $display("INFO %s: enabled again %0d cycles after t0, %0d links sent the whole share after",
-               name, on_cycle - target.t0, joined);
-      check(joined > 0, "stimulus: no share of the open event came after the enable");
-      rx_target = header_of(target);
-      check(rx_target != null && rx_target.taken_in_slot,
-            $sformatf("tag 0x%02h open at the enable not released", target.ev.tag));
       check_watches();
     endtask
   endclass
@@ -755,10 +696,6 @@
       end
       "cover_counter_saturates": begin
         wac_test_cover_counter_saturates test = new(name, vif, seed);
-        return test;
-      end
-      "cover_unarmed_join": begin
-        wac_test_cover_unarmed_join test = new(name, vif, seed);
         return test;
       end
       "cover_link_skips_event": begin

@@ -986,8 +986,6 @@
       ctrl(CtrlEnable);
       write_all(~mask, other, 1);
       expect_registers(mask, written, "enabled");
-      void'(env.send_empty(8'hff, env.cycle + 2));
-      env.wait_cycles(EventPeriod);
       for (int i = 0; i < num_events; i++)
         void'(send_next(env.cycle + 8 + i * period, disk_event(next_tag)));
       record = env.sent[$];
@@ -1004,19 +1002,38 @@
       env.wait_until(record.t0 + Latency + 40);
       env.read(RegStatus, value);
       check(value[10:8] == 0, $sformatf("STATUS 0x%08h long after the last release", value));
+
+      // The new mask is written while an event that opened disabled waits
+      // for link 0 and for one of the links it masks. The newly masked
+      // links' shares end at once and the newly enabled ones count as ended,
+      // so only link 0's share is ended by the first event of the new mask.
+      record = env.send_empty(8'hfe, env.cycle + 2);
+      record.shares[0].hold_tlast = 1;
+      for (int disk_link = 0; disk_link < NumDiskLinks; disk_link++) begin
+        if (!mask[disk_link]) continue;
+        record.shares[LinkDisk0 + disk_link].hold_tlast = 1;
+        break;
+      end
+      env.wait_cycles(4);
       mask = ~mask;
       write_all(mask, other, 0);
       expect_registers(mask, other, "disabled, drained");
 
       // traffic with the new mask
       ctrl(CtrlEnable);
-      void'(env.send_empty(8'hff, env.cycle + 2));
-      env.wait_cycles(EventPeriod);
       for (int i = 0; i < num_events; i++)
         void'(send_next(env.cycle + 8 + i * period, disk_event(next_tag)));
+      check(env.sent[env.sent.size() - num_events].start < record.start + env.tables[active_bank].win_in(),
+            "stimulus: the first event of the new mask starts after the open event's window");
       env.drain();
-      check_all_released(1);
+      foreach (env.sent[i]) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (env.sent[i] == record) check(rx_event == null, "event opened while disabled released");
+        else check(rx_event != null && rx_event.taken_in_slot,
+                   $sformatf("event tag 0x%02h not released", env.sent[i].ev.tag));
+      end
       check_store_compared();
+      check_counter(CntNoTlast, 1, "missing TLAST");
 
       // reset clears both
       env.assert_reset();

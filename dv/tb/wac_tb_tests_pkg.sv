@@ -1016,6 +1016,10 @@ package wac_tb_tests_pkg;
   // ==========================================================================
   // ENABLE AND DISABLE
   // ==========================================================================
+  // The block is disabled four cycles after the t0 of event 5 and enabled
+  // three cycles after that of event 9. Events 6 to 9 open while disabled and
+  // are never released, and event 10 is the first event, whole. STATUS.armed
+  // follows each change three edges after its access.
   class wac_test_enable_disable_mid_event extends wac_test;
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -1026,13 +1030,21 @@ package wac_tb_tests_pkg;
       env.detector.num_tracks = 2;
       env.detector.noise_per_layer = 6;
       traffic.stall_pct = 10;
-      min_events = 6;  // events in flight at the reset are lost, six follow it
+      min_events = 11;
     endfunction
+
+    // An access posted in the cycle of the change completes two edges after it.
+    task check_armed(bit old_value, string what);
+      bit [31:0] value;
+      env.read(RegStatus, value);
+      check(value[0] == old_value, $sformatf("STATUS.armed %0b two edges after %s", value[0], what));
+      env.read(RegStatus, value);
+      check(value[0] == !old_value, $sformatf("STATUS.armed %0b four edges after %s", value[0], what));
+    endtask
 
     virtual task body();
       longint off_cycle, on_cycle;
       int     first_after = -1;
-      bit [31:0] value;
 
       setup();
       stream(env.cycle + 8);
@@ -1040,10 +1052,12 @@ package wac_tb_tests_pkg;
       env.wait_cycles(4);
       ctrl(0);
       off_cycle = env.cycle;
+      check_armed(1, "the disable");
       env.wait_t0(env.sent[9]);
       env.wait_cycles(3);
       ctrl(CtrlEnable);
       on_cycle = env.cycle;
+      check_armed(0, "the enable");
       env.drain();
 
       for (int i = 1; i < env.sent.size(); i++) begin
@@ -1053,23 +1067,27 @@ package wac_tb_tests_pkg;
                                             env.sent[i].ev.tag));
         end else if (env.sent[i].t0 <= on_cycle) begin
           check(rx_event == null, $sformatf("tag 0x%02h released while disabled", env.sent[i].ev.tag));
-        end else if (rx_event != null && first_after < 0) begin
-          first_after = i;
-          check(env.sent[i].taken_after(on_cycle),
-                $sformatf("first event after enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
-        end else if (first_after >= 0) begin
-          check(rx_event != null, $sformatf("tag 0x%02h after the first event not released",
-                                            env.sent[i].ev.tag));
+        end else begin
+          if (first_after < 0) begin
+            first_after = i;
+            check(env.sent[i].taken_after(on_cycle),
+                  $sformatf("first event after enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
+          end
+          check(rx_event != null && rx_event.taken_in_slot,
+                $sformatf("tag 0x%02h after the enable not released", env.sent[i].ev.tag));
         end
       end
-      check(first_after > 0, "no event released after enable");
-      env.read(RegStatus, value);
-      check(value[0], "STATUS.armed clear after enable");
+      check(first_after == 10, $sformatf("first event after the enable is event %0d, expected 10",
+                                         first_after));
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
     endtask
   endclass
 
   // Continuous traffic with lagging links, so that enable and disable always
-  // land inside some share.
+  // land inside some share. In every round each event that opens after the
+  // enable and up to the disable is released, the first one whole, and no
+  // event that opened while disabled is.
   class wac_test_enable_first_event_whole extends wac_test;
     localparam int Rounds = 3;
 
@@ -1103,11 +1121,14 @@ package wac_tb_tests_pkg;
 
       for (int round = 0; round < Rounds; round++) begin
         int first = -1;
+        int count = 0;
         foreach (env.sent[i]) begin
           wac_rx_event rx_event = header_of(env.sent[i]);
-          if (rx_event == null || env.sent[i].t0 < on_cycle[round] ||
-              env.sent[i].t0 > off_cycle[round])
-            continue;
+          if (env.sent[i].t0 <= on_cycle[round] || env.sent[i].t0 > off_cycle[round]) continue;
+          count++;
+          check(rx_event != null && rx_event.taken_in_slot,
+                $sformatf("round %0d: tag 0x%02h opened while enabled not released", round,
+                          env.sent[i].ev.tag));
           if (first < 0) begin
             first = i;
             check(env.sent[i].taken_after(on_cycle[round]),
@@ -1115,15 +1136,18 @@ package wac_tb_tests_pkg;
                             env.sent[i].ev.tag));
           end
         end
-        check(first >= 0, $sformatf("round %0d: no event released", round));
+        check(count >= 4, $sformatf("stimulus: round %0d opened %0d events while enabled", round,
+                                    count));
         foreach (env.sent[i]) begin
-          if (env.sent[i].t0 >= on_cycle[round] || env.sent[i].first_word() < 0) continue;
+          if (env.sent[i].t0 > on_cycle[round] || env.sent[i].first_word() < 0) continue;
           if (round > 0 && env.sent[i].t0 <= off_cycle[round-1]) continue;
           check(header_of(env.sent[i]) == null,
                 $sformatf("round %0d: tag 0x%02h from before enable released", round,
                           env.sent[i].ev.tag));
         end
       end
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
     endtask
   endclass
 
@@ -4029,7 +4053,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_efficiency_test(name, vif, seed);
         if (test == null) test = wac_make_cover_test(name, vif, seed);
         if (test == null) test = wac_make_disk_test(name, vif, seed);
-        if (test == null) test = wac_make_arming_test(name, vif, seed);
+        if (test == null) test = wac_make_framing_test(name, vif, seed);
         if (test == null) test = wac_make_own_test(name, vif, seed);
         if (test == null) test = wac_make_own_pair_test(name, vif, seed);
         return test;

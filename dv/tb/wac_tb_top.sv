@@ -104,9 +104,6 @@ module wac_tb_top;
   always_comb begin
     cover_probe = '0;
     cover_probe[WatchForcedInNewEvent] = u_dut.u_ingest.u_framer.forced_first != '0;
-    cover_probe[WatchUnarmedJoin] = u_dut.u_ingest.u_framer.enable_i &&
-        ((u_dut.u_ingest.u_framer.valid_i & ~u_dut.u_ingest.u_framer.pass_i &
-          u_dut.u_ingest.u_framer.any_join) != '0);
     cover_probe[WatchSecondOpened] = u_dut.u_ingest.u_framer.second_found;
     cover_probe[WatchReopened] = u_dut.u_ingest.u_framer.reopen;
     cover_probe[WatchSpillSeen] = u_dut.gen_edge_former[SpillLink].u_edge_former.spill_full &&
