@@ -6,6 +6,7 @@
   // there, and take no expected value from it.
   typedef enum int {
     WatchForcedInNewEvent,
+    WatchUnacceptedJoin,
     WatchSecondOpened,
     WatchReopened,
     WatchSpillSeen,
@@ -277,6 +278,74 @@
       end
       env.read_counter(CntLost, value);
       check(value == 32'hffff_ffff, $sformatf("lost-event counter 0x%08h, expected 0xffffffff", value));
+      check_watches();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // UNACCEPTED JOIN
+  // ==========================================================================
+  // The block is enabled a few cycles after an event opens while disabled.
+  // Its lagging links send their shares after the enable, and that event
+  // absorbs them, so it is never released and the next one is released
+  // whole.
+  class wac_test_cover_unaccepted_join extends wac_test_cover;
+    localparam int Target = 3;
+    localparam int Lag = 40;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 8;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 2;
+      env.detector.noise_per_layer = 4;
+      env.detector.pt_min_gev = 4.0;
+      foreach (traffic.lag[link]) traffic.lag[link] = (link inside {2, 3, 4, 5}) ? Lag : 0;
+      min_events = num_events - Target - 1;
+    endfunction
+
+    virtual task body();
+      wac_sent_event target;
+      longint        on_cycle;
+      int            joined = 0;
+
+      setup(0, 0);
+      watch(WatchUnacceptedJoin);
+      for (int i = 0; i < num_events; i++) begin
+        wac_gen_event ev = env.new_event(next_tag);
+        for (int layer = 0; layer < NumHome; layer++) trim_share(ev.words[layer], 14);
+        void'(send_next(env.cycle + 8 + i * period, ev));
+      end
+      target = env.sent[Target];
+      env.wait_t0(target);
+      ctrl(CtrlEnable);
+      on_cycle = env.cycle;
+      env.drain();
+
+      for (int link = 0; link < NumLinks; link++) begin
+        if (target.shares[link].first_cycle > on_cycle &&
+            target.shares[link].last_cycle < target.t0 + env.tables[active_bank].win_in())
+          joined++;
+      end
+      $display("INFO %s: enabled %0d cycles after t0, %0d links sent the whole share after",
+               name, on_cycle - target.t0, joined);
+      check(joined > 0, "stimulus: no share of the open event came after the enable");
+      foreach (env.sent[i]) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (i <= Target) begin
+          check(rx_event == null, $sformatf("tag 0x%02h opened while disabled released",
+                                            env.sent[i].ev.tag));
+          continue;
+        end
+        check(rx_event != null && rx_event.taken_in_slot,
+              $sformatf("tag 0x%02h after the enable not released", env.sent[i].ev.tag));
+        if (i == Target + 1)
+          check(env.sent[i].taken_after(on_cycle),
+                $sformatf("first event after the enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
+      end
+      check_counter(CntEarly, 0, "early events");
       check_watches();
     endtask
   endclass
@@ -696,6 +765,10 @@
       end
       "cover_counter_saturates": begin
         wac_test_cover_counter_saturates test = new(name, vif, seed);
+        return test;
+      end
+      "cover_unaccepted_join": begin
+        wac_test_cover_unaccepted_join test = new(name, vif, seed);
         return test;
       end
       "cover_link_skips_event": begin
