@@ -513,8 +513,8 @@
       start = env.cycle + 8;
 
       for (int link = 0; link < NumBarrelLinks; link++) put_empty(tag_a, link, start);
-      put_event(ev_b, start + period);
       stale = push_word(LinkRight, stray_word(tag_a, LinkRight), start + StaleAt);
+      put_event(ev_b, start + period);
       put_event(ev_c, start + 2 * period);
 
       // A counter may lag its word by a few cycles, so it is read well after.

@@ -423,6 +423,8 @@ package wac_tb_tests_pkg;
       env.read(12'h0fc, value, 1);
       check(value == 0, "unmapped address does not read zero");
       setup(1);
+      // STATUS.armed changes three edges after the enabling access.
+      env.wait_cycles(1);
       env.read(RegStatus, value);
       check(value[0] == 1 && value[1] == 1, $sformatf("STATUS 0x%08h after enable", value));
       stream(env.cycle + 8);
