@@ -556,6 +556,164 @@
   endclass
 
   // ==========================================================================
+  // LINK FAR BEHIND AFTER THE ENABLE
+  // ==========================================================================
+  // The block is enabled before any word. Event n (n = 0 to 79) has tag 8n
+  // mod 256, noise on every link, and starts at T + 128n. Link 3 sends the
+  // first word of event 0 at T and the rest at T + 4,264, and each later
+  // share 56 cycles after the one before or at its event's start, whichever
+  // is later, so it is on time again from event 60. By T + 4,264 every tag
+  // has been framed.
+  class wac_test_enable_all_tags_seen extends wac_test_placed;
+    localparam int NumEvents = 80;
+    localparam int TagStep = 8;
+    localparam longint Spacing = 128;
+    localparam int LagLink = 3;
+    localparam longint RestAt = 4264;
+    localparam longint CatchUp = 56;
+    localparam int LastAhead = 33;  // last event that closes before link 3 sends again
+    localparam int FirstOnTime = 60;
+
+    wac_sent_event events[NumEvents];
+    wac_link_share rest;
+    longint        start;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 3;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = LastAhead + 1 + NumEvents - FirstOnTime;
+    endfunction
+
+    function longint due(int n);
+      return start + n * Spacing;
+    endfunction
+
+    function longint lagging_start(int n);
+      longint behind = start + RestAt + n * CatchUp;
+      if (n == 0) return start;
+      return (due(n) > behind) ? due(n) : behind;
+    endfunction
+
+    function bit send_events();
+      for (int n = 0; n < NumEvents; n++) begin
+        wac_gen_event  ev = noisy_event(8'(TagStep * n), (n == 0) ? 2 : 1, LagLink);
+        wac_link_share share;
+        if (ev == null) begin
+          fail($sformatf("stimulus: no event of tag 0x%02h with a cluster on every link",
+                         8'(TagStep * n)));
+          return 0;
+        end
+        events[n] = env.send(ev, due(n), traffic);
+        events[n].t0 = due(n);
+        share = events[n].shares[LagLink];
+        share.earliest = lagging_start(n);
+        if (n == 0) begin
+          rest = new();
+          rest.words = share.words;
+          void'(rest.words.pop_front());
+          rest.earliest = start + RestAt;
+          share.words = '{share.words[0]};
+          share.hold_tlast = 1;
+          env.links[LagLink].queue.push_back(rest);
+        end
+        if (n > 0 && lagging_start(n) >= due(n) + env.tables[active_bank].win_in())
+          note_stale(ev.tag, lagging_start(n));
+      end
+      return 1;
+    endfunction
+
+    // The testbench gives t0 only to a tag unseen for 768 cycles, which
+    // the recurring tags defeat, so every t0 is given here. A stale share
+    // on link 3 can open an event of its own, and it is recorded as one.
+    function void note_stale(bit [7:0] tag, longint at);
+      wac_sent_event record = new();
+      record.ev = blank_event(tag);
+      record.start = at;
+      record.t0 = at;
+      foreach (record.shares[link]) record.shares[link] = new();
+      env.sent.push_back(record);
+    endfunction
+
+    function void check_stimulus();
+      check(rest.first_cycle == start + RestAt,
+            $sformatf("stimulus: link 3 sent the rest of event 0 at T + %0d",
+                      rest.first_cycle - start));
+      foreach (events[n]) begin
+        for (int link = 0; link < NumBarrelLinks; link++) begin
+          wac_link_share share = events[n].shares[link];
+          longint        at = (link == LagLink) ? lagging_start(n) : due(n);
+          if (share.first_cycle != at ||
+              share.last_cycle != share.first_cycle + share.words.size() - 1) begin
+            fail($sformatf("stimulus: event %0d on link %0d taken from T + %0d to T + %0d, due at T + %0d",
+                           n, link, share.first_cycle - start, share.last_cycle - start,
+                           at - start));
+            return;
+          end
+        end
+      end
+    endfunction
+
+    // Events 0 to 33 lack link 3's share past event 0's first word, and
+    // events 60 on are whole.
+    virtual task check_outcome();
+      string missing = "";
+      for (int n = 0; n < NumEvents; n++) begin
+        bit [63:0]   words[NumLinks][$];
+        wac_rx_event rx_event;
+        if (n > LastAhead && n < FirstOnTime) continue;
+        words = events[n].ev.words;
+        if (n == 0) words[LagLink] = '{words[LagLink][0]};
+        else if (n <= LastAhead) words[LagLink].delete();
+        rx_event = released_at(events[n].ev.tag, due(n) + Latency);
+        if (rx_event == null) missing = {missing, $sformatf(" %0d", n)};
+        else check_words(rx_event, words, $sformatf("event %0d", n));
+      end
+      check(missing == "", $sformatf("events not released at t0 + 384:%s", missing));
+      check_counter(CntOverrun, 0, "overrun events");
+      check_counter(CntLost, 0, "lost events");
+    endtask
+
+    virtual task body();
+      setup(0, 0);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      ctrl(CtrlEnable);
+      start = env.cycle + 8;
+      if (!send_events()) return;
+      env.drain();
+      check_stimulus();
+      check_outcome();
+    endtask
+  endclass
+
+  // The same stimulus. While link 3 is far behind, its stale shares carry
+  // tags that have left the last four framed events, and every event of the
+  // other links from 34 to 59 is still expected at its t0 + 384.
+  class wac_test_lagging_link_far_behind extends wac_test_enable_all_tags_seen;
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual task check_outcome();
+      string missing = "";
+      int    count = 0;
+      for (int n = LastAhead + 1; n < FirstOnTime; n++) begin
+        if (released_at(events[n].ev.tag, due(n) + Latency) != null) continue;
+        missing = {missing, $sformatf(" %0d", n)};
+        count++;
+      end
+      check(count == 0, $sformatf("%0d of events %0d to %0d not released at t0 + 384:%s", count,
+                                  LastAhead + 1, FirstOnTime - 1, missing));
+    endtask
+  endclass
+
+  // ==========================================================================
   // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
   // ==========================================================================
   // Link 5 leaves its share of A open with a pending row-1 cluster on the
@@ -986,6 +1144,14 @@
       end
       "enable_tag_recurs": begin
         wac_test_enable_tag_recurs test = new(name, vif, seed);
+        return test;
+      end
+      "enable_all_tags_seen": begin
+        wac_test_enable_all_tags_seen test = new(name, vif, seed);
+        return test;
+      end
+      "lagging_link_far_behind": begin
+        wac_test_lagging_link_far_behind test = new(name, vif, seed);
         return test;
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin

@@ -248,16 +248,23 @@ package wac_tb_tests_pkg;
       return env.rx.find(record.ev.tag, record.t0);
     endfunction
 
-    // every header at its t0 + 384, and every event closed as its slot requires
+    // Every header at its t0 + 384, and every event closed as its slot
+    // requires. A tag can recur within a test, so a header belongs to the
+    // event of its tag whose t0 + 384 is its cycle, and otherwise to the
+    // latest one before it.
     function void check_releases();
       foreach (env.rx.events[i]) begin
         wac_rx_event   rx_event = env.rx.events[i];
         wac_sent_event record = null;
         foreach (env.sent[j]) begin
-          if (env.sent[j].ev.tag == rx_event.tag() && env.sent[j].t0 >= 0 &&
-              env.sent[j].t0 < rx_event.present_cycle &&
-              (record == null || env.sent[j].t0 > record.t0))
+          if (env.sent[j].ev.tag != rx_event.tag() || env.sent[j].t0 < 0 ||
+              env.sent[j].t0 >= rx_event.present_cycle)
+            continue;
+          if (env.sent[j].t0 + Latency == rx_event.present_cycle) begin
             record = env.sent[j];
+            break;
+          end
+          if (record == null || env.sent[j].t0 > record.t0) record = env.sent[j];
         end
         if (record == null) begin
           fail($sformatf("header of tag 0x%02h at cycle %0d matches no event sent", rx_event.tag(),
