@@ -714,6 +714,104 @@
   endclass
 
   // ==========================================================================
+  // ENABLE WITH A LINK LAGGING INSIDE THE WINDOW
+  // ==========================================================================
+  // One-word shares, a home cluster on links 0 to 5 and an empty word on
+  // links 6 and 7. Event A + n starts at T + 64n, and link 5 sends its share
+  // 76 cycles later, inside the window. The block is disabled, and the
+  // access that sets CTRL.enable completes at T + 64 to T + 75, one offset a
+  // round. A and A + 1 open while disabled, so link 5's shares of them are
+  // absorbed, and A + 2 is the first event, whole.
+  class wac_test_enable_lag_inside_window extends wac_test_placed;
+    localparam int NumTags = 6;
+    localparam int LagLink = 5;
+    localparam longint Lag = 76;
+    localparam int FirstOffset = 64;
+    localparam int LastOffset = 75;
+    localparam int FirstAccepted = 2;
+    localparam int Rounds = LastOffset - FirstOffset + 1;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = Rounds * (NumTags - FirstAccepted);
+    endfunction
+
+    virtual task body();
+      bit [7:0] first[Rounds];
+      longint   start[Rounds];
+
+      setup(0, 0);
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+
+      for (int round = 0; round < Rounds; round++) begin
+        int        offset = FirstOffset + round;
+        wac_apb_op op;
+        first[round] = next_tag;
+        next_tag += 8'(NumTags);
+        start[round] = env.cycle + 8;
+        for (int n = 0; n < NumTags; n++) begin
+          wac_gen_event ev = one_word_event(first[round] + 8'(n));
+          if (ev == null) begin
+            fail("stimulus: no event with a cluster on every home link");
+            return;
+          end
+          for (int link = 0; link < NumBarrelLinks; link++) begin
+            bit [63:0] words[$] = ev.words[link];
+            longint    at = start[round] + n * period;
+            void'(put(ev.tag, link, words, (link == LagLink) ? at + Lag : at));
+          end
+        end
+
+        // An access posted in cycle c completes at c + 2.
+        env.wait_until(start[round] + offset - 2);
+        op = env.post(1, RegCtrl, CtrlEnable);
+        env.wait_op(op);
+        check(!op.slverr && op.cycle == start[round] + offset,
+              $sformatf("stimulus: round %0d enabled at T + %0d", round, op.cycle - start[round]));
+        env.wait_until(start[round] + (NumTags - 1) * period + Lag + 1);
+        ctrl(0);
+      end
+      env.drain();
+
+      for (int round = 0; round < Rounds; round++) begin
+        for (int n = 0; n < NumTags; n++) begin
+          bit [7:0]    tag = first[round] + 8'(n);
+          string       what = $sformatf("enable at T + %0d: A + %0d", FirstOffset + round, n);
+          wac_rx_event rx_event;
+          if (n < FirstAccepted) begin
+            check(env.rx.find(tag) == null, $sformatf("%s released", what));
+            continue;
+          end
+          rx_event = released_at(tag, start[round] + n * period + Latency);
+          if (rx_event == null) begin
+            fail($sformatf("%s not released at t0 + 384", what));
+            continue;
+          end
+          check(rx_event.flags()[FlagBitEarly] == 0 && rx_event.flags()[FlagBitNoTlast] == 0,
+                $sformatf("%s carries flags 0x%06h", what, rx_event.flags()));
+          check_alone(tag, what);
+        end
+      end
+
+      // A and A + 1 absorb every word of their own, link 5's included
+      check_counter(CntDisabledDrop, Rounds * FirstAccepted * NumBarrelLinks, "disabled drops");
+      check_counter(CntEvents, Rounds * (NumTags - FirstAccepted), "accepted events");
+      check_counter(CntLateWord, 0, "late words");
+      check_counter(CntNoTlast, 0, "missing TLAST");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+    endtask
+  endclass
+
+  // ==========================================================================
   // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
   // ==========================================================================
   // Link 5 leaves its share of A open with a pending row-1 cluster on the
@@ -1152,6 +1250,10 @@
       end
       "lagging_link_far_behind": begin
         wac_test_lagging_link_far_behind test = new(name, vif, seed);
+        return test;
+      end
+      "enable_lag_inside_window": begin
+        wac_test_enable_lag_inside_window test = new(name, vif, seed);
         return test;
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin
