@@ -812,6 +812,133 @@
   endclass
 
   // ==========================================================================
+  // LATE TAIL AFTER A CLOSE
+  // ==========================================================================
+  // Events every 64 cycles with one-word shares at each t0. On link 5 the
+  // share of A + 2 stops after its first word and sends its TLAST word d
+  // cycles after t0 (d = 81 to 120), after A + 2 has closed and A + 3 has
+  // opened, and its share of A + 3 follows in the next cycle. In a second
+  // phase link 5 sends every share 70 cycles after its t0, and the share of
+  // B + 1 sends its TLAST word at t0 + 100. Each tail is a late word and ends
+  // no share, so every event is whole.
+  class wac_test_late_tail_after_close extends wac_test_placed;
+    localparam int NumTags = 5;
+    localparam int TailEvent = 2;
+    localparam int LagLink = 5;
+    localparam int FirstDelay = 81;
+    localparam int LastDelay = 120;
+    localparam int DelayStep = 3;
+    localparam int Rounds = (LastDelay - FirstDelay) / DelayStep + 1;
+    localparam longint CatchUp = 56;
+    localparam longint LaggedStart = 70;
+    localparam longint LaggedTail = 100;
+
+    bit [7:0]      tags[$];
+    longint        starts[$];
+    int            tail_of[$];  // index of the tail's event, one a case
+    wac_link_share tails[$];
+    longint        tail_at[$];
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 1;
+      env.detector.pt_min_gev = 5.0;
+      env.detector.pt_max_gev = 20.0;
+      env.detector.noise_per_layer = 0;
+      foreach (env.detector.ineff[layer]) env.detector.ineff[layer] = 0;
+      min_events = (Rounds + 1) * NumTags;
+    endfunction
+
+    // One round of events from start. Link 5 starts its shares lag cycles
+    // after t0, never closer than 56 cycles to its previous share, and the
+    // share of event tail_event ends with a TLAST word tail cycles after t0.
+    function bit put_round(longint start, longint lag, int tail_event, longint tail,
+                           ref longint link_free);
+      for (int n = 0; n < NumTags; n++) begin
+        wac_gen_event ev = one_word_event(next_tag);
+        longint       at = start + n * period;
+        longint       lagged = (at + lag > link_free) ? at + lag : link_free;
+        next_tag++;
+        if (ev == null) begin
+          fail("stimulus: no event with a cluster on every home link");
+          return 0;
+        end
+        tags.push_back(ev.tag);
+        starts.push_back(at);
+        for (int link = 0; link < NumBarrelLinks; link++) begin
+          bit [63:0] words[$] = ev.words[link];
+          if (link != LagLink) void'(put(ev.tag, link, words, at));
+        end
+        begin
+          bit [63:0] words[$] = ev.words[LagLink];
+          void'(put(ev.tag, LagLink, words, lagged, n == tail_event));
+        end
+        link_free = lagged + CatchUp;
+        if (n == tail_event) begin
+          tail_of.push_back(tags.size() - 1);
+          tail_at.push_back(at + tail);
+          tails.push_back(push_word(LagLink, stray_word(ev.tag, LagLink), at + tail));
+          if (link_free < at + tail + 1) link_free = at + tail + 1;
+        end
+      end
+      return 1;
+    endfunction
+
+    virtual task body();
+      longint start;
+      longint link_free = 0;
+
+      setup();
+      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
+      start = env.cycle + 8;
+      for (int round = 0; round < Rounds; round++) begin
+        if (!put_round(start, 0, TailEvent, FirstDelay + round * DelayStep, link_free)) return;
+        start += (NumTags + 2) * period;
+      end
+      if (!put_round(start, LaggedStart, 1, LaggedTail, link_free)) return;
+      env.drain();
+
+      // stimulus timing
+      foreach (tails[i]) begin
+        longint t0 = starts[tail_of[i]];
+        check(tails[i].first_cycle == tail_at[i] && tail_at[i] >= t0 + 80 &&
+              tail_at[i] > starts[tail_of[i]+1],
+              $sformatf("stimulus: tail %0d taken at t0 + %0d", i, tails[i].first_cycle - t0));
+      end
+      foreach (tags[i]) begin
+        check(placed[tags[i]].t0 == starts[i],
+              $sformatf("stimulus: tag 0x%02h taken at %0d, due at %0d", tags[i],
+                        placed[tags[i]].t0, starts[i]));
+      end
+
+      // every event whole at its t0 + 384, late_word in the event after each tail
+      foreach (tags[i]) begin
+        wac_rx_event rx_event = released_at(tags[i], starts[i] + Latency);
+        string       what = $sformatf("tag 0x%02h", tags[i]);
+        bit          after_tail = 0;
+        foreach (tail_of[k]) after_tail |= tail_of[k] + 1 == i;
+        if (rx_event == null) begin
+          fail($sformatf("%s not released at t0 + 384", what));
+          continue;
+        end
+        check(!rx_event.flags()[FlagBitNoTlast], $sformatf("%s carries no_tlast", what));
+        check(rx_event.flags()[FlagBitLateWord] == after_tail,
+              $sformatf("%s: late_word %0b, expected %0b", what,
+                        rx_event.flags()[FlagBitLateWord], after_tail));
+        check_alone(tags[i], what);
+      end
+      check_counter(CntLateWord, tails.size(), "late words");
+      check_counter(CntNoTlast, 0, "missing TLAST");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      check_counter(CntEvents, tags.size(), "accepted events");
+    endtask
+  endclass
+
+  // ==========================================================================
   // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
   // ==========================================================================
   // Link 5 leaves its share of A open with a pending row-1 cluster on the
@@ -1254,6 +1381,10 @@
       end
       "enable_lag_inside_window": begin
         wac_test_enable_lag_inside_window test = new(name, vif, seed);
+        return test;
+      end
+      "late_tail_after_close": begin
+        wac_test_late_tail_after_close test = new(name, vif, seed);
         return test;
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin
