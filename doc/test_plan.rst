@@ -36,37 +36,65 @@ Top-level tests
    * - ``full_overlap_lists``
      - eight overlap clusters per layer on both neighbors, the cut mark
    * - ``enable_disable_mid_event``, ``enable_first_event_whole``
-     - enable and disable at event boundaries
+     - enable and disable inside events, with lagging links in the second
+       test. Events that open while disabled are never released, every
+       event that opens while enabled is, and the first one is whole.
+       ``STATUS.armed`` follows ``enable`` three edges after each access
    * - ``no_track_in_two_sectors_crowded_edge``
      - the block runs as sector 0 and then as sector 1 on the same events,
        each with one negative track whose layers 0 to 4 lie in sector 0 and
        whose layer-5 hit lies just past the boundary, beside eight home
        clusters of sector 0 in layer 5 below the boundary. No track may be
        reported by both sectors, counted from the block's output
-   * - ``arming_two_behind``, ``arming_stalled_share``
-     - a lagging link's shares of tags seen while the links arm open no
-       event: one link two events behind and another whose TLAST arms the
-       links, or one link stalled 420 cycles inside its first share. The
-       first event and the disabled-drop, late-word and event counters are
-       checked
-   * - ``arming_record_after_late_word``
-     - a late word after a re-enable leaves the tag record and does not end
-       it on its own link, so the next recorded share is a disabled drop and
-       the following event is the first, whole on all eight links
-   * - ``arming_record_lapse``
-     - the record ends on each link with its first armed word of another
-       tag that opens an event or joins one opened since the links armed. A
-       recorded tag sent again by a lagging link before its share of
-       the next event is a disabled drop and opens no event. The same tag
-       sent as an event after that link's share opens and is released whole.
-       The disabled-drop and event counters and the released tags are
-       checked
-   * - ``arming_tag_recurs``
+   * - ``enable_two_behind``, ``enable_stalled_share``
+     - the block is enabled before any word, and lagging links send stale
+       shares while their events are in flight: one link two events behind
+       and another five behind after a stall in its first share, or one link
+       stalled 360 cycles inside its first share. Every stale share is a late
+       word and ends no share, so every event is released at t0 + 384
+       without those links. The late-word, missing-TLAST and event counters
+       are checked
+   * - ``enable_late_word_after_reenable``
+     - a disable and enable while a link is inside its share of an event in
+       flight. Its rest and its next two shares come after their events have
+       closed, so they are late words that flag the newest event, and the
+       event after them is whole on all eight links with no flag
+   * - ``enable_stale_word_lagging``
+     - a link that lags 40 cycles sends a word of the event before while its
+       share of the next event is still unfinished. The word is a late word,
+       ends no share, and both later events are released whole
+   * - ``enable_tag_recurs``
      - the block is enabled before any word, and every link sends an empty
-       share of tag 0, which arms the links. Eighty events with noise on
+       share of tag 0, which is the first event. Eighty events with noise on
        every link follow, one per 64 cycles with tag 8n mod 256, so tag 0
        comes back with events 32 and 64. Every event must be released at
        t0 + 384, and the released tags are checked in order
+   * - ``enable_all_tags_seen``
+     - the block is enabled before any word, and events with tag 8n mod 256
+       start every 128 cycles. Link 3 stalls after the first word of event
+       0, sends the rest at T + 4,264, when every tag has been framed, and
+       then catches up 56 cycles a share, on time from event 60. Events 0 to
+       33 are released without link 3's shares, and every event from 60 on
+       is released whole at t0 + 384
+   * - ``lagging_link_far_behind``
+     - the same stimulus, checking that every event from 34 to 59 of the
+       other links is released while link 3 is far behind. A stale share
+       whose event has left the last four framed events opens an event, so
+       this is a known failure
+   * - ``enable_lag_inside_window``
+     - one-word shares, with link 5 sending each 76 cycles after its t0. The
+       access that sets ``CTRL.enable`` completes 64 to 75 cycles after an
+       event's t0, one offset a round, so link 5's share of the event before
+       the enable comes after it. No stale share opens an event, and the
+       first event opened after the enable and every later one are released
+       whole at t0 + 384
+   * - ``late_tail_after_close``
+     - a link's share ends with a TLAST word 81 to 120 cycles after its t0,
+       after its event has closed and the next one has opened, and in a
+       second phase 100 cycles after its t0 with the link lagging 70 cycles.
+       The tail is a late word that flags the next event and ends no share,
+       so every event is released whole, with no ``no_tlast`` and no missing
+       TLAST counted
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
      - a link's pending row-1 cluster of one event does not pair with the
        row-0 cluster of the next, with the older share still open while the
@@ -244,9 +272,11 @@ Top-level tests
    * - ``cover_counter_saturates``
      - the lost-event counter, loaded with 2^32 - 3 through the hierarchy,
        reads 0xFFFFFFFF after three lost events
-   * - ``cover_unarmed_join``
-     - a disable and enable a few cycles after an event opens, and the
-       lagging links, now unarmed, still add their shares to that event
+   * - ``cover_unaccepted_join``
+     - the block is enabled a few cycles after an event opens while
+       disabled, and four links that lag 40 cycles send their shares after
+       the enable. That event absorbs them and is never released, and the
+       next one is released whole
    * - ``cover_link_skips_event``
      - a link sends an unknown tag in the cycle in which link 0 opens an
        event, so its share of that event is ended by force and a second,
@@ -901,8 +931,7 @@ RTL. ``make coverage`` prints the hit count of each.
        newer event arrives first (the no-tlast flag)
    * - ``UnarmedJoin``
      - ingest
-     - a word of a link that is not armed joins an event that is already
-       open
+     - a word taken while enabled joins an event that opened while disabled
    * - ``SecondOpened``
      - ingest
      - two events are opened in one cycle
