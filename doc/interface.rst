@@ -313,12 +313,17 @@ the block is disabled, in the cycle in which the enabling access completes
 included, is unaccepted. It takes a slot, absorbs its words, closes and ends
 its shares like any other event, and it is one of the framed events of step
 1, but it is never released, takes no sequence number and no hit-store
-buffer, leaves s_prev as it is and sets no flag in any header. Every word
-taken while the block is disabled, and every word that an unaccepted event
-absorbs, is dropped, counts as a disabled drop and nowhere else, and sets
-no flag. Its
-effect on other events is that of any word: its step 2 can end a share of an
-accepted event, which then gets ``no_tlast`` and counts in counter 7.
+buffer, leaves s_prev as it is and sets no flag in any header. A forced end
+of one of its shares counts nowhere. Every word that an unaccepted event
+absorbs, and every word taken while the block is disabled that joins no
+event opened while the block was enabled (a late word, or one that opens an
+unaccepted event), is dropped, counts as a disabled drop and nowhere else,
+and sets no flag. A word taken while disabled that joins an event opened
+while enabled is handled as while the block is enabled: an accepted event
+frames, checks and keeps it, and an early or overrun event absorbs it. The step 2 of any word can
+end a share of an accepted event, which then gets ``no_tlast`` and counts in
+counter 7. So while the block is disabled and no accepted event is open,
+only the disabled drops and the masked-link drops count.
 
 So the framer knows at an enable which events the links are sending. A
 share of an event that opened before the enable is absorbed by that
