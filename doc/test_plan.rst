@@ -575,7 +575,10 @@ counter comparison, counters 24 to 26 included.
      - reset values of ``LINK_EN`` and ``DISK_Z``, writes taken while
        disabled with nothing in flight, refused while enabled, with an event
        in flight after a disable and with a partial strobe, then traffic with
-       the new mask and the reset values again after a second reset
+       the new mask and the reset values again after a second reset. The new
+       mask is written while an unaccepted event waits on two links, and
+       neither the mask change nor the forced end of its last share counts
+       as a missing TLAST
 
 The detector model places five disks at each end at \|z\| = 1100, 1340,
 1650, 2100 and 2700 mm. A helix crosses a disk where it meets the plane of

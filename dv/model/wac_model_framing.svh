@@ -219,14 +219,16 @@ class wac_model;
 
     // step 2, forced end of older shares
     // A share is unfinished from t0, so a link that skipped an open event is
-    // ended here as well. Every forced end counts, and only an event with a
-    // header can carry the flag. Ending a share can close its event and free
-    // the slot for step 5.
+    // ended here as well. A forced end of an unaccepted event counts nowhere,
+    // and only an event with a header can carry the flag. Ending a share can
+    // close its event and free the slot for step 5.
     foreach (slot[i]) begin
       if (slot[i] == null || slot[i] == frame || slot[i].ended[link]) continue;
       if (frame != null && slot[i].number > frame.number) continue;
-      slot[i].flags[FlagNoTlast] = 1'b1;
-      count(CntNoTlast);
+      if (!slot[i].unaccepted) begin
+        slot[i].flags[FlagNoTlast] = 1'b1;
+        count(CntNoTlast);
+      end
       end_share(slot[i], link, cycle);
     end
 
@@ -285,10 +287,11 @@ class wac_model;
     end
   endfunction
 
-  // Words taken while disabled, and the words of an unaccepted event, are
-  // dropped, but a TLAST among them still ends its share.
+  // The words of an unaccepted event are dropped, but a TLAST among them
+  // still ends its share. A word taken while disabled that joins an event
+  // opened while enabled is kept or absorbed as if the block were enabled.
   function void add_word(wac_frame frame, int link, bit [63:0] data, bit last, longint cycle);
-    if (!enabled || frame.unaccepted) begin
+    if (frame.unaccepted) begin
       count(CntDisabledDrop);
       if (last) end_share(frame, link, cycle);
       return;

@@ -1007,6 +1007,7 @@
       // for link 0 and for one of the links it masks. The newly masked
       // links' shares end at once and the newly enabled ones count as ended,
       // so only link 0's share is ended by the first event of the new mask.
+      // Neither end counts in counter 7, because the event is unaccepted.
       record = env.send_empty(8'hfe, env.cycle + 2);
       record.shares[0].hold_tlast = 1;
       for (int disk_link = 0; disk_link < NumDiskLinks; disk_link++) begin
@@ -1033,7 +1034,7 @@
                    $sformatf("event tag 0x%02h not released", env.sent[i].ev.tag));
       end
       check_store_compared();
-      check_counter(CntNoTlast, 1, "missing TLAST");
+      check_counter(CntNoTlast, 0, "missing TLAST");
 
       // reset clears both
       env.assert_reset();
