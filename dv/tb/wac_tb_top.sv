@@ -104,7 +104,7 @@ module wac_tb_top;
   always_comb begin
     cover_probe = '0;
     cover_probe[WatchForcedInNewEvent] = u_dut.u_ingest.u_framer.forced_first != '0;
-    cover_probe[WatchUnarmedJoin] = u_dut.u_ingest.u_framer.enable_i &&
+    cover_probe[WatchUnacceptedJoin] = u_dut.u_ingest.u_framer.enable_i &&
         (u_dut.u_ingest.u_framer.absorbed != '0);
     cover_probe[WatchSecondOpened] = u_dut.u_ingest.u_framer.second_found;
     cover_probe[WatchReopened] = u_dut.u_ingest.u_framer.reopen;
