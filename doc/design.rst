@@ -261,10 +261,13 @@ the words, so the words of the cycle in which an access changes
 the block is disabled is marked in its slot (``disabled``) and sends no
 allocation to the event timer, so it takes no sequence number and no buffer,
 and s_prev stays as it is. It is not counted as early or overrun, so it sets
-no ``early_prev`` or ``overrun_prev``. While the block is disabled no word is
-forwarded, checked or counted against a cap. Every such word, and every word
-that joins a ``disabled`` slot, counts as a disabled drop. A forced end sets
-``no_tlast`` in an accepted slot and counts in counter 7 in either state.
+no ``early_prev`` or ``overrun_prev``. A word taken while the block is
+disabled that joins a slot opened while enabled is handled as while enabled,
+so an accepted slot still checks, caps and forwards it. Every word that joins
+a ``disabled`` slot, and every word taken while disabled that joins no slot,
+counts as a disabled drop. A forced end sets ``no_tlast`` in an accepted slot
+and counts in counter 7 in either state, except that a forced end in a
+``disabled`` slot counts nowhere.
 ``armed_o`` is ``enable_i`` behind the input register and one more, which
 gives ``STATUS.armed`` the delay of the interface note.
 
@@ -661,7 +664,16 @@ works this out for links 7 to 14 in parallel and picks one with the
 registered mask.
 
 With fifteen links, the link-order logic in front of the opening decision
-grows, and we moved three pieces off that path:
+grows, and we moved five pieces off that path:
+
+- The step 1 lookup is formed a cycle early from the tags at the ports,
+  against the events that stay in flight (the event timer gives the entries
+  released in this cycle and the released tag of the next one) and against
+  the history as it stands. The framing cycle shifts the history matches by
+  the number of events opened in the cycle before and compares the word only
+  with those newest tags, one of which may be the event accepted then.
+- The live and wait states of the slots are registered, so the window count
+  and the slot age do not sit in front of the tag matches.
 
 - The framer sends the flags of an open accepted slot in every cycle,
   worked out from the joins alone. A flag update with no flag set changes
@@ -671,11 +683,11 @@ grows, and we moved three pieces off that path:
 - The event timer keeps the next sequence number in a register. It is stale
   in the cycle after a step, which never accepts an event.
 
-``make synth-unit UNIT=wac_ingest`` gives 3,942.8 um2 in 27,013 cells, and
-the worst path before placement misses by 31.8 ps. It runs from an entry
-valid bit of the event timer through the step 1 tag lookup, which now
-decides which words take step 2, the free-slot search and the opening
-decision to a deferred share end's buffer.
+``make synth-unit UNIT=wac_ingest`` gives 4,030.2 um2 in 27,439 cells, and
+the worst path before placement has a slack of 55.1 ps. It runs from a
+registered link word through the framing decision to a buffer record of the
+event timer. The synthesis spread on these paths is wide: the lookup alone,
+with the live states still worked out from the window count, gave -79.0 ps.
 
 The seven disk links have their own edge formers, one per link, which
 convert disk words with the disk geometry (table 8, or table 9 for the

@@ -32,11 +32,12 @@ module wac_event_timer
     input evt_flags_t [NumSlots-1:0]             flag_bits_i,
     input logic                                  late_i,
 
-    // events in flight
+    // events in flight, and the released tag held in the next cycle
     output logic [MaxInFlight-1:0] entry_valid_o,
     output tag_t [MaxInFlight-1:0] entry_tag_o,
-    output logic                   released_valid_o,
-    output tag_t                   released_tag_o,
+    output logic [MaxInFlight-1:0] entry_release_o,  // released in this cycle
+    output logic                   next_held_o,
+    output tag_t                   next_held_tag_o,
     output logic [NumBanksCfg-1:0] bank_busy_o,
     output logic [            3:0] in_flight_o,
 
@@ -361,13 +362,14 @@ module wac_event_timer
     end
   end
 
-  assign released_valid_o = released_left_q != '0;
-  assign released_tag_o   = released_tag_q;
+  assign entry_release_o = release_hit;
+  assign next_held_o     = released_left_d != '0;
+  assign next_held_tag_o = released_tag_d;
 
-  assign index_o          = index_q;
-  assign seed_start_o     = seed_q;
-  assign fit_start_o      = fit_q;
-  assign release_o        = release_q;
+  assign index_o         = index_q;
+  assign seed_start_o    = seed_q;
+  assign fit_start_o     = fit_q;
+  assign release_o       = release_q;
 
   // ==========================================================================
   // ASSERTIONS

@@ -97,6 +97,13 @@ module wac_ingest
     in_word_q <= link_tdata_i;
   end
 
+  // tag field of the port words, for the framer's step 1 lookup
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      next_tag[k] = link_tdata_i[k][LinkW-1-:TagW];
+    end
+  end
+
   // TREADY is the released reset itself, so a word is taken in the first cycle
   // out of reset, as PREADY allows an access there.
   assign link_tready_o = {NumLinks{rst_ni}};
@@ -120,10 +127,12 @@ module wac_ingest
   seq_t                                           open_seq;
   buf_t                                           open_buf;
   logic       [     EntryW-1:0]                   open_entry;
+  tag_t       [   NumLinks-1:0]                   next_tag;
   logic       [MaxInFlight-1:0]                   entry_valid;
   tag_t       [MaxInFlight-1:0]                   entry_tag;
-  logic                                           released_valid;
-  tag_t                                           released_tag;
+  logic       [MaxInFlight-1:0]                   entry_release;
+  logic                                           next_held;
+  tag_t                                           next_held_tag;
   logic                                           alloc;
   tag_t                                           alloc_tag;
   evt_flags_t                                     alloc_flags;
@@ -142,71 +151,74 @@ module wac_ingest
   cnt_inc_t                                       cnt_inc;
 
   wac_ingest_framer u_framer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (in_valid_q),
-      .word_i          (in_word_q),
-      .last_i          (in_last_q),
-      .enable_i        (in_enable_q),
-      .enabled_i       (in_link_on),
-      .enabled_next_i  (link_on),
-      .bank_i          (in_bank_q),
-      .window_i        (window),
-      .early_i         (early),
-      .overrun_i       (overrun),
-      .open_seq_i      (open_seq),
-      .open_buf_i      (open_buf),
-      .open_entry_i    (open_entry),
-      .entry_valid_i   (entry_valid),
-      .entry_tag_i     (entry_tag),
-      .released_valid_i(released_valid),
-      .released_tag_i  (released_tag),
-      .alloc_o         (alloc),
-      .alloc_tag_o     (alloc_tag),
-      .alloc_flags_o   (alloc_flags),
-      .open_flags_o    (open_flags),
-      .flag_valid_o    (flag_valid),
-      .flag_entry_o    (flag_entry),
-      .flag_bits_o     (flag_bits),
-      .late_o          (late),
-      .fwd_valid_o     (fwd_valid),
-      .fwd_seq_o       (fwd_seq),
-      .fwd_buf_o       (fwd_buf),
-      .fwd_bank_o      (fwd_bank),
-      .end_valid_o     (end_valid),
-      .end_seq_o       (end_seq),
-      .end_buf_o       (end_buf),
-      .cnt_inc_o       (cnt_inc)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (in_valid_q),
+      .word_i         (in_word_q),
+      .last_i         (in_last_q),
+      .enable_i       (in_enable_q),
+      .enabled_i      (in_link_on),
+      .enabled_next_i (link_on),
+      .bank_i         (in_bank_q),
+      .window_i       (window),
+      .next_tag_i     (next_tag),
+      .early_i        (early),
+      .overrun_i      (overrun),
+      .open_seq_i     (open_seq),
+      .open_buf_i     (open_buf),
+      .open_entry_i   (open_entry),
+      .entry_valid_i  (entry_valid),
+      .entry_tag_i    (entry_tag),
+      .entry_release_i(entry_release),
+      .next_held_i    (next_held),
+      .next_held_tag_i(next_held_tag),
+      .alloc_o        (alloc),
+      .alloc_tag_o    (alloc_tag),
+      .alloc_flags_o  (alloc_flags),
+      .open_flags_o   (open_flags),
+      .flag_valid_o   (flag_valid),
+      .flag_entry_o   (flag_entry),
+      .flag_bits_o    (flag_bits),
+      .late_o         (late),
+      .fwd_valid_o    (fwd_valid),
+      .fwd_seq_o      (fwd_seq),
+      .fwd_buf_o      (fwd_buf),
+      .fwd_bank_o     (fwd_bank),
+      .end_valid_o    (end_valid),
+      .end_seq_o      (end_seq),
+      .end_buf_o      (end_buf),
+      .cnt_inc_o      (cnt_inc)
   );
 
   wac_event_timer u_timer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .time_i          (time_q),
-      .early_o         (early),
-      .overrun_o       (overrun),
-      .open_seq_o      (open_seq),
-      .open_buf_o      (open_buf),
-      .open_entry_o    (open_entry),
-      .alloc_i         (alloc),
-      .alloc_tag_i     (alloc_tag),
-      .alloc_bank_i    (in_bank_q),
-      .alloc_flags_i   (alloc_flags),
-      .open_flags_i    (open_flags),
-      .flag_valid_i    (flag_valid),
-      .flag_entry_i    (flag_entry),
-      .flag_bits_i     (flag_bits),
-      .late_i          (late),
-      .entry_valid_o   (entry_valid),
-      .entry_tag_o     (entry_tag),
-      .released_valid_o(released_valid),
-      .released_tag_o  (released_tag),
-      .bank_busy_o     (bank_busy_o),
-      .in_flight_o     (in_flight_o),
-      .index_o         (index_o),
-      .seed_start_o    (seed_start_o),
-      .fit_start_o     (fit_start_o),
-      .release_o       (release_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_i         (time_q),
+      .early_o        (early),
+      .overrun_o      (overrun),
+      .open_seq_o     (open_seq),
+      .open_buf_o     (open_buf),
+      .open_entry_o   (open_entry),
+      .alloc_i        (alloc),
+      .alloc_tag_i    (alloc_tag),
+      .alloc_bank_i   (in_bank_q),
+      .alloc_flags_i  (alloc_flags),
+      .open_flags_i   (open_flags),
+      .flag_valid_i   (flag_valid),
+      .flag_entry_i   (flag_entry),
+      .flag_bits_i    (flag_bits),
+      .late_i         (late),
+      .entry_valid_o  (entry_valid),
+      .entry_tag_o    (entry_tag),
+      .entry_release_o(entry_release),
+      .next_held_o    (next_held),
+      .next_held_tag_o(next_held_tag),
+      .bank_busy_o    (bank_busy_o),
+      .in_flight_o    (in_flight_o),
+      .index_o        (index_o),
+      .seed_start_o   (seed_start_o),
+      .fit_start_o    (fit_start_o),
+      .release_o      (release_o)
   );
 
   // ==========================================================================

@@ -21,6 +21,7 @@ module wac_ingest_framer
     input logic                      enable_i,
     input logic                      bank_i,
     input logic       [         6:0] window_i,        // W_IN, 1 to 80
+    input tag_t       [NumLinks-1:0] next_tag_i,      // tags of the words at the ports
 
     // state of the event timer
     input logic                   early_i,
@@ -30,8 +31,9 @@ module wac_ingest_framer
     input logic [     EntryW-1:0] open_entry_i,
     input logic [MaxInFlight-1:0] entry_valid_i,
     input tag_t [MaxInFlight-1:0] entry_tag_i,
-    input logic                   released_valid_i,
-    input tag_t                   released_tag_i,
+    input logic [MaxInFlight-1:0] entry_release_i,  // released in this cycle
+    input logic                   next_held_i,      // released tag in the next cycle
+    input tag_t                   next_held_tag_i,
 
     // requests to the event timer
     output logic                                  alloc_o,
@@ -143,33 +145,78 @@ module wac_ingest_framer
   logic                                       early_pending_d;
   logic                                       overrun_pending_q;
   logic                                       overrun_pending_d;
+  logic  [    NumSlots-1:0]                   live_q;  // open, window left or held behind the older
+  logic  [    NumSlots-1:0]                   live_d;
+  logic  [    NumSlots-1:0]                   wait_q;  // newer slot held open behind the older
+  logic  [    NumSlots-1:0]                   wait_d;
+
+  // ==========================================================================
+  // STEP 1 LOOKUP
+  // ==========================================================================
+  // The tags of the next cycle's words are looked up a cycle early, among the
+  // events that stay in flight and the history as it stands. The framing
+  // cycle then adds the events that opened in between, which are the newest
+  // tags of the history, the accepted one among them. This keeps the compares
+  // against the in-flight table off the opening decision.
+  logic  [    NumLinks-1:0]                   in_flight_d;
+  logic  [    NumLinks-1:0]                   in_flight_q;  // apart from the last opened events
+  logic  [    NumLinks-1:0][HistoryDepth-1:0] framed_d;
+  logic  [    NumLinks-1:0][HistoryDepth-1:0] framed_q;  // against the history a cycle back
+  logic  [             1:0]                   pushes_d;
+  logic  [             1:0]                   pushes_q;  // events opened in the cycle before
+  logic  [    NumOpens-1:0]                   accepted_at_d;
+  logic  [    NumOpens-1:0]                   accepted_at_q;  // history place of the accepted one
+
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      in_flight_d[k] = next_held_i && (next_tag_i[k] == next_held_tag_i);
+      for (int e = 0; e < MaxInFlight; e++) begin
+        in_flight_d[k] |= entry_valid_i[e] && !entry_release_i[e]
+                        && (next_tag_i[k] == entry_tag_i[e]);
+      end
+      for (int h = 0; h < HistoryDepth; h++) begin
+        framed_d[k][h] = history_valid_q[h] && (next_tag_i[k] == history_q[h]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_flight_q <= in_flight_d;
+    framed_q    <= framed_d;
+  end
 
   // ==========================================================================
   // WORD AND TAG MATCHES
   // ==========================================================================
-  logic  [    NumSlots-1:0]                   slot_wait;  // newer slot held open behind the older
-  logic  [    NumSlots-1:0]                   slot_live;
-  logic  [    NumSlots-1:0]                   slot_expire;
-  logic  [    NumLinks-1:0][    NumLinks-1:0] same_tag;
-  logic  [    NumLinks-1:0][    NumSlots-1:0] slot_match;  // tag of a slot open at cycle start
-  logic  [    NumLinks-1:0][    NumSlots-1:0] slot_join;  // step 3 into such a slot
-  logic  [    NumLinks-1:0]                   any_join;
-  logic  [    NumLinks-1:0]                   any_match;
-  logic  [    NumLinks-1:0]                   known;  // open or in flight
-  logic  [    NumLinks-1:0][HistoryDepth-1:0] framed;
-  logic  [    NumLinks-1:0][    NumOpens-1:0] cand;  // opens at step 5 after n openings
-  logic  [    NumLinks-1:0]                   step2;  // before any opening in this cycle
-  logic  [    NumLinks-1:0]                   cluster;
-  logic  [    NumLinks-1:0]                   malformed;
+  logic [NumSlots-1:0]                   slot_wait;
+  logic [NumSlots-1:0]                   slot_live;
+  logic [NumSlots-1:0]                   slot_expire;
+  logic [NumSlots-1:0][    NumLinks-1:0] unfinished;  // share of a live slot not yet ended
+  logic [NumLinks-1:0][    NumLinks-1:0] same_tag;
+  logic [NumLinks-1:0][    NumSlots-1:0] slot_match;  // tag of a slot open at cycle start
+  logic [NumLinks-1:0][    NumSlots-1:0] slot_join;  // step 3 into such a slot
+  logic [NumLinks-1:0]                   any_join;
+  logic [NumLinks-1:0]                   any_match;
+  logic [NumLinks-1:0]                   known;  // open or in flight
+  logic [NumLinks-1:0][    NumOpens-1:0] fresh;  // newest history tags, pushed a cycle back
+  logic [NumLinks-1:0][HistoryDepth-1:0] framed;
+  logic [NumOpens-1:0]                   pushed_mask;
+  logic [NumLinks-1:0][    NumOpens-1:0] cand;  // opens at step 5 after n openings
+  logic [NumLinks-1:0]                   step2;  // before any opening in this cycle
+  logic [NumLinks-1:0]                   cluster;
+  logic [NumLinks-1:0]                   malformed;
+
+  assign pushed_mask = NumOpens'((1 << pushes_q) - 1);
 
   always_comb begin
     // Events close in t0 order. A newer slot whose window has run out, or
     // whose shares have all ended, stays open until the cycle after the older
     // slot closes, so no share end can overtake an older share on its link.
     for (int s = 0; s < NumSlots; s++) begin
-      slot_wait[s]   = slot_q[s].open && slot_q[1-s].open && (older_q != 1'(s));
-      slot_expire[s] = slot_q[s].open && (slot_q[s].left == '0) && !slot_wait[s];
-      slot_live[s]   = slot_q[s].open && ((slot_q[s].left != '0) || slot_wait[s]);
+      slot_wait[s]   = wait_q[s];
+      slot_live[s]   = live_q[s];
+      slot_expire[s] = slot_q[s].open && !live_q[s];
+      unfinished[s]  = {NumLinks{live_q[s]}} & ~slot_q[s].ended;
     end
 
     for (int k = 0; k < NumLinks; k++) begin
@@ -181,16 +228,14 @@ module wac_ingest_framer
         slot_match[k][s] = valid_i[k] && slot_live[s] && (word_i[k].tag == slot_q[s].tag);
         slot_join[k][s]  = slot_match[k][s] && !slot_q[s].ended[k];
       end
-      any_join[k] = |slot_join[k];
+      any_join[k]  = |slot_join[k];
       any_match[k] = |slot_match[k];
 
-      known[k] = |slot_match[k] || (released_valid_i && word_i[k].tag == released_tag_i);
-      for (int e = 0; e < MaxInFlight; e++) begin
-        known[k] |= entry_valid_i[e] && (word_i[k].tag == entry_tag_i[e]);
+      for (int h = 0; h < NumOpens; h++) begin
+        fresh[k][h] = word_i[k].tag == history_q[h];
       end
-      for (int h = 0; h < HistoryDepth; h++) begin
-        framed[k][h] = history_valid_q[h] && (word_i[k].tag == history_q[h]);
-      end
+      known[k]  = |slot_match[k] || in_flight_q[k] || |(fresh[k] & accepted_at_q);
+      framed[k] = (framed_q[k] << pushes_q) | HistoryDepth'(fresh[k] & pushed_mask);
 
       // Every opening in this cycle pushes the oldest framed tag out of the
       // history for the links above it.
@@ -249,10 +294,10 @@ module wac_ingest_framer
   always_comb begin
     for (int k = 0; k < NumLinks; k++) begin
       for (int s = 0; s < NumSlots; s++) begin
-        forced_base[k][s] = step2[k] && slot_live[s] && !slot_q[s].ended[k] && !slot_match[k][s];
+        forced_base[k][s] = step2[k] && unfinished[s][k] && !slot_match[k][s];
         end_base[s][k] = forced_base[k][s] || (slot_join[k][s] && last_i[k]);
         held[s][k] = forced_base[k][s] && (older_q != 1'(s)) && slot_match[k][1-s];
-        pushed_end[s][k] = cand[k][1] && !cand[k][0] && slot_live[s] && !slot_q[s].ended[k];
+        pushed_end[s][k] = cand[k][1] && !cand[k][0] && unfinished[s][k];
       end
     end
   end
@@ -261,7 +306,8 @@ module wac_ingest_framer
   // OPENINGS
   // ==========================================================================
   // A slot is free for an opener once every share has ended, counting the
-  // ends made below it and its own forced end, and no older slot is open.
+  // ends made below it and its own forced end, and no older slot is open. A
+  // slot that is not live has no unfinished share.
   logic [NumLinks-1:0][NumSlots-1:0] free;
   logic [NumLinks-1:0][NumLinks-1:0] free_second;  // other slot, after opener i
   tag_t [NumLinks-1:0]               tag;
@@ -285,9 +331,8 @@ module wac_ingest_framer
     for (int k = 0; k < NumLinks; k++) begin
       tag[k] = word_i[k].tag;
       for (int s = 0; s < NumSlots; s++) begin
-        free[k][s] = !slot_live[s] ||
-            (!slot_wait[s] && &(slot_q[s].ended | (end_base[s] & through(k))) &&
-             !(|(held[s] & through(k))));
+        free[k][s] = !slot_wait[s] && &(~unfinished[s] | (end_base[s] & through(k))) &&
+            !(|(held[s] & through(k)));
       end
     end
 
@@ -299,10 +344,9 @@ module wac_ingest_framer
         logic [NumSlots-1:0] free_after;
 
         for (int s = 0; s < NumSlots; s++) begin
-          free_after[s] = !slot_live[s] ||
-              (!slot_wait[s] &&
-               &(slot_q[s].ended | ((end_base[s] | (pushed_end[s] & ~through(i))) & through(k))) &&
-              !(|(held[s] & through(k))));
+          free_after[s] = !slot_wait[s]
+              && &(~unfinished[s] | ((end_base[s] | (pushed_end[s] & ~through(i))) & through(k))) &&
+              !(|(held[s] & through(k)));
         end
         free_second[i][k] = free[i][0] ? free_after[1] : free_after[0];
       end
@@ -387,8 +431,7 @@ module wac_ingest_framer
     for (int k = 0; k < NumLinks; k++) begin
       pushed[k] = !step2[k] && ((cand[k][1] && after_first[k]) || (cand[k][2] && after_second[k]));
       for (int s = 0; s < NumSlots; s++) begin
-        forced[k][s] = (forced_base[k][s] && !held[s][k])
-                     || (pushed[k] && slot_live[s] && !slot_q[s].ended[k]);
+        forced[k][s] = (forced_base[k][s] && !held[s][k]) || (pushed[k] && unfinished[s][k]);
         end_exist[s][k] = forced[k][s] || (slot_join[k][s] && last_i[k]);
       end
     end
@@ -618,7 +661,7 @@ module wac_ingest_framer
       // These fields are the same for every event opened in this cycle, so a
       // vacant slot takes them without waiting for the opening search. Only
       // an accepted event reads its counts, and that is the first one.
-      vacant = !slot_live[s] || (!slot_wait[s] && &(slot_q[s].ended | end_exist[s]));
+      vacant = !slot_wait[s] && &(~unfinished[s] | end_exist[s]);
       if (vacant) begin
         slot_d[s].left   = window_left;
         slot_d[s].entry  = open_entry_i;
@@ -688,6 +731,18 @@ module wac_ingest_framer
       older_d = (second_found && !reopen) ? first_slot : !first_slot;
     end
 
+    // The live and wait states are registered, to keep the window count off
+    // the tag matches. A vacant slot takes a new window.
+    for (int s = 0; s < NumSlots; s++) begin
+      logic vacant;
+      logic left_after;
+
+      vacant     = !slot_wait[s] && &(~unfinished[s] | end_exist[s]);
+      left_after = vacant ? (window_i != 7'd1) : (slot_q[s].left > 7'd1);
+      wait_d[s]  = slot_d[s].open && slot_d[1-s].open && (older_d != 1'(s));
+      live_d[s]  = slot_d[s].open && (left_after || wait_d[s]);
+    end
+
     // framed tags, in framing order
     history_d       = history_q;
     history_valid_d = history_valid_q;
@@ -704,6 +759,10 @@ module wac_ingest_framer
       history_valid_d = {history_valid_d[HistoryDepth-2:0], 1'b1};
     end
 
+    // openings for the step 1 lookup, the accepted one pushed first
+    pushes_d = 2'(first_found) + 2'(second_found) + 2'(reopen);
+    accepted_at_d = accept_first ? NumOpens'(1 << (2'(second_found) + 2'(reopen))) : '0;
+
     // dropped-event flags for the next accepted header
     early_pending_d = (early_pending_q && !accept_first) || early_first || early_second
                     || early_reopen;
@@ -719,6 +778,10 @@ module wac_ingest_framer
       history_valid_q   <= '0;
       early_pending_q   <= 1'b0;
       overrun_pending_q <= 1'b0;
+      pushes_q          <= '0;
+      accepted_at_q     <= '0;
+      live_q            <= '0;
+      wait_q            <= '0;
     end else begin
       slot_q            <= slot_d;
       older_q           <= older_d;
@@ -726,6 +789,10 @@ module wac_ingest_framer
       history_valid_q   <= history_valid_d;
       early_pending_q   <= early_pending_d;
       overrun_pending_q <= overrun_pending_d;
+      pushes_q          <= pushes_d;
+      accepted_at_q     <= accepted_at_d;
+      live_q            <= live_d;
+      wait_q            <= wait_d;
     end
   end
 
@@ -764,6 +831,10 @@ module wac_ingest_framer
     `WAC_ASSERT_NEVER(WindowTooLong, slot_q[s].open && slot_q[s].left >= 7'(WinMax))
     `WAC_ASSERT_NEVER(CloseBeforeOlder, slot_wait[s] && (slot_expire[s] || free[LastLink][s]))
     `WAC_COVER(CloseHeld, slot_q[s].left == '0 && slot_wait[s])
+    `WAC_ASSERT(WaitTracked,
+                slot_wait[s] == (slot_q[s].open && slot_q[1-s].open && (older_q != 1'(s))))
+    `WAC_ASSERT(LiveTracked,
+                slot_live[s] == (slot_q[s].open && (slot_q[s].left != '0 || slot_wait[s])))
     // a masked link's share is ended from the open, which holds while LINK_EN is fixed
     `WAC_ASSERT(MaskedShareEnded, slot_q[s].open |-> &(slot_q[s].ended | enabled_i))
     for (genvar h = 0; h < NumHome; h++) begin : gen_home_cap
