@@ -97,13 +97,6 @@ module wac_ingest
     in_word_q <= link_tdata_i;
   end
 
-  // tag field of the port words, for the framer's step 1 lookup
-  always_comb begin
-    for (int k = 0; k < NumLinks; k++) begin
-      next_tag[k] = link_tdata_i[k][LinkW-1-:TagW];
-    end
-  end
-
   // TREADY is the released reset itself, so a word is taken in the first cycle
   // out of reset, as PREADY allows an access there.
   assign link_tready_o = {NumLinks{rst_ni}};
@@ -149,6 +142,13 @@ module wac_ingest
   seq_t       [   NumLinks-1:0][NumShareEnds-1:0] end_seq;
   buf_t       [   NumLinks-1:0][NumShareEnds-1:0] end_buf;
   cnt_inc_t                                       cnt_inc;
+
+  // tag field of the port words, for the framer's step 1 lookup
+  always_comb begin
+    for (int k = 0; k < NumLinks; k++) begin
+      next_tag[k] = link_tdata_i[k][LinkW-1-:TagW];
+    end
+  end
 
   wac_ingest_framer u_framer (
       .clk_i          (clk_i),
