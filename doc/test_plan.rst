@@ -95,26 +95,37 @@ Top-level tests
        The tail is a late word that flags the next event and ends no share,
        so every event is released whole, with no ``no_tlast`` and no missing
        TLAST counted
+   * - ``disable_mid_event_keeps_words``
+     - the block is disabled inside an accepted event whose shares hold
+       several words, with three links stalled across the access. The
+       event keeps every word sent after the access and is released whole at
+       t0 + 384, and every word of the next event, which opens while
+       disabled, counts as a disabled drop
    * - ``row_merge_two_events``, ``row_merge_two_events_at_close``
-     - a link's pending row-1 cluster of one event does not pair with the
-       row-0 cluster of the next, with the older share still open while the
-       block is disabled, and in the second test closed with a cluster of the
-       newer event pending. Both events must read as their own words alone
+     - a link's pending row-1 cluster of one event overlaps the row-0
+       cluster that opens its share of the next. The link's first word of the
+       newer event ends the older share by force, or in the second test the
+       older event's close ends it in the cycle of that word. The pending
+       cluster must be emitted in its own event and never pair with the
+       newer cluster. Both events must read as their own words alone, the
+       older one with ``no_tlast`` only after a forced end
    * - ``row_merge_two_events_right``
-     - the same two open shares on the right neighbor link, whose clusters
-       come in increasing phi, so that the older event's pending cluster
-       meets the newer event's clusters there
+     - the same forced end on the right neighbor link, whose clusters come
+       in increasing phi. The older event's right hit must be written in its
+       own store ahead of the newer event's hits
    * - ``row_merge_pending_at_end``
-     - the older share ends at its window close while a cluster of the newer
-       event on the same link is pending. The older event gets no hit at
-       that end, and the pending cluster still pairs with the newer event's
-       next cluster, whose split would change the tracks
+     - the older share on a link is ended by force with a pending cluster,
+       and the older event, held open by another link, closes at its window
+       end while a cluster of the newer event on the first link is pending.
+       The older event gets no hit at that close, and the pending cluster
+       still pairs with the newer event's next cluster, whose split would
+       change the tracks
    * - ``row_merge_older_pending_after_newer``
-     - the older share on link 5 ends with TLAST after the first clusters of
-       the newer event, and its pending row-1 cluster, emitted at that end,
-       has a lead below the newer event's last layer-5 hit. The cluster must
-       be kept, because it changes the older event's tracks, and no order
-       error is counted
+     - the older share on link 5 ends by force with a row-1 cluster pending
+       whose lead lies above the newer event's first layer-5 hit. The
+       cluster must be kept in the older event, because it changes that
+       event's tracks, and the newer event's hits are checked for order
+       against their own stream only, so no order error is counted
    * - ``bank_switch_mid_event``
      - a switch requested in mid-event, a write to a busy bank
    * - ``reset_mid_traffic``

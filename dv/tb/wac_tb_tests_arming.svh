@@ -941,15 +941,15 @@
   // ==========================================================================
   // ROW MERGE ACROSS TWO EVENTS OF ONE LINK
   // ==========================================================================
-  // Link 5 leaves its share of A open with a pending row-1 cluster on the
-  // module, z segment and strips of A + 1's first layer-5 cluster. CTRL.enable
-  // goes to 0 after A + 1 opens, so link 5's share of A + 1, sent at
-  // t0 + join_offset, joins A + 1 without ending A's share. Clusters of the
-  // two events must not pair, and A + 1 must read as its own words alone.
-  // With join_offset 78 A closes inside A + 1's share, with a cluster of
-  // A + 1 pending. On the right neighbor link (merge_link 7) the clusters of
-  // a layer come in increasing phi as on a home link, so A's share keeps the
-  // same order there.
+  // Link 5 leaves its share of A open after a row-1 cluster P on the module,
+  // z segment and strips of A + 1's first layer-5 cluster N. Its first word
+  // of A + 1, at t0 + join_offset, ends A's share by force, so P must be
+  // emitted in A and never pair with N. With at_close set, link 5 joins A + 1
+  // at t0 + W_IN, so A's close ends the share in the cycle of N. A carries
+  // A + 1's clusters on the other links, so that P changes A's tracks. On the
+  // right neighbor link (merge_link 7) the clusters of a layer come in
+  // increasing phi as on a home link, and A's right hit must be written in
+  // A's store ahead of A + 1's.
   class wac_test_row_merge_two_events extends wac_test_placed;
     localparam int LowerStrips = 32;
     localparam int Tries = 2000;
@@ -957,6 +957,7 @@
 
     int join_offset = 70;
     int merge_link = 5;
+    bit at_close;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -979,17 +980,27 @@
              ((first_trail < second_trail) ? first_trail : second_trail);
     endfunction
 
-    // An event whose share on merge_link opens with a row-0 cluster N that
-    // the row-1 copy P overlaps, where merging P into N changes the tracks.
-    function wac_gen_event pick_next(bit [7:0] tag, output bit [63:0] lower, output bit [63:0] pending);
-      int min_words = (join_offset + 2 >= env.tables[active_bank].win_in()) ? 3 : 2;
+    function bit differs(wac_result first, wac_result second);
+      if (first.tracks.size() != second.tracks.size()) return 1;
+      foreach (first.tracks[k]) if (first.tracks[k].beat != second.tracks[k].beat) return 1;
+      return 0;
+    endfunction
+
+    function bit changes_tracks(bit [63:0] words[NumLinks][$], bit [63:0] other[NumLinks][$]);
+      return differs(env.probe(env.tables[active_bank], words),
+                     env.probe(env.tables[active_bank], other));
+    endfunction
+
+    // A + 1, whose share on merge_link opens with a row-0 cluster N that the
+    // row-1 copy P overlaps, where merging P into N changes the tracks of
+    // A + 1 and dropping P changes those of A.
+    function wac_gen_event pick_next(bit [7:0] tag, output wac_gen_event ev_a);
       for (int attempt = 0; attempt < Tries; attempt++) begin
         wac_gen_event ev = env.new_event(tag);
         bit [63:0]    merged[NumLinks][$];
-        bit [63:0]    first_word;
-        wac_result    alone, wrong;
-        bit           same;
-        if (ev.words[merge_link].size() < min_words) continue;
+        bit [63:0]    without[NumLinks][$];
+        bit [63:0]    first_word, lower, pending;
+        if (ev.words[merge_link].size() < 2) continue;
         first_word = ev.words[merge_link][0];
         if (first_word[55] || first_word[44] || int'(first_word[43:32]) < LowerStrips) continue;
         pending = first_word;
@@ -1000,32 +1011,58 @@
         lower[43:32] = first_word[43:32] - 12'(LowerStrips);
         if (!overlaps(pending, first_word) || overlaps(lower, pending)) continue;
 
-        alone = env.probe(env.tables[active_bank], ev.words);
         merged = ev.words;
         merged[merge_link].push_front(pending);
-        wrong = env.probe(env.tables[active_bank], merged);
-        same = alone.tracks.size() == wrong.tracks.size();
-        foreach (alone.tracks[k]) if (same && alone.tracks[k].beat != wrong.tracks[k].beat) same = 0;
-        if (alone.tracks.size() > 0 && !same) return ev;
+        if (env.probe(env.tables[active_bank], ev.words).tracks.size() == 0 ||
+            !changes_tracks(ev.words, merged))
+          continue;
+        ev_a = retag(ev, tag - 1);
+        ev_a.words[merge_link] = '{lower, pending};
+        without = ev_a.words;
+        without[merge_link] = '{lower};
+        if (changes_tracks(ev_a.words, without)) return ev;
       end
       return null;
     endfunction
 
+    // Both events whole and on their own words, A with no_tlast when link
+    // 5's word of A + 1 ended its share, then the clean events.
+    task check_pair(bit [7:0] tag_a, bit [7:0] tag_b, bit forced, int first_clean);
+      wac_rx_event rx_a = header_of(placed[tag_a]);
+      wac_rx_event rx_b = header_of(placed[tag_b]);
+      check(rx_a != null && rx_a.taken_in_slot, "A not released");
+      check(rx_b != null && rx_b.taken_in_slot, "A + 1 not released");
+      check_alone(tag_a, "A");
+      check_alone(tag_b, "A + 1");
+      if (rx_a != null)
+        check(rx_a.flags()[FlagBitNoTlast] == forced && !rx_a.flags()[FlagBitLateWord] &&
+              !rx_a.flags()[FlagBitOrderErr],
+              $sformatf("A: flags 0x%06h, no_tlast expected %0b", rx_a.flags(), forced));
+      if (rx_b != null)
+        check(!rx_b.flags()[FlagBitNoTlast] && !rx_b.flags()[FlagBitLateWord] &&
+              !rx_b.flags()[FlagBitOrderErr], $sformatf("A + 1: flags 0x%06h", rx_b.flags()));
+      check_all_released(first_clean);
+      check_counter(CntNoTlast, forced, "missing TLAST");
+      check_counter(CntLateWord, 0, "late words");
+      check_counter(CntOrderErr, 0, "order errors");
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
+      min_events = 2 + CleanEvents;
+    endtask
+
     virtual task body();
-      bit [7:0]     tag_a = next_tag;
-      bit [7:0]     tag_b = next_tag + 1;
-      wac_gen_event ev_b;
-      bit [63:0]    lower, pending;
-      bit [63:0]    share_a[$];
-      longint       start;
-      longint       off_cycle;
-      wac_rx_event  rx_a;
-      int           first_clean;
+      bit [7:0]      tag_a = next_tag;
+      bit [7:0]      tag_b = next_tag + 1;
+      wac_gen_event  ev_a, ev_b;
+      wac_link_share newer_piece;
+      longint        start;
+      int            first_clean;
 
       setup();
-      ev_b = pick_next(tag_b, lower, pending);
+      if (at_close) join_offset = env.tables[active_bank].win_in();
+      ev_b = pick_next(tag_b, ev_a);
       if (ev_b == null) begin
-        fail($sformatf("stimulus: no event whose first row-0 cluster on link %0d changes its tracks in a merge",
+        fail($sformatf("stimulus: no event whose first row-0 cluster on link %0d changes both events' tracks in a merge",
                        merge_link));
         return;
       end
@@ -1034,54 +1071,36 @@
 
       for (int link = 0; link < NumBarrelLinks; link++) begin
         if (link == merge_link) continue;
-        put_empty(tag_a, link, start);
+        void'(put(tag_a, link, ev_a.words[link], start));
         void'(put(tag_b, link, ev_b.words[link], start + period));
       end
-      share_a = '{lower, pending};
-      void'(put(tag_a, merge_link, share_a, start + 5, 1));
-      void'(put(tag_b, merge_link, ev_b.words[merge_link], start + join_offset));
-
-      env.wait_until(start + period - 1);
-      ctrl(0);
-      off_cycle = env.cycle;
-      check(off_cycle > start + period && off_cycle < start + join_offset,
-            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
-
-      // enabled again, then clean events
-      env.wait_until(start + 3 * period);
-      ctrl(CtrlEnable);
-      void'(env.send_empty(8'hfe, env.cycle + 2));
-      first_clean = env.sent.size();
-      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      void'(put(tag_a, merge_link, ev_a.words[merge_link], start + 5, 1));
+      newer_piece = put(tag_b, merge_link, ev_b.words[merge_link], start + join_offset);
+      first_clean = env.sent.size() + 2;
+      stream(start + 3 * period, CleanEvents);
       env.drain();
 
-      rx_a = header_of(placed[tag_a]);
-      check(rx_a != null && rx_a.taken_in_slot, "A not released");
-      check_alone(tag_a, "A");
-      check_alone(tag_b, "A + 1");
-      for (int i = first_clean; i < env.sent.size(); i++) begin
-        wac_rx_event rx_event = header_of(env.sent[i]);
-        check(rx_event != null && rx_event.taken_in_slot,
-              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
-      end
-      check_counter(CntEarly, 0, "early events");
-      check_counter(CntLost, 0, "lost events");
-      min_events = 2 + CleanEvents;
+      check(placed[tag_a].t0 == start && newer_piece.first_cycle == start + join_offset,
+            $sformatf("stimulus: A + 1 joined on link %0d at t0 + %0d", merge_link,
+                      newer_piece.first_cycle - placed[tag_a].t0));
+      check_pair(tag_a, tag_b, !at_close, first_clean);
     endtask
   endclass
 
   // ==========================================================================
-  // PENDING CLUSTER OF THE NEWER EVENT AT A SHARE END
+  // PENDING CLUSTER OF THE NEWER EVENT AT A CLOSE
   // ==========================================================================
-  // As above, link 5 keeps its share of A open and joins A + 1 while the block
-  // is disabled. A + 1's share holds a pair Q, R that merges, where a split
-  // pair changes its tracks. Q is taken at t0 + W_IN - 1, A's close ends its
-  // share in the next cycle with Q pending, and R follows one cycle later. A
-  // carries A + 1's clusters on the other links and one stray cluster on
-  // link 5, so that Q emitted into A would change A's tracks as well. A gets
-  // no hit at its end, and Q must still pair with R.
+  // A carries A + 1's clusters on the other links, and link 5 sends one
+  // cluster of A without TLAST, which its first word of A + 1 ends by force
+  // and emits in A. A + 1's share on link 5 holds a pair Q, R that merges,
+  // where a split pair changes its tracks. Link 0 holds its share of A open
+  // and sends A + 1 after the close, so A closes at t0 + W_IN with Q, taken
+  // in the cycle before, pending on link 5, and R follows one cycle after
+  // the close. Q emitted into A would change A's tracks as well. A gets no
+  // hit at its close, and Q must still pair with R.
   class wac_test_row_merge_pending_at_end extends wac_test_row_merge_two_events;
-    localparam int MaxLead = 9;  // words of A + 1 ahead of Q, so its share starts after the disable
+    localparam int MaxLead = 9;  // words of A + 1 ahead of Q, so its share starts after A + 1 opens
+    localparam int HoldLink = 0;
 
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -1107,12 +1126,6 @@
       return result;
     endfunction
 
-    function bit differs(wac_result first, wac_result second);
-      if (first.tracks.size() != second.tracks.size()) return 1;
-      foreach (first.tracks[k]) if (first.tracks[k].beat != second.tracks[k].beat) return 1;
-      return 0;
-    endfunction
-
     // A + 1 and the words of A, with Q at the given index of A + 1's share.
     function wac_gen_event pick_pair(bit [7:0] tag, output int index, output wac_gen_event ev_a);
       for (int attempt = 0; attempt < Tries; attempt++) begin
@@ -1133,9 +1146,7 @@
             continue;
           wrong_a = ev_a.words;
           wrong_a[merge_link].push_back(share[index]);
-          if (differs(env.probe(env.tables[active_bank], ev_a.words),
-                      env.probe(env.tables[active_bank], wrong_a)))
-            return ev;
+          if (changes_tracks(ev_a.words, wrong_a)) return ev;
         end
       end
       return null;
@@ -1150,7 +1161,6 @@
       bit [63:0]     tail[$];
       longint        start;
       longint        close_cycle;
-      longint        off_cycle;
       wac_link_share first_piece, second_piece;
       int            first_clean;
 
@@ -1168,8 +1178,8 @@
 
       for (int link = 0; link < NumBarrelLinks; link++) begin
         if (link == merge_link) continue;
-        void'(put(tag_a, link, ev_a.words[link], start));
-        void'(put(tag_b, link, ev_b.words[link], start + period));
+        void'(put(tag_a, link, ev_a.words[link], start, link == HoldLink));
+        void'(put(tag_b, link, ev_b.words[link], (link == HoldLink) ? close_cycle + 2 : start + period));
       end
       void'(put(tag_a, merge_link, ev_a.words[merge_link], start + 5, 1));
       for (int i = 0; i < ev_b.words[merge_link].size(); i++) begin
@@ -1178,50 +1188,29 @@
       end
       first_piece = put(tag_b, merge_link, head, close_cycle - 1 - index, 1);
       second_piece = put(tag_b, merge_link, tail, close_cycle + 1);
-
-      env.wait_until(start + period - 1);
-      ctrl(0);
-      off_cycle = env.cycle;
-      check(off_cycle > start + period && off_cycle < close_cycle - 1 - index,
-            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
-
-      // enabled again, then clean events
-      env.wait_until(start + 3 * period);
-      ctrl(CtrlEnable);
-      void'(env.send_empty(8'hfe, env.cycle + 2));
-      first_clean = env.sent.size();
-      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      first_clean = env.sent.size() + 2;
+      stream(start + 3 * period, CleanEvents);
       env.drain();
 
-      check(first_piece.last_cycle == close_cycle - 1 && second_piece.first_cycle == close_cycle + 1,
-            $sformatf("stimulus: Q taken at t0 + %0d and R at t0 + %0d", first_piece.last_cycle - start,
+      check(placed[tag_a].t0 == start && first_piece.first_cycle > placed[tag_b].t0 &&
+            first_piece.last_cycle == close_cycle - 1 && second_piece.first_cycle == close_cycle + 1,
+            $sformatf("stimulus: link %0d joined A + 1 at t0 + %0d, Q taken at t0 + %0d and R at t0 + %0d",
+                      merge_link, first_piece.first_cycle - start, first_piece.last_cycle - start,
                       second_piece.first_cycle - start));
-      check_alone(tag_a, "A");
-      check_alone(tag_b, "A + 1");
-      for (int i = first_clean; i < env.sent.size(); i++) begin
-        wac_rx_event rx_event = header_of(env.sent[i]);
-        check(rx_event != null && rx_event.taken_in_slot,
-              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
-      end
-      check_counter(CntEarly, 0, "early events");
-      check_counter(CntLost, 0, "lost events");
-      min_events = 2 + CleanEvents;
+      check_pair(tag_a, tag_b, 1, first_clean);
     endtask
   endclass
 
   // ==========================================================================
-  // PENDING CLUSTER OF THE OLDER EVENT AFTER THE NEWER EVENT'S CLUSTERS
+  // PENDING CLUSTER OF THE OLDER EVENT AHEAD OF THE NEWER EVENT'S CLUSTERS
   // ==========================================================================
-  // Link 5 keeps its share of A open after a row-0 cluster L, and the block
-  // is disabled once A + 1 opens. Link 5 then sends the first m clusters of
-  // A + 1, A's row-1 cluster P with its TLAST, and the rest of A + 1. P is
-  // emitted at the end of A's share, after A + 1's first m hits, and its
-  // lead lies below that of A + 1's last hit before it. The order check must
-  // compare P with L only. A carries A + 1's clusters on the other links, so
-  // that P changes A's tracks.
+  // Link 5 sends A's row-0 cluster L and row-1 cluster P without TLAST, so P
+  // is still pending when link 5's first word of A + 1 ends A's share by
+  // force. P is emitted in A in that cycle, and its lead lies above that of
+  // A + 1's first layer-5 hit, so an order check of A + 1 against P would
+  // drop that hit. A carries A + 1's clusters on the other links, so that P
+  // changes A's tracks. No order error may be counted.
   class wac_test_row_merge_older_pending_after_newer extends wac_test_row_merge_pending_at_end;
-    localparam int MaxAhead = 9;  // clusters of A + 1 ahead of P, all before A's window closes
-
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
     endfunction
@@ -1237,36 +1226,41 @@
       return lead;
     endfunction
 
-    // A + 1, and A with its clusters L and P on merge_link, where P follows
-    // the first ahead clusters of A + 1.
-    function wac_gen_event pick_events(bit [7:0] tag, output int ahead, output wac_gen_event ev_a);
+    // lead of the first hit that A + 1's share on merge_link emits
+    function int first_hit_lead(bit [63:0] share[$]);
+      int lead = lead_of(share[0]);
+      if (share.size() > 1 && pairs(share[0], share[1]) && lead_of(share[1]) > lead)
+        lead = lead_of(share[1]);
+      return lead;
+    endfunction
+
+    // A + 1, and A with L and P on merge_link made from one of A + 1's later
+    // clusters, P above A + 1's first hit.
+    function wac_gen_event pick_events(bit [7:0] tag, output wac_gen_event ev_a);
       for (int attempt = 0; attempt < Tries; attempt++) begin
         wac_gen_event ev = env.new_event(tag);
         bit [63:0]    share[$] = ev.words[merge_link];
-        bit [63:0]    first_word, lower, pending;
-        bit [63:0]    without[NumLinks][$];
-        if (share.size() < 2) continue;
-        first_word = share[0];
-        if (first_word[55] || first_word[44] || int'(first_word[43:32]) < LowerStrips) continue;
-        pending = first_word;
-        pending[63:56] = tag - 1;
-        pending[44] = 1'b1;
-        lower = first_word;
-        lower[63:56] = tag - 1;
-        lower[43:32] = first_word[43:32] - 12'(LowerStrips);
-        if (overlaps(lower, pending) || lead_of(lower) > lead_of(pending)) continue;
+        if (share.size() < 2 || share[0][55]) continue;
+        for (int source = share.size() - 1; source > 0; source--) begin
+          bit [63:0] lower, pending;
+          bit [63:0] without[NumLinks][$];
+          if (share[source][55] || share[source][44] || int'(share[source][43:32]) < LowerStrips)
+            continue;
+          pending = share[source];
+          pending[63:56] = tag - 1;
+          pending[44] = 1'b1;
+          lower = share[source];
+          lower[63:56] = tag - 1;
+          lower[43:32] = share[source][43:32] - 12'(LowerStrips);
+          if (overlaps(lower, pending) || lead_of(lower) > lead_of(pending) ||
+              first_hit_lead(share) >= lead_of(pending))
+            continue;
 
-        ev_a = retag(ev, tag - 1);
-        ev_a.words[merge_link] = '{lower, pending};
-        without = ev_a.words;
-        without[merge_link] = '{lower};
-        if (!differs(env.probe(env.tables[active_bank], ev_a.words),
-                     env.probe(env.tables[active_bank], without)))
-          continue;
-
-        for (ahead = 1; ahead <= MaxAhead && ahead < share.size(); ahead++) begin
-          if (share[ahead-1][55] || pairs(share[ahead-1], share[ahead])) continue;
-          if (lead_of(share[ahead-1]) > lead_of(pending)) return ev;
+          ev_a = retag(ev, tag - 1);
+          ev_a.words[merge_link] = '{lower, pending};
+          without = ev_a.words;
+          without[merge_link] = '{lower};
+          if (changes_tracks(ev_a.words, without)) return ev;
         end
       end
       return null;
@@ -1276,20 +1270,14 @@
       bit [7:0]      tag_a = next_tag;
       bit [7:0]      tag_b = next_tag + 1;
       wac_gen_event  ev_a, ev_b;
-      int            ahead;
-      bit [63:0]     head[$];
-      bit [63:0]     tail[$];
-      bit [63:0]     share_a[$];
+      wac_link_share newer_piece;
       longint        start;
-      longint        off_cycle;
-      wac_link_share newer_piece, older_end;
       int            first_clean;
 
       setup();
-      check(env.tables[active_bank].win_in() == 80, "stimulus: W_IN is not 80");
-      ev_b = pick_events(tag_b, ahead, ev_a);
+      ev_b = pick_events(tag_b, ev_a);
       if (ev_b == null) begin
-        fail($sformatf("stimulus: no event whose row-1 copy of its first cluster on link %0d lies below a later cluster and changes the older event's tracks",
+        fail($sformatf("stimulus: no event with a later cluster on link %0d above its first hit whose row-1 copy changes the older event's tracks",
                        merge_link));
         return;
       end
@@ -1301,47 +1289,140 @@
         void'(put(tag_a, link, ev_a.words[link], start));
         void'(put(tag_b, link, ev_b.words[link], start + period));
       end
-      foreach (ev_b.words[merge_link][i]) begin
-        if (i < ahead) head.push_back(ev_b.words[merge_link][i]);
-        else tail.push_back(ev_b.words[merge_link][i]);
-      end
-      share_a = '{ev_a.words[merge_link][0]};
-      void'(put(tag_a, merge_link, share_a, start + 5, 1));
-      newer_piece = put(tag_b, merge_link, head, start + join_offset, 1);
-      share_a = '{ev_a.words[merge_link][1]};
-      older_end = put(tag_a, merge_link, share_a, start + join_offset + ahead);
-      void'(put(tag_b, merge_link, tail, start + join_offset + ahead + 1));
-
-      env.wait_until(start + period - 1);
-      ctrl(0);
-      off_cycle = env.cycle;
-      check(off_cycle > start + period && off_cycle < start + join_offset,
-            $sformatf("stimulus: enable cleared at t0 + %0d", off_cycle - start));
-
-      // enabled again, then clean events
-      env.wait_until(start + 3 * period);
-      ctrl(CtrlEnable);
-      void'(env.send_empty(8'hfe, env.cycle + 2));
-      first_clean = env.sent.size();
-      for (int i = 0; i < CleanEvents; i++) void'(send_next(env.cycle + period + i * period));
+      void'(put(tag_a, merge_link, ev_a.words[merge_link], start + 5, 1));
+      newer_piece = put(tag_b, merge_link, ev_b.words[merge_link], start + join_offset);
+      first_clean = env.sent.size() + 2;
+      stream(start + 3 * period, CleanEvents);
       env.drain();
 
-      check(newer_piece.first_cycle == start + join_offset &&
-            older_end.first_cycle == start + join_offset + ahead &&
-            older_end.first_cycle < start + env.tables[active_bank].win_in(),
-            $sformatf("stimulus: A + 1 joined at t0 + %0d and P taken at t0 + %0d",
-                      newer_piece.first_cycle - start, older_end.first_cycle - start));
-      check_alone(tag_a, "A");
-      check_alone(tag_b, "A + 1");
-      for (int i = first_clean; i < env.sent.size(); i++) begin
-        wac_rx_event rx_event = header_of(env.sent[i]);
-        check(rx_event != null && rx_event.taken_in_slot,
-              $sformatf("clean event tag 0x%02h not released", env.sent[i].ev.tag));
+      check(placed[tag_a].t0 == start && newer_piece.first_cycle == start + join_offset,
+            $sformatf("stimulus: A + 1 joined on link %0d at t0 + %0d", merge_link,
+                      newer_piece.first_cycle - placed[tag_a].t0));
+      check_pair(tag_a, tag_b, 1, first_clean);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // WORDS OF AN ACCEPTED EVENT AFTER A DISABLE
+  // ==========================================================================
+  // Every link sends its share of A from A's t0, and links 1, 3 and 6 stop
+  // after half of it and send the rest from t0 + 40. The access that clears
+  // CTRL.enable completes between the two halves, so A must keep the words
+  // after it and be released whole at t0 + 384. B opens one period after A
+  // while disabled, and its words are disabled drops. Clean events follow
+  // the enable.
+  class wac_test_disable_mid_event_keeps_words extends wac_test_placed;
+    localparam int StalledLinks[3] = '{1, 3, 6};
+    localparam int MaxWords = 24;  // per share, so that every share of A ends before B
+    localparam int RestOffset = 40;
+    localparam int OffOffset = 16;
+    localparam int CleanEvents = 3;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 3;
+      env.detector.noise_per_layer = 4;
+    endfunction
+
+    function bit stalled(int link);
+      foreach (StalledLinks[i]) if (StalledLinks[i] == link) return 1;
+      return 0;
+    endfunction
+
+    // An event whose stalled shares hold at least two words, and whose
+    // tracks change without the words after the stall.
+    function wac_gen_event pick_event(bit [7:0] tag);
+      for (int attempt = 0; attempt < EventTries; attempt++) begin
+        wac_gen_event ev = noisy_event(tag);
+        bit [63:0]    heads[NumLinks][$];
+        bit           fits = ev != null;
+        wac_result    whole, cut;
+        for (int link = 0; fits && link < NumBarrelLinks; link++) begin
+          fits = ev.words[link].size() <= MaxWords && (!stalled(link) || ev.words[link].size() >= 2);
+          heads[link] = ev.words[link];
+          if (stalled(link)) heads[link] = ev.words[link][0:ev.words[link].size() / 2 - 1];
+        end
+        if (!fits) continue;
+        whole = env.probe(env.tables[active_bank], ev.words);
+        cut = env.probe(env.tables[active_bank], heads);
+        if (whole.tracks.size() == 0) continue;
+        if (whole.tracks.size() != cut.tracks.size()) return ev;
+        foreach (whole.tracks[k]) if (whole.tracks[k].beat != cut.tracks[k].beat) return ev;
       end
-      check_counter(CntOrderErr, 0, "order errors");
+      return null;
+    endfunction
+
+    virtual task body();
+      bit [7:0]      tag_a = next_tag;
+      bit [7:0]      tag_b = next_tag + 1;
+      wac_gen_event  ev_a, ev_b;
+      wac_link_share heads[NumLinks], rests[NumLinks];
+      longint        start;
+      longint        off_cycle;
+      int            b_words = 0;
+      int            first_clean;
+      wac_rx_event   rx_a;
+
+      setup();
+      ev_a = pick_event(tag_a);
+      if (ev_a == null) begin
+        fail("stimulus: no event whose tracks need the words after the stall");
+        return;
+      end
+      ev_b = env.new_event(tag_b);
+      next_tag += 2;
+      start = env.cycle + 8;
+
+      for (int link = 0; link < NumBarrelLinks; link++) begin
+        bit [63:0] head[$] = ev_a.words[link];
+        bit [63:0] rest[$];
+        if (stalled(link)) begin
+          head = ev_a.words[link][0:ev_a.words[link].size() / 2 - 1];
+          rest = ev_a.words[link][ev_a.words[link].size() / 2:$];
+        end
+        heads[link] = put(tag_a, link, head, start, stalled(link));
+        if (stalled(link)) rests[link] = put(tag_a, link, rest, start + RestOffset);
+        void'(put(tag_b, link, ev_b.words[link], start + period));
+        b_words += ev_b.words[link].size();
+      end
+
+      // disable between the two halves
+      env.wait_until(start + OffOffset);
+      ctrl(0);
+      off_cycle = env.cycle;
+
+      // enable once B has closed
+      env.wait_until(start + 3 * period);
+      ctrl(CtrlEnable);
+      first_clean = env.sent.size();
+      stream(env.cycle + period, CleanEvents);
+      env.drain();
+
+      foreach (StalledLinks[i]) begin
+        int link = StalledLinks[i];
+        check(heads[link].last_cycle < off_cycle && rests[link].first_cycle > off_cycle &&
+              rests[link].last_cycle < placed[tag_b].t0,
+              $sformatf("stimulus: link %0d sent A to t0 + %0d and from t0 + %0d to t0 + %0d, disabled at t0 + %0d",
+                        link, heads[link].last_cycle - start, rests[link].first_cycle - start,
+                        rests[link].last_cycle - start, off_cycle - start));
+      end
+      rx_a = released_at(tag_a, placed[tag_a].t0 + Latency);
+      check(rx_a != null, "A not released at t0 + 384");
+      check_alone(tag_a, "A");
+      if (rx_a != null)
+        check(!rx_a.flags()[FlagBitNoTlast] && !rx_a.flags()[FlagBitLateWord] &&
+              !rx_a.flags()[FlagBitOrderErr], $sformatf("A: flags 0x%06h", rx_a.flags()));
+      check(header_of(placed[tag_b]) == null, "B, opened while disabled, released");
+      check_all_released(first_clean);
+      check_counter(CntDisabledDrop, NumBarrelLinks + b_words, "disabled drops");
+      check_counter(CntNoTlast, 0, "missing TLAST");
+      check_counter(CntLateWord, 0, "late words");
       check_counter(CntEarly, 0, "early events");
       check_counter(CntLost, 0, "lost events");
-      min_events = 2 + CleanEvents;
+      min_events = 1 + CleanEvents;
     endtask
   endclass
 
@@ -1389,12 +1470,16 @@
       end
       "row_merge_two_events", "row_merge_two_events_at_close", "row_merge_two_events_right": begin
         wac_test_row_merge_two_events test = new(name, vif, seed);
-        if (name == "row_merge_two_events_at_close") test.join_offset = 78;
+        if (name == "row_merge_two_events_at_close") test.at_close = 1;
         if (name == "row_merge_two_events_right") test.merge_link = LinkRight;
         return test;
       end
       "row_merge_pending_at_end": begin
         wac_test_row_merge_pending_at_end test = new(name, vif, seed);
+        return test;
+      end
+      "disable_mid_event_keeps_words": begin
+        wac_test_disable_mid_event_keeps_words test = new(name, vif, seed);
         return test;
       end
       "row_merge_older_pending_after_newer": begin
