@@ -10,6 +10,7 @@ unit layouts added the row marked R5, and the boundary efficiency tests
 added the row marked R6. The plan for the endcap disks was reviewed once
 before its design, by a reviewer who had the requirements, the plan and the
 specification of version 1.0, and its findings are the rows marked EC.
+Defects found in the built block are the rows marked R7 and R8.
 Every row below held for the plan,
 and the fix is now part of the specification. The last column names the
 test or run that covers the row, and says so where it does not exist yet.
@@ -148,9 +149,10 @@ test or run that covers the row, and says so where it does not exist yet.
        not. Link 0 is then ignored for event N + 1, which is released with a
        layer missing and no flag.
      - high
-     - Arming waits until every link has sent a TLAST, and the tags seen
-       until then are never framed.
-     - ``enable_first_event_whole``.
+     - Framing runs while the block is disabled, and an event that opens
+       before the enable is never released, so the first event after the
+       enable opens after it and is whole.
+     - ``enable_first_event_whole`` and ``enable_disable_mid_event``.
    * - R3-1
      - The r-z lanes are points 2.4 / 31 apart in cot(theta), which moves z0
        by 58 mm between layers 0 and 5 from one point to the next, against
@@ -331,20 +333,16 @@ test or run that covers the row, and says so where it does not exist yet.
        events, which are released with ``no_tlast`` or dropped as early
        with the real events after them.
      - high
-     - The record holds every tag seen while arming, as a set of 256, and
-       no word clears it. It is cleared at disable. It applies to a link
-       until the link's armed word with a tag outside the record opens an
-       event or joins one opened since the links armed, so a recurring tag
-       of a later event is framed as usual.
-     - ``arming_two_behind``, ``arming_stalled_share`` and
-       ``arming_record_lapse``.
+     - As R8-1. The stale shares belong to events framed while the block
+       was disabled, so they are late words.
+     - ``enable_two_behind``, ``enable_stalled_share`` and
+       ``enable_stale_word_lagging``.
    * - R7-2
      - A late word after a re-enable cleared the record, so a recorded tag
        opened an event and the next real event was early.
      - high
-     - As R7-1. A late word leaves the record as it is and does not end
-       it for its link.
-     - ``arming_record_after_late_word``.
+     - As R8-1. No record exists.
+     - ``enable_late_word_after_reenable``.
    * - R7-3
      - With the block disabled, a link's words of a newer event come while
        its share of the older one is open. The row merge paired the older
@@ -361,8 +359,9 @@ test or run that covers the row, and says so where it does not exist yet.
        close without ``no_tlast``, and a word of an ended share is a
        disabled drop rather than a late word.
      - low
-     - None. The interface note states the rule.
-     - ``cover_unarmed_join``.
+     - As R8-1. Every word takes the same framing steps whether the block
+       is enabled or not.
+     - ``cover_unaccepted_join``.
    * - R7-5
      - Eight home clusters of the left sector just below the boundary take
        all eight layer-5 road reads of a P2 road, so the right sector's
@@ -395,3 +394,28 @@ test or run that covers the row, and says so where it does not exist yet.
      - ``row_merge_two_events_right``, ``row_merge_older_pending_after_newer``
        and the hit store unit tests ``right_two_open``, ``home_two_open``,
        ``left_two_open`` and ``disk_right_two_open``.
+   * - R8-1
+     - With tags that recur every 32 events, an arming that lasts longer
+       than the cycle records every tag, no word can end the record, and no
+       event ever opens. A link that lags by one event period at the enable
+       sends a stale share whose tag the other links sent before the
+       enable, which the record never saw, so it opens an event and makes
+       the first real event early.
+     - high
+     - No record. Framing runs while the block is disabled, events that
+       open then are unaccepted, and they count among the last four framed
+       events of step 1, so a stale share is a late word. A link that lags
+       further behind than that opens events with its stale shares, which
+       can make other links' events early.
+     - ``enable_all_tags_seen``, ``enable_lag_inside_window`` and
+       ``enable_tag_recurs``. ``lagging_link_far_behind`` shows the
+       remaining case and fails (README, Known issues).
+   * - R8-2
+     - A late word ended its link's unfinished share in every other open
+       slot, so a tail that came after its event's close ended the link's
+       share of the newer event, and the link's word of that event then
+       came after its close and was lost.
+     - high
+     - Step 1 takes the late tags of closed events before step 2, so a late
+       word ends no share.
+     - ``late_tail_after_close``.
