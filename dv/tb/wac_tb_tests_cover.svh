@@ -6,7 +6,7 @@
   // there, and take no expected value from it.
   typedef enum int {
     WatchForcedInNewEvent,
-    WatchUnarmedJoin,
+    WatchUnacceptedJoin,
     WatchSecondOpened,
     WatchReopened,
     WatchSpillSeen,
@@ -283,12 +283,13 @@
   endclass
 
   // ==========================================================================
-  // UNARMED JOIN
+  // UNACCEPTED JOIN
   // ==========================================================================
-  // The block is disabled and enabled again a few cycles after an event
-  // opens. Its lagging links are then unarmed, and their words must still
-  // join the open event.
-  class wac_test_cover_unarmed_join extends wac_test_cover;
+  // The block is enabled a few cycles after an event opens while disabled.
+  // Its lagging links send their shares after the enable, and that event
+  // absorbs them, so it is never released and the next one is released
+  // whole.
+  class wac_test_cover_unaccepted_join extends wac_test_cover;
     localparam int Target = 3;
     localparam int Lag = 40;
 
@@ -302,17 +303,16 @@
       env.detector.noise_per_layer = 4;
       env.detector.pt_min_gev = 4.0;
       foreach (traffic.lag[link]) traffic.lag[link] = (link inside {2, 3, 4, 5}) ? Lag : 0;
-      min_events = Target;
+      min_events = num_events - Target - 1;
     endfunction
 
     virtual task body();
       wac_sent_event target;
-      wac_rx_event   rx_target;
       longint        on_cycle;
       int            joined = 0;
 
-      setup();
-      watch(WatchUnarmedJoin);
+      setup(0, 0);
+      watch(WatchUnacceptedJoin);
       for (int i = 0; i < num_events; i++) begin
         wac_gen_event ev = env.new_event(next_tag);
         for (int layer = 0; layer < NumHome; layer++) trim_share(ev.words[layer], 14);
@@ -320,7 +320,6 @@
       end
       target = env.sent[Target];
       env.wait_t0(target);
-      ctrl(0);
       ctrl(CtrlEnable);
       on_cycle = env.cycle;
       env.drain();
@@ -330,12 +329,23 @@
             target.shares[link].last_cycle < target.t0 + env.tables[active_bank].win_in())
           joined++;
       end
-      $display("INFO %s: enabled again %0d cycles after t0, %0d links sent the whole share after",
+      $display("INFO %s: enabled %0d cycles after t0, %0d links sent the whole share after",
                name, on_cycle - target.t0, joined);
       check(joined > 0, "stimulus: no share of the open event came after the enable");
-      rx_target = header_of(target);
-      check(rx_target != null && rx_target.taken_in_slot,
-            $sformatf("tag 0x%02h open at the enable not released", target.ev.tag));
+      foreach (env.sent[i]) begin
+        wac_rx_event rx_event = header_of(env.sent[i]);
+        if (i <= Target) begin
+          check(rx_event == null, $sformatf("tag 0x%02h opened while disabled released",
+                                            env.sent[i].ev.tag));
+          continue;
+        end
+        check(rx_event != null && rx_event.taken_in_slot,
+              $sformatf("tag 0x%02h after the enable not released", env.sent[i].ev.tag));
+        if (i == Target + 1)
+          check(env.sent[i].taken_after(on_cycle),
+                $sformatf("first event after the enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
+      end
+      check_counter(CntEarly, 0, "early events");
       check_watches();
     endtask
   endclass
@@ -757,8 +767,8 @@
         wac_test_cover_counter_saturates test = new(name, vif, seed);
         return test;
       end
-      "cover_unarmed_join": begin
-        wac_test_cover_unarmed_join test = new(name, vif, seed);
+      "cover_unaccepted_join": begin
+        wac_test_cover_unaccepted_join test = new(name, vif, seed);
         return test;
       end
       "cover_link_skips_event": begin

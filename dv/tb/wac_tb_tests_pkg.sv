@@ -23,7 +23,7 @@ package wac_tb_tests_pkg;
     return 22'(flags >> (24 - HeaderFlagsLsb));
   endfunction
 
-  localparam bit [31:0] IdValue = 32'h5741_0106;  // block 0x5741, version 1.0.6
+  localparam bit [31:0] IdValue = 32'h5741_0107;  // block 0x5741, version 1.0.7
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
 
@@ -104,16 +104,17 @@ package wac_tb_tests_pkg;
     // ------------------------------------------------------------------------
     // SETUP
     // ------------------------------------------------------------------------
-    // Both banks are loaded, the block switches to bank 1 and is enabled. An
-    // empty event follows to arm every link, and it is dropped by design.
+    // Both banks are loaded, the block switches to bank 1 and is enabled.
+    // An empty event of tag 0xff goes ahead of the enable, so every test
+    // keeps it as its first sent event, and it is framed but never released.
     task setup(bit readback = 0, bit enable = 1);
       env.load_bank(0, env.tables[0], readback);
       env.load_bank(1, env.tables[1], readback);
       ctrl(CtrlSwitch);
       if (enable) begin
-        ctrl(CtrlEnable);
         void'(env.send_empty(8'hff, env.cycle + 2));
         env.wait_cycles(EventPeriod);
+        ctrl(CtrlEnable);
       end
     endtask
 
@@ -247,16 +248,23 @@ package wac_tb_tests_pkg;
       return env.rx.find(record.ev.tag, record.t0);
     endfunction
 
-    // every header at its t0 + 384, and every event closed as its slot requires
+    // Every header at its t0 + 384, and every event closed as its slot
+    // requires. A tag can recur within a test, so a header belongs to the
+    // event of its tag whose t0 + 384 is its cycle, and otherwise to the
+    // latest one before it.
     function void check_releases();
       foreach (env.rx.events[i]) begin
         wac_rx_event   rx_event = env.rx.events[i];
         wac_sent_event record = null;
         foreach (env.sent[j]) begin
-          if (env.sent[j].ev.tag == rx_event.tag() && env.sent[j].t0 >= 0 &&
-              env.sent[j].t0 < rx_event.present_cycle &&
-              (record == null || env.sent[j].t0 > record.t0))
+          if (env.sent[j].ev.tag != rx_event.tag() || env.sent[j].t0 < 0 ||
+              env.sent[j].t0 >= rx_event.present_cycle)
+            continue;
+          if (env.sent[j].t0 + Latency == rx_event.present_cycle) begin
             record = env.sent[j];
+            break;
+          end
+          if (record == null || env.sent[j].t0 > record.t0) record = env.sent[j];
         end
         if (record == null) begin
           fail($sformatf("header of tag 0x%02h at cycle %0d matches no event sent", rx_event.tag(),
@@ -422,8 +430,10 @@ package wac_tb_tests_pkg;
       env.read(12'h0fc, value, 1);
       check(value == 0, "unmapped address does not read zero");
       setup(1);
+      // STATUS.armed changes three edges after the enabling access.
+      env.wait_cycles(1);
       env.read(RegStatus, value);
-      check(value[0] == 1 && value[1] == 1, $sformatf("STATUS 0x%08h after arming", value));
+      check(value[0] == 1 && value[1] == 1, $sformatf("STATUS 0x%08h after enable", value));
       stream(env.cycle + 8);
       env.drain();
       check_all_released(1);
@@ -1015,6 +1025,10 @@ package wac_tb_tests_pkg;
   // ==========================================================================
   // ENABLE AND DISABLE
   // ==========================================================================
+  // The block is disabled four cycles after the t0 of event 5 and enabled
+  // three cycles after that of event 9. Events 6 to 9 open while disabled and
+  // are never released, and event 10 is the first event, whole. STATUS.armed
+  // follows each change three edges after its access.
   class wac_test_enable_disable_mid_event extends wac_test;
     function new(string name, virtual wac_tb_if vif, int unsigned seed);
       super.new(name, vif, seed);
@@ -1025,13 +1039,21 @@ package wac_tb_tests_pkg;
       env.detector.num_tracks = 2;
       env.detector.noise_per_layer = 6;
       traffic.stall_pct = 10;
-      min_events = 6;  // events in flight at the reset are lost, six follow it
+      min_events = 11;
     endfunction
+
+    // An access posted in the cycle of the change completes two edges after it.
+    task check_armed(bit old_value, string what);
+      bit [31:0] value;
+      env.read(RegStatus, value);
+      check(value[0] == old_value, $sformatf("STATUS.armed %0b two edges after %s", value[0], what));
+      env.read(RegStatus, value);
+      check(value[0] == !old_value, $sformatf("STATUS.armed %0b four edges after %s", value[0], what));
+    endtask
 
     virtual task body();
       longint off_cycle, on_cycle;
       int     first_after = -1;
-      bit [31:0] value;
 
       setup();
       stream(env.cycle + 8);
@@ -1039,10 +1061,12 @@ package wac_tb_tests_pkg;
       env.wait_cycles(4);
       ctrl(0);
       off_cycle = env.cycle;
+      check_armed(1, "the disable");
       env.wait_t0(env.sent[9]);
       env.wait_cycles(3);
       ctrl(CtrlEnable);
       on_cycle = env.cycle;
+      check_armed(0, "the enable");
       env.drain();
 
       for (int i = 1; i < env.sent.size(); i++) begin
@@ -1052,23 +1076,27 @@ package wac_tb_tests_pkg;
                                             env.sent[i].ev.tag));
         end else if (env.sent[i].t0 <= on_cycle) begin
           check(rx_event == null, $sformatf("tag 0x%02h released while disabled", env.sent[i].ev.tag));
-        end else if (rx_event != null && first_after < 0) begin
-          first_after = i;
-          check(env.sent[i].taken_after(on_cycle),
-                $sformatf("first event after enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
-        end else if (first_after >= 0) begin
-          check(rx_event != null, $sformatf("tag 0x%02h after the first event not released",
-                                            env.sent[i].ev.tag));
+        end else begin
+          if (first_after < 0) begin
+            first_after = i;
+            check(env.sent[i].taken_after(on_cycle),
+                  $sformatf("first event after enable (tag 0x%02h) not whole", env.sent[i].ev.tag));
+          end
+          check(rx_event != null && rx_event.taken_in_slot,
+                $sformatf("tag 0x%02h after the enable not released", env.sent[i].ev.tag));
         end
       end
-      check(first_after > 0, "no event released after enable");
-      env.read(RegStatus, value);
-      check(value[0], "STATUS.armed clear after enable");
+      check(first_after == 10, $sformatf("first event after the enable is event %0d, expected 10",
+                                         first_after));
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
     endtask
   endclass
 
   // Continuous traffic with lagging links, so that enable and disable always
-  // land inside some share.
+  // land inside some share. In every round each event that opens after the
+  // enable and up to the disable is released, the first one whole, and no
+  // event that opened while disabled is.
   class wac_test_enable_first_event_whole extends wac_test;
     localparam int Rounds = 3;
 
@@ -1102,11 +1130,14 @@ package wac_tb_tests_pkg;
 
       for (int round = 0; round < Rounds; round++) begin
         int first = -1;
+        int count = 0;
         foreach (env.sent[i]) begin
           wac_rx_event rx_event = header_of(env.sent[i]);
-          if (rx_event == null || env.sent[i].t0 < on_cycle[round] ||
-              env.sent[i].t0 > off_cycle[round])
-            continue;
+          if (env.sent[i].t0 <= on_cycle[round] || env.sent[i].t0 > off_cycle[round]) continue;
+          count++;
+          check(rx_event != null && rx_event.taken_in_slot,
+                $sformatf("round %0d: tag 0x%02h opened while enabled not released", round,
+                          env.sent[i].ev.tag));
           if (first < 0) begin
             first = i;
             check(env.sent[i].taken_after(on_cycle[round]),
@@ -1114,15 +1145,18 @@ package wac_tb_tests_pkg;
                             env.sent[i].ev.tag));
           end
         end
-        check(first >= 0, $sformatf("round %0d: no event released", round));
+        check(count >= 4, $sformatf("stimulus: round %0d opened %0d events while enabled", round,
+                                    count));
         foreach (env.sent[i]) begin
-          if (env.sent[i].t0 >= on_cycle[round] || env.sent[i].first_word() < 0) continue;
+          if (env.sent[i].t0 > on_cycle[round] || env.sent[i].first_word() < 0) continue;
           if (round > 0 && env.sent[i].t0 <= off_cycle[round-1]) continue;
           check(header_of(env.sent[i]) == null,
                 $sformatf("round %0d: tag 0x%02h from before enable released", round,
                           env.sent[i].ev.tag));
         end
       end
+      check_counter(CntEarly, 0, "early events");
+      check_counter(CntLost, 0, "lost events");
     endtask
   endclass
 
@@ -4036,7 +4070,7 @@ package wac_tb_tests_pkg;
         if (test == null) test = wac_make_efficiency_test(name, vif, seed);
         if (test == null) test = wac_make_cover_test(name, vif, seed);
         if (test == null) test = wac_make_disk_test(name, vif, seed);
-        if (test == null) test = wac_make_arming_test(name, vif, seed);
+        if (test == null) test = wac_make_framing_test(name, vif, seed);
         if (test == null) test = wac_make_own_test(name, vif, seed);
         if (test == null) test = wac_make_own_pair_test(name, vif, seed);
         return test;
