@@ -709,11 +709,13 @@ grows, and we moved five pieces off that path:
 - The event timer keeps the next sequence number in a register. It is stale
   in the cycle after a step, which never accepts an event.
 
-``make synth-unit UNIT=wac_ingest`` gives 4,030.2 um2 in 27,439 cells, and
-the worst path before placement has a slack of 55.1 ps. It runs from a
-registered link word through the framing decision to a buffer record of the
-event timer. The synthesis spread on these paths is wide: the lookup alone,
-with the live states still worked out from the window count, gave -79.0 ps.
+``make synth-unit UNIT=wac_ingest`` gives 4,052.9 um2 in 27,587 cells, and
+the worst path before placement has a slack of 77.5 ps. It runs from a
+registered link word through the framing decision to the held second share
+end of a link (``defer_buf_q``), and the path to a buffer record of the
+event timer has 87.5 ps. The synthesis spread on these paths is wide: the
+lookup alone, with the live states still worked out from the window count,
+gave -79.0 ps.
 
 The seven disk links have their own edge formers, one per link, which
 convert disk words with the disk geometry (table 8, or table 9 for the
