@@ -235,14 +235,17 @@ ownership test), the edge formers by 1,117 um2 and the ingest by 883 um2.
 The order-error count, which missed by 53.3 ps on version 1.0.3, now takes
 registered drop bits and meets.
 
-Version 1.0.6 changes only the ingest, whose arming record now ends per link
-instead of after 4,096 cycles. The whole design was not synthesized again,
-so the table above is of version 1.0.5. ``make synth-unit UNIT=wac_ingest``
-on version 1.0.6 gives 5,270.0 um2 in 38,892 cells, with a worst slack of
-38.0 ps from a framer slot to the event timer's buffer. Its arming takes
-1,408.6 um2 in 12,987 cells, and the new path from the framer's slots to the
-per-link record bits has 359.2 ps of slack. Inside the whole-design run of
-version 1.0.5 the ingest took 5,239 um2.
+Versions 1.0.6 and 1.0.7 change only the ingest, and the whole design was
+not synthesized again, so the table above is of version 1.0.5. Version 1.0.7
+frames events while the block is disabled and has no arming record.
+``make synth-unit UNIT=wac_ingest`` on it gives 4,030.2 um2 in 27,439 cells,
+with a worst slack of 55.1 ps from a port word to the event timer's buffer
+(the ingest's own logic 80.0 ps, the framer 111.1 ps). The step 1 lookup is
+formed a cycle ahead from the port words, and the slots' live and wait
+states are registers: with the lookup in the framing cycle the worst slack
+was -31.8 ps, and with only the lookup moved -79.0 ps. Version 1.0.6, with
+its arming record of 256 tags, took 5,270.0 um2 in 38,892 cells (38.0 ps),
+and inside the whole-design run of version 1.0.5 the ingest took 5,239 um2.
 
 Place and route
 ---------------
@@ -333,7 +336,8 @@ Makefile (``PNR_FLOW_<unit>``):
   clock-tree synthesis, and global routing at 45 % utilization ended with an
   overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean, and
   so did version 1.0.6, with the per-link end of the record, in its first
-  run.
+  run. Version 1.0.7, without the record, keeps the same settings.
+  PNR_INGEST_RESULT
 - ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
   runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
@@ -653,10 +657,11 @@ On version 1.0.4, with the arming record and the row merge, ``wac_ingest``
 wac_edge_former"`` passed both steps for both units. The rows of these two
 units below are of the earlier runs.
 
-On version 1.0.6 ``wac_ingest`` (38,892 cells) was synthesized again with
+On version 1.0.7 ``wac_ingest`` (27,439 cells) was synthesized again with
 ``make synth-unit``, and ``make gate GATE_UNITS=wac_ingest`` passed both
 steps: ``smoke_single_track`` with the netlist in place of the RTL (build
-152 s, run 18 s) and the reset check from X in Icarus.
+360 s, run 39 s) and the reset check from X in Icarus (build 6 s, run 5 s).
+Version 1.0.6 passed the same two steps with its own netlist.
 
 On version 1.0.5 the changed sub-modules of ``wac_rphi`` and
 ``wac_hit_store`` were synthesized with ``make synth-unit`` and given to

@@ -562,9 +562,9 @@ counter comparison, counters 24 to 26 included.
      - eight overlap clusters per disk from both neighbors, both ends in
        each list, with and without the cut mark
    * - ``disk_link_masked``
-     - one masked disk link sends words while disabled, while arming and in
-       every event, never with TLAST. Every word counts in counter 26 alone,
-       the links arm without it, and no event waits for it (an early event
+     - one masked disk link sends words while disabled, around the enable
+       and in every event, never with TLAST. Every word counts in counter 26
+       alone, and no event waits for it (an early event
        between two short ones would otherwise fill both framing slots)
    * - ``disk_home_link_masked``
      - as ``disk_link_masked`` with a disk home link masked, while the right
@@ -943,7 +943,7 @@ RTL. ``make coverage`` prints the hit count of each.
      - ingest
      - a link's share of an open event is ended by force because a word of a
        newer event arrives first (the no-tlast flag)
-   * - ``UnarmedJoin``
+   * - ``DisabledEventJoined``
      - ingest
      - a word taken while enabled joins an event that opened while disabled
    * - ``SecondOpened``

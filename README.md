@@ -152,11 +152,13 @@ says so. The results note holds the longer measurements behind the rows.
 
 ## Known issues
 
-This is version 1.0.6 of the barrel block, and the `ID` register reads
-0x5741_0106. It differs from release 1.0 in the ownership rule across
+This is version 1.0.7 of the barrel block, and the `ID` register reads
+0x5741_0107. It differs from release 1.0 in the ownership rule across
 sectors, in the endcap disk front end, which is masked after reset, in the
-registered write port of the hit stores, in the record of tags seen while
-the links arm, in the row merge, which pairs clusters of one event only, in
+registered write port of the hit stores, in framing, which runs while the
+block is disabled and no longer waits for a TLAST on every link after an
+enable, in step 1 of framing, which keeps late words from ending shares, in
+the row merge, which pairs clusters of one event only, in
 the hit stores' handling of two open events on one link, and in the
 order-error count, which is taken a cycle later. Every barrel feature is
 built and passes its tests except as listed below. A track can still be
@@ -266,18 +268,23 @@ verdict.
   because the worst case of the candidate drain leaves 7 cycles before S_FIT
   (`cand_drain_worst_case`). Only the duplicate-removal unit testbench
   reaches the rule.
-- A link can send clusters of a newer share before its older share ends
-  while the block is disabled, on an unarmed link or with a recorded tag
-  (interface note, "Event framing"). Every order check, barrel and disk,
-  keeps its last lead per buffer, and the barrel and disk right hits wait
-  in slots that are chosen in any order (design note, "Writes"). The
-  hit-write proof assumes no order of shares on any barrel link, but it
-  covers store 0 alone, so the disk right slots are checked in simulation
-  only. `row_merge_two_events_right` and
-  `row_merge_older_pending_after_newer` send such traffic on links 7 and 5,
-  and the hit-store unit tests `right_two_open`, `home_two_open`,
-  `left_two_open` and `disk_right_two_open` on links 7, 0 to 5, 6 and 14.
-  No top-level test interleaves shares on a disk link.
+- A link's first word of a newer event ends its older share in every state
+  of the block (framing step 2), so a link's hits reach the hit store in
+  event order. The hit stores still keep the right hits of two open events
+  in slots chosen in any order, and every order check keeps its last lead
+  per buffer (design note, "Writes"), which is more than framing now needs.
+  The hit-store unit tests `right_two_open`, `home_two_open`,
+  `left_two_open` and `disk_right_two_open` still send interleaved shares
+  on links 7, 0 to 5, 6 and 14, and no top-level test can.
+- A stale share is known by its tag alone. A link that lags so far behind
+  that its share's event is neither open, nor in flight, nor among the last
+  four framed events opens an event with that share, as a share of a new tag
+  would (interface note, "Enable and disable"), and that event can make the
+  other links' next event early. `lagging_link_far_behind` holds link 3 back
+  by 33 events with tags that recur every 32 events, and 16 of the other
+  links' events 34 to 59 are not released (a known failure). Every event
+  from the one in which link 3 is back inside its window is released whole,
+  and so are events 0 to 33 (`enable_all_tags_seen`).
 - The analytic turn-on does not include the r-z view, so
   `turn_on_measured` draws its tracks well inside the r-z windows.
 - Verilator 5.052 miscompiles a signed cast of a difference that is packed
