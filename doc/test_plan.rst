@@ -292,6 +292,11 @@ Top-level tests
      - a link sends an unknown tag in the cycle in which link 0 opens an
        event, so its share of that event is ended by force and a second,
        early event opens in the same cycle
+   * - ``cover_forced_while_disabled``
+     - a link that has not sent its share of an accepted event sends an
+       unknown tag inside that event's window after a disable. Its share is
+       ended by force, the event is released with ``no_tlast``, and the word
+       opens an unaccepted event (``ForcedWhileDisabled``)
    * - ``cover_reopen``
      - three events opened in one cycle: one ended at once by the forced ends
        of links 6 and 7, one in the other slot, and one in the slot that the
@@ -299,6 +304,11 @@ Top-level tests
    * - ``cover_disk_reopen``
      - the same with every disk link enabled, so that link 14 ends the last
        share of the first event and opens the third (``DiskReopen``)
+   * - ``cover_pushed_tag_opens``
+     - four events framed while disabled, then link 0 opens a new event in
+       the cycle in which link 1 sends the oldest of the four tags. That tag
+       has left the history of framed tags, so link 1 ends its share by force
+       and opens an early event in the other slot (``PushedTagOpens``)
    * - ``cover_spill``
      - a W_IN of 8 in the second bank closes a newer event in the cycle after
        a TLAST word of an older event that did not merge

@@ -16,6 +16,8 @@
     WatchEventHeld,
     WatchHandoverAtSummary,
     WatchCounterSaturates,
+    WatchForcedWhileDisabled,
+    WatchPushedTagOpens,
     ProbeSummary,
     ProbeSeedFlag,
     ProbeStoreFlag
@@ -750,6 +752,141 @@
   endclass
 
   // ==========================================================================
+  // FORCED END WHILE DISABLED
+  // ==========================================================================
+  // Link 5 never sends its share of the accepted event A, and the block is
+  // disabled once A has opened. Link 5 then sends a word of an unknown tag
+  // inside A's window. Its step 2 ends A's share on link 5 by force, so A is
+  // released with no_tlast, and the word opens an unaccepted event.
+  class wac_test_cover_forced_while_disabled extends wac_test_cover;
+    localparam int       Skipper = 5;
+    localparam bit [7:0] StrayTag = 8'hc7;
+    localparam int       StrayAt = 40;  // cycles after A's start
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 4;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 2;
+      env.detector.noise_per_layer = 4;
+      env.detector.pt_min_gev = 4.0;
+      min_events = num_events;
+    endfunction
+
+    virtual task body();
+      wac_sent_event accepted;
+      wac_link_share stray;
+      wac_rx_event   rx_accepted;
+      longint        start, off_cycle;
+      int            window;
+
+      setup();
+      watch(WatchForcedWhileDisabled);
+      window = env.tables[active_bank].win_in();
+      start = env.cycle + 8;
+      accepted = send_next(start, empty_event(next_tag));
+      void'(env.links[Skipper].queue.pop_back());
+      stray = push_share(Skipper, stray_word(StrayTag, Skipper), start + StrayAt);
+
+      env.wait_t0(accepted);
+      ctrl(0);
+      off_cycle = env.cycle;
+
+      // enable once the stray event has closed
+      env.wait_until(start + StrayAt + window + 8);
+      ctrl(CtrlEnable);
+      stream(env.cycle + 8, num_events - 1);
+      env.drain();
+
+      check(off_cycle < stray.first_cycle && stray.first_cycle < accepted.t0 + window,
+            $sformatf("stimulus: A opened at %0d, disabled at %0d, link %0d sent its word at %0d",
+                      accepted.t0, off_cycle, Skipper, stray.first_cycle));
+      rx_accepted = header_of(accepted);
+      check(rx_accepted != null && rx_accepted.flags()[FlagBitNoTlast],
+            $sformatf("tag 0x%02h: no_tlast not set", accepted.ev.tag));
+      check(env.rx.find(StrayTag) == null, "the event opened while disabled was released");
+      check_all_released(1);
+      check_counter(CntNoTlast, 1, "missing-TLAST");
+      check_watches();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // PUSHED TAG OPENS
+  // ==========================================================================
+  // Four empty events framed while disabled fill the history of framed tags.
+  // After the enable, link 0 opens X in the cycle in which link 1 sends a
+  // word of the oldest of the four. Links are taken in order, so X pushes
+  // that tag out of the history before link 1's word is looked up, and the
+  // word is no late word. It ends link 1's share of X by force and opens an
+  // early event in the second slot, which is dropped.
+  class wac_test_cover_pushed_tag_opens extends wac_test_cover;
+    localparam int History = 4;
+    localparam int Pusher = 0;
+    localparam int Opener = 1;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 4;
+    endfunction
+
+    virtual function void configure();
+      env.detector.num_tracks = 2;
+      env.detector.noise_per_layer = 4;
+      env.detector.pt_min_gev = 4.0;
+      min_events = num_events;
+    endfunction
+
+    virtual task body();
+      wac_sent_event framed[History];
+      wac_sent_event pusher;
+      wac_link_share reused;
+      wac_rx_event   rx_pusher, rx_after;
+      bit [7:0]      oldest;
+      longint        start;
+
+      setup(0, 0);
+      watch(WatchPushedTagOpens);
+
+      // HISTORY WHILE DISABLED
+      start = env.cycle + 8;
+      for (int i = 0; i < History; i++)
+        framed[i] = send_next(start + i * period, empty_event(next_tag));
+      oldest = framed[0].ev.tag;
+      env.wait_until(start + History * period);
+      ctrl(CtrlEnable);
+
+      // X AND THE OLDEST TAG IN ONE CYCLE
+      start = env.cycle + 8;
+      pusher = send_next(start, empty_event(next_tag));
+      void'(env.links[Opener].queue.pop_back());
+      reused = push_share(Opener, stray_word(oldest, Opener), start);
+      stream(start + 2 * period, num_events - 1);
+      env.drain();
+
+      check(pusher.shares[Pusher].first_cycle == pusher.t0 && reused.first_cycle == pusher.t0,
+            $sformatf("stimulus: link %0d opened X at %0d, link %0d sent tag 0x%02h at %0d", Pusher,
+                      pusher.shares[Pusher].first_cycle, Opener, oldest, reused.first_cycle));
+      foreach (framed[i])
+        check(header_of(framed[i]) == null,
+              $sformatf("tag 0x%02h framed while disabled released", framed[i].ev.tag));
+      rx_pusher = header_of(pusher);
+      rx_after = header_of(env.sent[History + 1]);
+      check(rx_pusher != null && rx_pusher.flags()[FlagBitNoTlast],
+            $sformatf("tag 0x%02h: no_tlast not set", pusher.ev.tag));
+      check(rx_after != null && rx_after.flags()[FlagBitEarly],
+            $sformatf("tag 0x%02h: early_prev not set", env.sent[History + 1].ev.tag));
+      check(env.rx.find(oldest, pusher.t0) == null, "the event opened beside X was released");
+      check_all_released(History);
+      check_counter(CntNoTlast, 1, "missing-TLAST");
+      check_counter(CntEarly, 1, "early events");
+      check_watches();
+    endtask
+  endclass
+
+  // ==========================================================================
   // COVER TESTS
   // ==========================================================================
   function automatic wac_test wac_make_cover_test(string name, virtual wac_tb_if vif,
@@ -789,6 +926,14 @@
       end
       "cover_three_new_seqs": begin
         wac_test_cover_three_new_seqs test = new(name, vif, seed);
+        return test;
+      end
+      "cover_forced_while_disabled": begin
+        wac_test_cover_forced_while_disabled test = new(name, vif, seed);
+        return test;
+      end
+      "cover_pushed_tag_opens": begin
+        wac_test_cover_pushed_tag_opens test = new(name, vif, seed);
         return test;
       end
       default: return null;

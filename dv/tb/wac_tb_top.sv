@@ -116,6 +116,11 @@ module wac_tb_top;
     cover_probe[WatchEventHeld] = u_dut.u_select.table_end_q && !u_dut.u_select.read_free;
     cover_probe[WatchHandoverAtSummary] = u_dut.u_select.handover && u_dut.summary.valid;
     cover_probe[WatchCounterSaturates] = u_dut.u_config.count_q[wac_pkg::CntLost] == '1;
+    cover_probe[WatchForcedWhileDisabled] = !u_dut.u_ingest.u_framer.enable_i &&
+        ((u_dut.u_ingest.u_framer.flag_valid_o & u_dut.u_ingest.u_framer.no_tlast) != '0);
+    cover_probe[WatchPushedTagOpens] = (u_dut.u_ingest.u_framer.pushed &
+        (u_dut.u_ingest.u_framer.in_first | u_dut.u_ingest.u_framer.in_second |
+         u_dut.u_ingest.u_framer.in_reopen)) != '0;
     cover_probe[ProbeSummary] = u_dut.summary.valid;
     cover_probe[ProbeSeedFlag] = u_dut.seed_flag.valid;
     cover_probe[ProbeStoreFlag] = u_dut.store_flag.valid;
