@@ -141,8 +141,10 @@ PNR_FLOW_wac_edge_former := $(PNR_CTS_REPAIR)
 # after 8,608 buffers with 1,286 endpoints left, and global routing at 45 %
 # ended with an overflow of 150 in a few hot spots of M2 to M7 (51,702 nets).
 # That layout still held a 256-tag record that the ingest no longer has, so
-# both settings may be more than it needs now.
-PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR) CORE_UTILIZATION=35
+# both settings may be more than it needs now. Without the record the routed
+# ingest missed setup at WC by 6.0 ps on a path through the opener, so timing
+# repair keeps a setup margin of 20 ps.
+PNR_FLOW_wac_ingest     := $(PNR_CTS_REPAIR) CORE_UTILIZATION=35 SETUP_SLACK_MARGIN=20
 PNR_TOP_wac_rz          := wac_rz_step
 PNR_PARAMS_wac_rz       := Step 2
 # The step's 2,720 pins need 261 um of edge at two tracks apart, and its cells

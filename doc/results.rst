@@ -898,9 +898,14 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row of its units, and
-``MUTANT_CI_SKIP`` is empty. On version 1.0.5, on eight cores beside a
-synthesis and two gate-level builds, it ran all 106 rows in 1,351 s: 91
-killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
+``MUTANT_CI_SKIP`` is empty. On version 1.0.7, in ``.ci/run`` on eight
+cores beside a layout, it ran all 105 rows in 1,601 s: 92 killed, 11
+proved and 2 waived. Rows 10, 67 and 84 went with the arming record and the
+framer logic they pointed at, and rows 129 (step 2 for every word, killed
+by ``late_tail_after_close``) and 130 (a forced end of an unaccepted event
+counted, killed by ``link_en_write_rule``) are new. On version 1.0.5, on
+eight cores beside a synthesis and two gate-level builds, it ran all 106
+rows in 1,351 s: 91 killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
 and on version 1.0.3 in 719 s.
 
 .. list-table::
@@ -911,14 +916,14 @@ and on version 1.0.3 in 719 s.
      - Proved equivalent
      - Waived
      - Not killed
-   * - 106
-     - 91
-     - 13 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 84)
+   * - 105
+     - 92
+     - 11 (7, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72)
      - 2 (31, 35)
      - none
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
-and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
+and a cover function, which synthesis removes. Rows 7, 48, 60, 62, 68 and
 69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44, 55 and 72 by
 SymbiYosys on a miter. Row 27 changes the lookup point only at zero, where
 both arms give zero. Its miter holds the whole entry stage with the flops
@@ -1131,7 +1136,7 @@ On version 1.0.4, after ``make test`` (81 unit tests and 95 top-level
 tests, two of them known failures), ``make coverage`` gives 3,981 of 4,012
 lines (99.2 %) and 1,006 of 1,027 branches (98.0 %) of ``rtl/``. Every unit
 stays at 90 % or more, the lowest being the r-phi branches at 94.4 %. Of the
-56 cover points, 55 are hit (``RecordExpires`` by ``arming_record_lapse``), and ``LostNoBuffer`` is unreachable with legal input. The forward of a
+56 cover points, 55 were hit, and ``LostNoBuffer`` is unreachable with legal input. On version 1.0.7 the ingest has six new cover points for framing while disabled and for step 1, in place of two of the arming, so 59 of 60 are hit in ``.ci/run``. The forward of a
 write to a read of the same word (``WriteForwarded``, in the read copies)
 is hit twice. The three cover
 points of the disk front end are hit by ``link_en_write_rule``

@@ -141,14 +141,14 @@ says so. The results note holds the longer measurements behind the rows.
 | RTL against the reference model | bit-exact | 104 of 110 top-level tests pass, every beat and every counter compared, and `no_track_in_two_sectors_lane_edge`, `_p2_lanes`, `_paired_apart`, `_far_anchor`, `no_track_in_two_sectors_mirrored` and `lagging_link_far_behind` are known failures on their own checks, with no scoreboard error in any (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
-| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.6 with an empty HOME on eight cores, beside seven test builds of other work, `.ci/run` passed in 29 min 51 s (`make mutants-ci` 727 s of it: 91 rows killed, 13 proved, 2 waived, none not killed). The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
+| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.7 with an empty HOME on eight cores, beside a layout at four to six threads and two test runs of other work, `.ci/run` passed in 71 min 53 s (`make mutants-ci` 1,601 s of it: 92 rows killed, 11 proved, 2 waived, none not killed). Version 1.0.6 passed in 29 min 51 s on the same machine with less beside it. The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,098 of 4,129) and 98.0 % of branches (1,018 of 1,039), every unit at 94.5 % or more; 55 of 56 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,100 of 4,133) and 98.0 % of branches (1,012 of 1,033), every unit at 94.5 % or more; 59 of 60 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 6.5 minutes in CI, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
 | unit testbenches | no target | seed generator 13 of 13, r-phi 30 of 30, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
-| mutants | every row killed, at most two waived | 106 rows: 91 killed, 13 proved equivalent and 2 waived, every row run on version 1.0.6 by `make mutants-ci` in CI (727 s), with rows 89 to 128 on the ownership test (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
+| mutants | every row killed, at most two waived | 105 rows: 92 killed, 11 proved equivalent and 2 waived, every row run on version 1.0.7 by `make mutants-ci` in CI (1,601 s), with rows 89 to 128 on the ownership test (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
