@@ -235,14 +235,17 @@ ownership test), the edge formers by 1,117 um2 and the ingest by 883 um2.
 The order-error count, which missed by 53.3 ps on version 1.0.3, now takes
 registered drop bits and meets.
 
-Version 1.0.6 changes only the ingest, whose arming record now ends per link
-instead of after 4,096 cycles. The whole design was not synthesized again,
-so the table above is of version 1.0.5. ``make synth-unit UNIT=wac_ingest``
-on version 1.0.6 gives 5,270.0 um2 in 38,892 cells, with a worst slack of
-38.0 ps from a framer slot to the event timer's buffer. Its arming takes
-1,408.6 um2 in 12,987 cells, and the new path from the framer's slots to the
-per-link record bits has 359.2 ps of slack. Inside the whole-design run of
-version 1.0.5 the ingest took 5,239 um2.
+Versions 1.0.6 and 1.0.7 change only the ingest, and the whole design was
+not synthesized again, so the table above is of version 1.0.5. Version 1.0.7
+frames events while the block is disabled and has no arming record.
+``make synth-unit UNIT=wac_ingest`` on it gives 4,030.2 um2 in 27,439 cells,
+with a worst slack of 55.1 ps from a port word to the event timer's buffer
+(the ingest's own logic 80.0 ps, the framer 111.1 ps). The step 1 lookup is
+formed a cycle ahead from the port words, and the slots' live and wait
+states are registers: with the lookup in the framing cycle the worst slack
+was -31.8 ps, and with only the lookup moved -79.0 ps. Version 1.0.6, with
+its arming record of 256 tags, took 5,270.0 um2 in 38,892 cells (38.0 ps),
+and inside the whole-design run of version 1.0.5 the ingest took 5,239 um2.
 
 Place and route
 ---------------
@@ -333,7 +336,8 @@ Makefile (``PNR_FLOW_<unit>``):
   clock-tree synthesis, and global routing at 45 % utilization ended with an
   overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean, and
   so did version 1.0.6, with the per-link end of the record, in its first
-  run.
+  run. Version 1.0.7, without the record, keeps the same settings.
+  PNR_INGEST_RESULT
 - ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
   runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
@@ -653,10 +657,11 @@ On version 1.0.4, with the arming record and the row merge, ``wac_ingest``
 wac_edge_former"`` passed both steps for both units. The rows of these two
 units below are of the earlier runs.
 
-On version 1.0.6 ``wac_ingest`` (38,892 cells) was synthesized again with
+On version 1.0.7 ``wac_ingest`` (27,439 cells) was synthesized again with
 ``make synth-unit``, and ``make gate GATE_UNITS=wac_ingest`` passed both
 steps: ``smoke_single_track`` with the netlist in place of the RTL (build
-152 s, run 18 s) and the reset check from X in Icarus.
+360 s, run 39 s) and the reset check from X in Icarus (build 6 s, run 5 s).
+Version 1.0.6 passed the same two steps with its own netlist.
 
 On version 1.0.5 the changed sub-modules of ``wac_rphi`` and
 ``wac_hit_store`` were synthesized with ``make synth-unit`` and given to
@@ -893,9 +898,14 @@ The groups, the rows that run alone and the equivalence proofs run in
 parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row of its units, and
-``MUTANT_CI_SKIP`` is empty. On version 1.0.5, on eight cores beside a
-synthesis and two gate-level builds, it ran all 106 rows in 1,351 s: 91
-killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
+``MUTANT_CI_SKIP`` is empty. On version 1.0.7, in ``.ci/run`` on eight
+cores beside a layout, it ran all 105 rows in 1,601 s: 92 killed, 11
+proved and 2 waived. Rows 10, 67 and 84 went with the arming record and the
+framer logic they pointed at, and rows 129 (step 2 for every word, killed
+by ``late_tail_after_close``) and 130 (a forced end of an unaccepted event
+counted, killed by ``link_en_write_rule``) are new. On version 1.0.5, on
+eight cores beside a synthesis and two gate-level builds, it ran all 106
+rows in 1,351 s: 91 killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
 and on version 1.0.3 in 719 s.
 
 .. list-table::
@@ -906,14 +916,14 @@ and on version 1.0.3 in 719 s.
      - Proved equivalent
      - Waived
      - Not killed
-   * - 106
-     - 91
-     - 13 (7, 10, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 84)
+   * - 105
+     - 92
+     - 11 (7, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72)
      - 2 (31, 35)
      - none
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
-and a cover function, which synthesis removes. Rows 7, 10, 48, 60, 62, 68 and
+and a cover function, which synthesis removes. Rows 7, 48, 60, 62, 68 and
 69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44, 55 and 72 by
 SymbiYosys on a miter. Row 27 changes the lookup point only at zero, where
 both arms give zero. Its miter holds the whole entry stage with the flops
@@ -1126,7 +1136,7 @@ On version 1.0.4, after ``make test`` (81 unit tests and 95 top-level
 tests, two of them known failures), ``make coverage`` gives 3,981 of 4,012
 lines (99.2 %) and 1,006 of 1,027 branches (98.0 %) of ``rtl/``. Every unit
 stays at 90 % or more, the lowest being the r-phi branches at 94.4 %. Of the
-56 cover points, 55 are hit (``RecordExpires`` by ``arming_record_lapse``), and ``LostNoBuffer`` is unreachable with legal input. The forward of a
+56 cover points, 55 were hit, and ``LostNoBuffer`` is unreachable with legal input. On version 1.0.7 the ingest has six new cover points for framing while disabled and for step 1, in place of two of the arming, so 59 of 60 are hit in ``.ci/run``. The forward of a
 write to a read of the same word (``WriteForwarded``, in the read copies)
 is hit twice. The three cover
 points of the disk front end are hit by ``link_en_write_rule``
