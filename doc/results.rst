@@ -337,7 +337,11 @@ Makefile (``PNR_FLOW_<unit>``):
   overflow of 150 in a few spots of M2 to M7. At 35 % it routed clean, and
   so did version 1.0.6, with the per-link end of the record, in its first
   run. Version 1.0.7, without the record, keeps the same settings.
-  PNR_INGEST_RESULT
+  Its first run routed with no DRC violation but missed setup at WC by
+  6.0 ps on a path from a port word through the opener into a framer slot.
+  The second run started again from that run's clock-tree result, with a
+  setup margin of 20 ps in timing repair, and was still in detailed routing
+  when version 1.0.7 was landed.
 - ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
   runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
@@ -408,6 +412,15 @@ fillers. Runtime is the sum of the flow's steps.
      - 120.8 / 21.1
      - 514.7 / 22.5
      - 66 min
+   * - ``wac_ingest``
+     - full size, version 1.0.7, at 35 % utilization, first run
+     - 41,333
+     - 0
+     - 40,541 (0 unrouted)
+     - 0
+     - -6.0 / 41.9
+     - 560.3 / 14.1
+     - 164 min beside CI
    * - ``wac_ingest``
      - full size, version 1.0.6, at 35 % utilization
      - 54,225
