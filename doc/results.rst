@@ -340,8 +340,7 @@ Makefile (``PNR_FLOW_<unit>``):
   Its first run routed with no DRC violation but missed setup at WC by
   6.0 ps on a path from a port word through the opener into a framer slot.
   The second run started again from that run's clock-tree result, with a
-  setup margin of 20 ps in timing repair, and was still in detailed routing
-  when version 1.0.7 was landed.
+  setup margin of 20 ps in timing repair, and routed clean.
 - ``wac_hit_own`` has 3,486 pins, which need a die perimeter of 335 um, so it
   runs on a 90 um square.
 - ``wac_dedupe`` repairs hold with a margin of 20 ps, because its payload
@@ -421,6 +420,15 @@ fillers. Runtime is the sum of the flow's steps.
      - -6.0 / 41.9
      - 560.3 / 14.1
      - 164 min beside CI
+   * - ``wac_ingest``
+     - full size, version 1.0.7, second run from the first run's clock tree, setup margin 20 ps
+     - 41,380
+     - 0
+     - 40,588 (0 unrouted)
+     - 0
+     - 10.7 / 44.0
+     - 561.6 / 17.1
+     - 105 min of flow steps, those before global routing from the first run
    * - ``wac_ingest``
      - full size, version 1.0.6, at 35 % utilization
      - 54,225

@@ -129,9 +129,9 @@ says so. The results note holds the longer measurements behind the rows.
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
 | area | below 0.5 mm2 | 0.496 mm2 (495,660 um2) with macros on version 1.0.5, with the disk front end and before the disk track path. Versions 1.0.6 and 1.0.7 change only the ingest, which `make synth-unit UNIT=wac_ingest` gives at 4,030.2 um2 on this version, against 5,239 um2 inside the version 1.0.5 run (see Known issues and the results note, Area and timing) | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement on version 1.0.5, worst slack 81.6 ps in the hit store (a right slot of a disk end), no negative slack. On this version the changed ingest alone meets with 55.1 ps (`make synth-unit`). Every layout below met setup and hold at both corners except this version's ingest, which missed WC setup by 6.0 ps | `make synth`, `make pnr` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement on version 1.0.5, worst slack 81.6 ps in the hit store (a right slot of a disk end), no negative slack. On this version the changed ingest alone meets with 55.1 ps (`make synth-unit`). Every layout below met setup and hold at both corners | `make synth`, `make pnr` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` (version 1.0.6), `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in version 1.0.5. On this version's RTL the ingest (41,333 cells at 35 % utilization) routed with no unrouted net and no DRC violation but missed setup at WC by 6.0 ps, on a path from a port word through the opener into a framer slot (WC hold 41.9 ps, BC setup and hold 560.3 and 14.1 ps). A second run, started again from the first run's clock-tree result with a setup margin of 20 ps in timing repair (`PNR_FLOW_wac_ingest`), was still in detailed routing when this version was landed and has no result. Version 1.0.6's ingest routed clean with 54,225 cells, and the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` (version 1.0.6), `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in version 1.0.5. On this version's RTL the ingest (41,333 cells at 35 % utilization) routed with no unrouted net and no DRC violation but missed setup at WC by 6.0 ps, on a path from a port word through the opener into a framer slot (WC hold 41.9 ps, BC setup and hold 560.3 and 14.1 ps). A second run, started again from the first run's clock-tree result with a setup margin of 20 ps in timing repair (`PNR_FLOW_wac_ingest`), routed clean: 41,380 cells, WC setup and hold slack 10.7 and 44.0 ps, BC 561.6 and 17.1 ps. Version 1.0.6's ingest routed clean with 54,225 cells, and the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` on this version and `wac_edge_former` on version 1.0.4, and with that of `wac_config` only on a model compiled by hand. On version 1.0.5 it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on version 1.0.5 (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 66 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit (`wac_ingest` on this version, `wac_edge_former` on version 1.0.4), nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules. On version 1.0.5 it passes on the r-phi entry with its ownership test, on the layer-5 list copy, and on the six `wac_hit_layer` and four `wac_hit_copy` parts of the hit store | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,034 to 5,318 roads per layer | `make test`, `road_reads_at_caps` |
@@ -246,11 +246,10 @@ verdict.
   routing with an overflow of 150 at 45 % utilization, and the third, at
   35 %, routed clean, as did version 1.0.6's ingest in its first run. This
   version's ingest, without the record, routed clean in its first run but
-  missed setup at WC by 6.0 ps (`make pnr`, results note, "Place and
-  route"). A second run, started again from the first run's clock-tree
-  result with a setup margin of 20 ps in timing repair, was still in
-  detailed routing when this version was landed, so the miss stands after
-  one attempt.
+  missed setup at WC by 6.0 ps. Its second run, started again from the
+  first run's clock-tree result with a setup margin of 20 ps in timing
+  repair, routed clean (`make pnr`, results note, "Place and route"). A run
+  of `make pnr` from scratch with that margin has not been made.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
   2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
   in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
