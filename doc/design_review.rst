@@ -96,17 +96,20 @@ test or run that covers the row, and says so where it does not exist yet.
      - A fallback P2 track whose layer-5 hit is in the neighbor is reported
        by this sector with five hits and by the neighbor's P0 with six.
      - high
-     - The ownership rule for P2 candidates whose layer-5 window reaches a
-       neighbor.
+     - As R8-3. This sector runs the neighbor's P0 seed of the track and
+       yields its P2 candidate to that copy.
      - ``no_track_in_two_sectors``.
    * - 11
      - A lowest-pT track has five hits here and its layer-5 hit in the
        neighbor, which never received this sector's inner hits. The first
        form of the rule dropped it and nobody reported it.
      - high
-     - The ownership rule keeps the candidate when the neighbor cannot have
-       received its inner hits.
-     - ``lowest_pt_crosses_neighbor``.
+     - As R8-3. A home candidate yields only to a neighbor candidate that
+       this sector builds from the neighbor's anchor and hits that the
+       neighbor holds, so a neighbor that never received the inner hits
+       has no copy to yield to.
+     - ``lowest_pt_crosses_neighbor``, which fails on one track that both
+       sectors yield (README, Known issues).
    * - R2-1
      - TREADY low from 390 to 550 holds event N while events N + 1 and N + 2
        are lost, and event N + 3 writes its results into N's buffer, so N's
@@ -138,12 +141,11 @@ test or run that covers the row, and says so where it does not exist yet.
      - A track near the boundary has a compatible layer-5 hit on each side,
        so both sectors' P0 seeds report it with the same inner hits.
      - high
-     - The ownership rule covers every pair. P0 and P1 read their layer-5
-       road too, and yield to the left neighbor when it can report the
-       track, so of two sectors that both see a fitting layer-5 hit the left
-       one keeps it.
-     - ``no_track_in_two_sectors``, ``boundary_layer5_both_sides`` and
-       ``rphi_ownership`` (unit).
+     - As R8-3. Of two sectors that both build a track, the left one keeps
+       it.
+     - ``no_track_in_two_sectors``, ``boundary_layer5_both_sides`` and the
+       duplicate-removal unit tests ``nbr_left_removes`` and
+       ``nbr_right_copied``.
    * - R2-5
      - Enable comes while link 0 has already ended event N and link 1 has
        not. Link 0 is then ignored for event N + 1, which is released with a
@@ -234,11 +236,10 @@ test or run that covers the row, and says so where it does not exist yet.
        sector kept the track that the neighbor's P0 also reports. Found by a
        soak of the randomized tests on new seeds.
      - high
-     - A candidate also reaches a neighbor when one of its overlapping
-       layer-5 reads came from that neighbor, whatever its window.
-     - ``no_track_in_two_sectors_overlap`` (the soak's seed),
-       ``no_track_in_two_sectors_overlap_left`` (the left-side mirror) and
-       ``rphi_ownership`` (unit).
+     - As R8-3. The neighbor's own P0 seed of its layer-5 hit is run here,
+       whatever the P2 candidate's window.
+     - ``no_track_in_two_sectors_overlap`` (the soak's seed) and
+       ``no_track_in_two_sectors_overlap_left`` (the left-side mirror).
    * - R5-1
      - Every sub-module that read a table took both banks of the whole table
        as a port: 6,816 bits on ``wac_rz_step``, 7,533 on
@@ -262,19 +263,13 @@ test or run that covers the row, and says so where it does not exist yet.
        them, but a P2 candidate with a noise layer-4 anchor then missed the
        true hit in z, and two of 4,000 tracks were reported by both sectors.
      - high
-     - A neighbor's layer-5 read counts only when it fits an inner hit that
-       the neighbor can have received: in z by a bound on all straight lines
-       through that hit and the luminous window, and in phi by the layer-5
-       window widened by the inner hit's width. A first build kept the bare
-       overlap with the window, and a P2 candidate with a noise anchor in
-       ``no_track_in_two_sectors_overlap`` missed the true hit by a few phi
-       units and was reported by both sectors. A second build used the
-       seed window of the neighbor's pair instead, which lost 23 of 4,000
-       tracks in ``efficiency_boundary_busy``.
+     - As R8-3. No read of the neighbor's list decides by itself. A
+       neighbor candidate is built with the cot(theta) test of its seed and
+       goes through r-z like a home candidate, so a cluster that fits in
+       phi but not in z builds none.
      - ``ownership_z_incompatible_left``, ``ownership_z_compatible_left``,
-       ``efficiency_boundary``, ``efficiency_boundary_busy``,
-       ``no_track_in_two_sectors*`` and ``rphi_ownership`` (unit), all
-       passing with the widened window.
+       ``efficiency_boundary``, ``efficiency_boundary_busy`` and
+       ``no_track_in_two_sectors*``.
    * - EC-1
      - With one endcap family (L0, L1, D0 to D3), a track at \|cot\| = 4 and
        z0 = +60 mm misses L0 and L1 and is never seeded. Above \|cot\| = 2.36
@@ -370,17 +365,9 @@ test or run that covers the row, and says so where it does not exist yet.
        candidate's lanes and a home hit past address 15 that holds one of
        the eight nearest cluster words after a row merge.
      - high
-     - Every hit of the neighbor's layer-5 list is tested, and a neighbor
-       receives a home inner hit unless eight home hits lie nearer its
-       boundary than every cluster word the hit can come from. P2 tests
-       the widened copies over the whole grid, against a neighbor its
-       layer-5 window reaches. P0 and P1 keep the layer-5 window test,
-       because the whole grid, or the live lanes with two more points, cost
-       up to 9.6 % of the edge tracks. A seed of the left neighbor outside
-       a P0 or P1 candidate's live lanes stays uncovered.
-     - ``no_track_in_two_sectors_crowded_edge``,
-       ``no_track_in_two_sectors_far_receive``, and
-       ``no_track_in_two_sectors_lane_edge`` for the uncovered case.
+     - As R8-3.
+     - ``no_track_in_two_sectors_crowded_edge`` and
+       ``no_track_in_two_sectors_far_receive``.
    * - R7-6
      - A link holding shares of two open events sends the older event's
        hit after the newer event's. A right-neighbor hit of the older event
@@ -419,3 +406,27 @@ test or run that covers the row, and says so where it does not exist yet.
      - Step 1 takes the late tags of closed events before step 2, so a late
        word ends no share.
      - ``late_tail_after_close``.
+   * - R8-3
+     - The fix of R7-5 tests the left neighbor's layer-5 list only at a P0
+       or P1 candidate's live lanes. The neighbor's P0 seed of its own
+       layer-5 cluster and the track's layer-0 hit is compatible one point
+       below them, so the neighbor reports the track with that cluster and
+       this sector reports it with all six hits. The same gap holds for a
+       P2 candidate whose lanes miss the track, an anchor far inside the
+       neighbor and an anchor that the neighbor pairs differently.
+     - high
+     - Each sector runs the neighbors' own seeds on the anchors it
+       receives, with the inner hits that the neighbor holds, through r-phi
+       and r-z. Duplicate removal takes a home candidate and a neighbor
+       candidate that share N_SHARED hits for one track, and the home one
+       yields when the neighbor is on the left or does not hold every hit
+       of it for certain. A track is lost when this sector cannot show
+       that the right neighbor copies its candidate and that neighbor
+       builds the copy all the same (algorithm note, "Candidates that a
+       neighbor copies").
+     - ``no_track_in_two_sectors_lane_edge``,
+       ``no_track_in_two_sectors_far_anchor``,
+       ``no_track_in_two_sectors_paired_apart`` and
+       ``no_track_in_two_sectors_mirrored``.
+       ``no_track_in_two_sectors_p2_lanes`` reaches no event and fails
+       (README, Known issues).
