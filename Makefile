@@ -120,7 +120,7 @@ synth-shell:
 # configuration and constraints, and the report reads them all at the end
 # (make pnr PNR_UNITS=wac_select runs one).
 PNR_UNITS ?= wac_select wac_out_sched wac_dedupe wac_edge_former wac_ingest wac_rz wac_fit \
-             wac_seed_gen wac_hit_store wac_rphi wac_config
+             wac_seed_gen wac_hit_store wac_rphi wac_config wac_hit_sure wac_seed_held
 
 # A unit past 40,000 cells is laid out as one representative sub-module
 # (PNR_TOP_<unit>, with PNR_PARAMS_<unit> for its parameters). PNR_FLOW_<unit>
@@ -174,6 +174,9 @@ PNR_PARAMS_wac_config   := Depth 176 Width 192
 # Six macros of 8.36 by 42 um with their 2 um halos need 74 um side by side,
 # more than the 68 um core of 45 % utilization, so the core is set to 30 %.
 PNR_FLOW_wac_config     := CORE_UTILIZATION=30
+# The certain holds of the hit store and the held test of the neighbor seeds
+# are laid out alone, because the representative parts of their units hold
+# neither.
 
 pnr:
 	@status=0; $(foreach unit,$(PNR_UNITS),\
