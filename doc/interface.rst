@@ -557,9 +557,9 @@ PSLVERR, and writes to them are ignored with PSLVERR. Writes to ``ID`` and
    * - 0x000
      - ``ID``
      - RO
-     - 0x5741_0107. Bits 31:16 are the block code 0x5741, bits 15:8 the
+     - 0x5741_0108. Bits 31:16 are the block code 0x5741, bits 15:8 the
        major version (1), bits 7:4 the minor version (0) and bits 3:0 the
-       patch (7), so the version reads 1.0.7
+       patch (8), so the version reads 1.0.8
    * - 0x004
      - ``CTRL``
      - RW

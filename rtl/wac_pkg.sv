@@ -576,7 +576,7 @@ package wac_pkg;
   // REGISTERS
   // ==========================================================================
   localparam int unsigned ApbAddrW = 12;
-  localparam logic [31:0] BlockId = 32'h5741_0107;
+  localparam logic [31:0] BlockId = 32'h5741_0108;
 
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h004;

@@ -14,7 +14,7 @@
 #define WAC_REG_COUNT0    0x100u
 #define WAC_REG_COUNT(n)  (WAC_REG_COUNT0 + 4u * (unsigned)(n))
 
-#define WAC_ID_VALUE      0x57410107u
+#define WAC_ID_VALUE      0x57410108u
 #define WAC_ID_CODE_MASK  0xFFFF0000u
 #define WAC_ID_MAJOR_MASK 0x0000FF00u
 #define WAC_ID_MAJOR_SHIFT 8u

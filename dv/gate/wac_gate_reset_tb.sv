@@ -13,7 +13,7 @@ module wac_gate_reset_tb
   localparam int CheckCycles = 16;
   localparam int ApbTimeout = 8;
   localparam logic [11:0] RegId = 12'h000;
-  localparam logic [31:0] IdValue = 32'h5741_0107;
+  localparam logic [31:0] IdValue = 32'h5741_0108;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -23,7 +23,7 @@ package wac_tb_tests_pkg;
     return 22'(flags >> (24 - HeaderFlagsLsb));
   endfunction
 
-  localparam bit [31:0] IdValue = 32'h5741_0107;  // block 0x5741, version 1.0.7
+  localparam bit [31:0] IdValue = 32'h5741_0108;  // block 0x5741, version 1.0.8
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlSwitch = 32'h2;
 
