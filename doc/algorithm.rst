@@ -583,6 +583,17 @@ the hit threshold while this sector builds no copy of the other's candidate. The
 first, so a neighbor seed or candidate is cut only in an event that also
 cuts home seeds or candidates.
 
+A track is lost when the right neighbor builds a home candidate that the
+copy test cannot show it copies. Take a home candidate C of sector S that R
+builds as C' from the same hits, where a word of one of C's hits has a tie
+or a possible row partner next to it, or S's home share of one of its
+layers is not clean. S then marks C as not copied by R and yields it to
+its copy of C', and R yields C' to its copy of C, because S lies on its
+left. Neither sector reports the track. The test is kept sufficient,
+because a home candidate marked as copied that R does not build from the
+same hits could be reported by both sectors. The two-sector tests of the
+test plan ("Ownership cases in two sectors") count these losses.
+
 Candidate cap
 -------------
 
