@@ -41,8 +41,8 @@ Dataflow
      - sorted runs per layer, eight banks, three event buffers, bin index
      - two roads of six layers per cycle, plus the seed reads
    * - ``wac_seed_gen``
-     - anchor walks for three seed pairs, curvature bound, cot(theta) test,
-       lane pick
+     - home and neighbor anchor walks for three seed pairs, curvature bound,
+       cot(theta) test, lane pick
      - two seeds per cycle for 64 cycles
    * - ``wac_rphi``
      - cot(theta) pick and z windows, lane intervals, road reads, six layer
@@ -164,9 +164,10 @@ hi - lo test for every table and hit. The inner compares sit beside the
 curvature bound in the cycle after the chunk read, so the seed latency and
 the budget above are unchanged. The pairs that fail only this test travel
 with their item as a count, which the arbiter adds to counter 22 in the step
-in which the item becomes current. With the test, ``make synth-unit
-UNIT=wac_seed_gen`` gives the seed generator 23,758 um2 in 194,382 cells, and
-its worst path before placement has 298.3 ps of slack.
+in which the item becomes current. On release 1.0, with the test and before
+the neighbor walks, ``make synth-unit UNIT=wac_seed_gen`` gave the seed
+generator 23,758 um2 in 194,382 cells, with 298.3 ps of slack on its worst
+path before placement.
 
 The seed's eight cot(theta) lanes and z windows are still formed in the
 first cycles of ``wac_rphi``, which needs the lane values and not only the
@@ -178,11 +179,12 @@ counter 22, is reached only with other tables.
 Each engine also walks the anchors of both neighbor regions of its anchor
 layer, the left region from address 7 down and then the right region
 upwards, before the home anchors. Anchors are numbered in walk order from
-HomeBase, so the arbiter counts the anchors not examined from these
-positions exactly as it did from addresses. The first anchor read leaves in
-the start cycle, so each engine keeps the first anchor and the end position
-of every buffer in flops, taken from the run while it is final, and the
-start cycle only picks one of three.
+HomeBase, so that in a run without neighbor hits each anchor's position is
+its address, and the arbiter counts the anchors not examined from the
+positions. The first anchor read leaves in the start cycle, so each engine
+registers the first anchor and the end position of every buffer from the
+runs in every cycle. A run is final once its index is built, before its
+event starts seeding, so the start cycle only picks one of three.
 
 A seed on a neighbor anchor takes only the inner hits that the neighbor
 holds. ``wac_seed_held``, one per pair, sorts each address of the chunk into
@@ -228,8 +230,8 @@ candidate is dropped when a side whose list of any layer was cut does not
 copy it and may hold at least N_SHARED of its hits, N_SHARED not zero. The
 cut bits are ORed over the six runs at entry. The P2 fallback drop looks
 for a layer-5 hit in its owner's region, home or the neighbor's, and the
-P1 drop is unchanged. Both come first, so a redundant candidate sets no
-flag. The chosen hypothesis's bits reach the candidate as ``owner`` and
+P1 drop for any layer-0 hit. Both come first, so a redundant candidate sets
+no flag. The chosen hypothesis's bits reach the candidate as ``owner`` and
 ``copied`` in cycle 2, and a neighbor candidate leaves with ``copied``
 clear. Neither the entry nor the acceptance adds a cycle.
 
@@ -337,11 +339,13 @@ The tables of an event's bank cannot change while the event is in flight
 (interface note, "Bank switch"), so the tests are folded into the hit's
 bits once. A hit leaves when it did before, with the terms of ``alone``
 that its own words decide. A later word that decides a term of one of the
-two hits before it sends a spoil of that hit with its own beat, ahead of
-the beat's hit, or alone when the word sends nothing. A spoil therefore
-never needs a third beat in a cycle, and no hit waits for the words after
-it. The share's last beat carries the clean bit and the tail count, the
-number of its hits whose first word is among its last eight words.
+two hits before it sends a spoil of that hit in its own cycle, on the beat
+that the word sends, else on the cycle's first beat, or alone when the
+cycle has no beat. The store applies a spoil ahead of its beat's hit. A
+spoil therefore never needs a third beat in a cycle, and no hit waits for
+the words after it. The share's last beat carries the clean bit and the
+tail count, the number of its hits whose first word is among its last eight
+words.
 
 A home word that the ingest drops as malformed or over the cap reaches the
 edge former as ``word_drop`` with its buffer and clears the share's clean
@@ -659,6 +663,12 @@ six barrel indexes alone, and an 8-bit entry would have added another
      - ``home_lead_t`` [3][2]
      - leads of the home hits at run addresses 15 and home_end - 8 of
        layers 0 and 1 per buffer, meaningful when home_end >= 16
+   * - ``sure_o``
+     - out
+     - ``sure_t`` [3][6]
+     - certain holds per buffer and layer, left bits of run addresses 8 to
+       15 and right bits by bank, meaningful once the buffer's home share
+       has ended
    * - ``flag_o``, ``cnt_inc_o``
      - out
      -
@@ -856,6 +866,18 @@ Memories
    * - reciprocal seeds (table 15, words 128 to 383)
      - 2 banks x 256 words of 18 bits, one single-port RAM per bank
      - fakeram7_256x32, one per bank
+   * - geometry (table 1)
+     - 2 banks x 6 layers x 8 modules of 60 bits, 5,760 flops
+     - none, flops (see below)
+   * - r-phi lane constants (table 2)
+     - 2 banks x 6 layers x 32 points of 16 bits, 6,144 flops
+     - none, flops (see below)
+   * - r-z lane constants (table 4)
+     - 2 banks x 6 layers x 32 points of 16 bits, 6,144 flops
+     - none, flops (see below)
+   * - fit auxiliary (table 6)
+     - 2 banks x 2,132 bits, 4,264 flops
+     - none, flops (see below)
    * - home leads of stores 0 and 1
      - 3 buffers x 2 layers x 9 leads of 16 bits, 864 flops
      - none, flops (see below)
@@ -928,7 +950,9 @@ of its rows.
      - the r-z rows of its pair's inner layer and of the anchor layer
    * - ``wac_edge_former``, home link
      - the geometry (table 1) of the link's layer, with that layer's phi and
-       z tolerances
+       z tolerances, and the three ownership limits of that layer, formed
+       in ``wac_top`` from the home range, the overlap margin, the phi
+       tolerance and the largest width
    * - ``wac_edge_former``, neighbor link
      - the geometry of every layer with the phi origins of its side (table 7)
        in place of the home origins, the tolerances of every layer and the
