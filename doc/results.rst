@@ -32,16 +32,17 @@ with all layers hit, about 2,000 tracks per point.
 Soak
 ----
 
-A soak outside ``make test`` ran the randomized top-level tests on new seeds
-(7001 to 7021 and 9001 to 9021, some with ``+EVENTS=200`` or ``+EVENTS=500``),
-565 runs with 38,403 events and 7.35 million cycles in all, from the
-binary that ``dv/run_tests.sh`` builds. It found one track reported by two
-sectors (seed 7007 of ``no_track_in_two_sectors``, now the test
-``no_track_in_two_sectors_overlap``), which led to the ownership rule's reach
-by neighbor reads, and a stimulus of ``random_caps_back_end`` that fell below
-the caps on some seeds, now drawn again until every home layer reaches them.
+A soak outside ``make test`` on release 1.0 ran the randomized top-level
+tests on new seeds (7001 to 7021 and 9001 to 9021, some with
+``+EVENTS=200`` or ``+EVENTS=500``), 565 runs with 38,403 events and
+7.35 million cycles in all, from the binary that ``dv/run_tests.sh``
+builds. It found one track reported by two sectors (seed 7007 of
+``no_track_in_two_sectors``, now the test
+``no_track_in_two_sectors_overlap``) and a stimulus of
+``random_caps_back_end`` that fell below the caps on some seeds, now drawn
+again until every home layer reaches them.
 
-After both fixes a second soak ran 290 runs with 6,480 events and
+After both were fixed a second soak ran 290 runs with 6,480 events and
 2.74 million cycles: ``no_track_in_two_sectors``, ``random_caps_back_end`` and
 ``back_to_back_caps`` on seeds 7001 to 7040, the same three with
 ``many_tracks_noise`` and ``lowest_pt_crosses_neighbor`` on seeds 7101 to 7130,
@@ -955,108 +956,16 @@ give the limit.
 Ownership fit
 ~~~~~~~~~~~~~
 
-Rows 89 to 128, with gaps, change the ownership test of
-``wac_rphi_own.sv``, ``wac_rphi_accept.sv`` and ``wac_hit_own.sv``: the
-margin and the constants of the z reach, the receiving limits, the phi terms
-of the whole-grid test and of the window test, the choice between them, the
-reach, and the list copy. Rows 4, 5, 12, 74, 75, 92 to 96 and 98 to 100 left
-the table with the lines of the earlier rule, and rows 112 to 114 with the
-test points of a rule that was built and not taken in. The hit store rows
-name the hit store unit testbench and the others the r-phi unit testbench.
-The run below is of ``tools/mutants.py run --units rphi,hit`` on version
-1.0.5, and rows 101, 107, 120, 123 and 124 of a second run after their
-lines were rewritten.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Change
-     - Failing tests
-   * - 89
-     - margin 3 mm instead of 4
-     - ``ownership``, ``ownership_edges``
-   * - 90
-     - K[1] = 10070
-     - ``ownership_edges``
-   * - 91
-     - K[0] = 2 instead of 4
-     - ``ownership``, ``ownership_edges``, ``random_rz_tables``
-   * - 97
-     - road hits taken from the wrong inner layer
-     - ``ownership_edges``, ``ownership_points``
-   * - 101
-     - every layer taken as holding eight home hits
-     - ``ownership``, ``ownership_edges``, ``ownership_points``,
-       ``ownership_reach``
-   * - 102
-     - lower offset subtracted
-     - every ownership test and five others
-   * - 103, 104
-     - left and right receiving limits compared loosely
-     - ``ownership_inner_reach``
-   * - 105
-     - lower phi edge compared strictly
-     - ``ownership_edges``, ``ownership_points``
-   * - 106
-     - lower z reach compared strictly
-     - ``ownership_edges``
-   * - 107
-     - every inner hit taken as received
-     - ``ownership``
-   * - 108
-     - the right neighbor's verdict taken for P0 and P1, not P2
-     - every ownership test but ``ownership_points``, and ``random_rz_tables``
-   * - 109 to 111
-     - home_end bounds and the nearest left address of the list copy
-     - every hit store test
-   * - 115
-     - whole-grid lower term without maxw[5]
-     - ``ownership_edges``, ``ownership_points``
-   * - 116
-     - D[p][31] one lower
-     - ``ownership_edges``, ``ownership_points``
-   * - 117
-     - window width w of zero
-     - ``ownership_points``
-   * - 118
-     - window edges swapped
-     - ``ownership_points``
-   * - 119
-     - every pair takes the whole-grid test
-     - ``ownership_outside_lanes``, ``ownership_points`` and six others
-   * - 120
-     - the window terms never taken
-     - ``ownership``, ``ownership_points``, ``random_config``
-   * - 121
-     - offsets of the other test
-     - every ownership test and three random tests
-   * - 122
-     - list edges swapped for the wrong test
-     - ``ownership_edges``, ``ownership_points``
-   * - 123
-     - a P2 fit counted without the reach
-     - ``ownership_reach`` and four random tests
-   * - 124
-     - a cut list counted without the reach
-     - ``ownership_reach`` and four random tests
-   * - 125, 126
-     - window against home_lo or home_hi compared loosely
-     - ``ownership_reach``
-   * - 127
-     - list hit against the window compared strictly
-     - ``ownership_reach``
-   * - 128
-     - left reach from the window alone
-     - ``ownership``, ``ownership_edges``, ``ownership_points``,
-       ``ownership_reach``
-
-Rows 89 and 90 change a parameter and run alone. Row 101 first compared
-home_end strictly with 16, which cannot change a receiving limit: with
-exactly eight home hits the inner hit is one of them, so the lead at
-address 15 is at or above its lead and the lead at address 8 at or below
-it, and the row survived. It now
-takes every layer as full.
+Rows 89 to 128, with gaps, were written for the ownership test of versions
+1.0.5 to 1.0.7, which tested the neighbor's layer-5 list in r-phi
+(``wac_rphi_own.sv`` and its verdict in ``wac_rphi_accept.sv``) and kept a
+copy of that list in the hit store (``wac_hit_own.sv``). This version
+replaces the test with neighbor seeds and a decision in duplicate removal.
+The rows therefore name lines and r-phi unit tests (``ownership``,
+``ownership_edges`` and the others) that this version does not have, and no
+row covers the neighbor walk, ``wac_seed_held``, the share history of the
+home edge formers, ``wac_hit_sure``, ``wac_hit_lead``, the copy bits and cut
+drop of the acceptance, or the neighbor list of duplicate removal.
 
 Disk front end
 ~~~~~~~~~~~~~~
