@@ -43,15 +43,23 @@ disk hit yet, so this README claims no endcap figure.
 - Seed generator with three seed pairs, a curvature bound without division,
   a cot(theta) test of every pair before it takes a seed step, an 8-of-32
   lane pick, and seed slots shared by the two anchor walks in alternating
-  steps.
+  steps. Each walk takes the anchors of both neighbor regions before the
+  home anchors, with only the inner hits that the neighbor holds.
 - r-phi minmax pipeline for two seeds per cycle with two hypotheses per seed,
-  a cot(theta) pick and z windows at entry so that a hit must fit in z to
-  take a layer, and the ownership rule across sectors.
+  and a cot(theta) pick and z windows at entry so that a hit must fit in z
+  to take a layer.
 - r-z minmax at one candidate per cycle with its own 8-of-32 lane pick, the
   luminous-region window and hit drops that keep the candidate.
 - Duplicate removal against a kept list of 32 tracks, compare fields in
   flops, payload in three RAM buffers, and late candidates dropped, flagged
   and counted.
+- Ownership across sectors by neighbor seeds. Each sector also builds the
+  candidates of its neighbors from the neighbor anchors it receives, and
+  duplicate removal drops a home candidate that shares N_SHARED hits with a
+  candidate of the left neighbor, or of the right neighbor unless the right
+  neighbor holds every hit of it for certain. Of two sectors that build a
+  track, the left one reports it (algorithm note, "Ownership across
+  sectors").
 - Linearised, decoupled fit of both views in 18-bit fixed point with a
   weighted chi-square, one track every two cycles, constants by layer mask
   and z region.
@@ -120,11 +128,11 @@ says so. The results note holds the longer measurements behind the rows.
 | fitted tracks per event | up to 32, one every two cycles | passes, every event on time and compared beat for beat with the model | `make test`, `tracks_32_on_time` |
 | last r-z output to S_FIT | not negative (the specification's) | 7 cycles in the worst case of the design note (64 candidates from the last 32 seed steps) | `make test`, `cand_drain_worst_case` |
 | efficiency, all layers hit, above 3 GeV | 99.5 % over 10,000 tracks | 99.98 % (10,000 of 10,002) at four tracks and a mean of three noise clusters per layer per event | `make test`, `efficiency_all_layers` |
-| the same, busier | 99.5 % over 10,000 tracks | 99.93 % (9,994 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
-| efficiency, one layer missing | 99 % over 10,000 tracks | 99.94 % (9,994 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
+| the same, busier | 99.5 % over 10,000 tracks | 99.94 % (9,995 of 10,001) at five tracks and a mean of eight noise clusters per layer, `seed_cut` in 0.25 % of events | `make test`, `efficiency_all_layers_busy` |
+| efficiency, one layer missing | 99 % over 10,000 tracks | 99.96 % (9,996 of 10,000, each layer missing in turn) at four tracks and three noise clusters | `make test`, `efficiency_one_missing` |
 | the same, busier | 99 % over 10,000 tracks | 99.84 % (9,984 of 10,000) at five tracks and eight noise clusters, 99.88 % (1,664 of 1,666) with layer 5 missing | `make test`, `efficiency_one_missing_busy` |
-| efficiency across a sector edge, all layers hit, above 3 GeV | 99.5 % (the all-layers target) | 99.87 % (5,992 of 6,000), 99.87 % at the left edge and 99.87 % at the right, with one track across each edge, two interior tracks and three noise clusters per layer per event, counted when this sector or the model of the neighbor on its side reports it | `make test`, `efficiency_boundary` |
-| the same, busier | 99.5 % | 99.68 % (3,987 of 4,000), 99.70 % at the left edge and 99.65 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.05 % of events | `make test`, `efficiency_boundary_busy` |
+| efficiency across a sector edge, all layers hit, above 3 GeV | 99.5 % (the all-layers target) | 99.83 % (5,990 of 6,000), 99.80 % at the left edge and 99.87 % at the right, with one track across each edge, two interior tracks and three noise clusters per layer per event, counted when this sector or the model of the neighbor on its side reports it | `make test`, `efficiency_boundary` |
+| the same, busier | 99.5 % | 99.68 % (3,987 of 4,000), 99.80 % at the left edge and 99.55 % at the right, with three interior tracks and eight noise clusters, `seed_cut` in 0.15 % of events | `make test`, `efficiency_boundary_busy` |
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
@@ -134,12 +142,12 @@ says so. The results note holds the longer measurements behind the rows.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` (version 1.0.6), `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in version 1.0.5. On this version's RTL the ingest (41,333 cells at 35 % utilization) routed with no unrouted net and no DRC violation but missed setup at WC by 6.0 ps, on a path from a port word through the opener into a framer slot (WC hold 41.9 ps, BC setup and hold 560.3 and 14.1 ps). A second run, started again from the first run's clock-tree result with a setup margin of 20 ps in timing repair (`PNR_FLOW_wac_ingest`), routed clean: 41,380 cells, WC setup and hold slack 10.7 and 44.0 ps, BC 561.6 and 17.1 ps. Version 1.0.6's ingest routed clean with 54,225 cells, and the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
 | gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` on this version and `wac_edge_former` on version 1.0.4, and with that of `wac_config` only on a model compiled by hand. On version 1.0.5 it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on version 1.0.5 (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 66 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
 | gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit (`wac_ingest` on this version, `wac_edge_former` on version 1.0.4), nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules. On version 1.0.5 it passes on the r-phi entry with its ownership test, on the layer-5 list copy, and on the six `wac_hit_layer` and four `wac_hit_copy` parts of the hit store | `make gate`, `gate_reset_x` |
-| road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 2,034 to 5,318 roads per layer | `make test`, `road_reads_at_caps` |
+| road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 803 to 2,152 roads per layer (see Known issues) | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
-| no track reported twice | within a sector and across sectors | missed: `no_track_in_two_sectors_lane_edge`, `no_track_in_two_sectors_p2_lanes`, `no_track_in_two_sectors_paired_apart` and `no_track_in_two_sectors_far_anchor` report all 60 of their tracks in both sectors, cases the rule leaves uncovered (see Known issues). No duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in `no_track_in_two_sectors_crowded_edge` (57 of 60 tracks in sector 1, 3 in neither), `no_track_in_two_sectors_far_receive` (30 in each sector), `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` (each also at three and at eight noise clusters per layer), `ownership_z_compatible_left`, `ownership_z_incompatible_left`, `lowest_pt_crosses_neighbor`, `efficiency_boundary` and `efficiency_boundary_busy` | `make test` |
+| no track reported twice | within a sector and across sectors | met: no duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in the two-sector tests `no_track_in_two_sectors_mirrored`, `_far_receive`, `_lane_edge`, `_p2_lanes`, `_paired_apart`, `_far_anchor` and `_crowded_edge`, in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` (each also at three and at eight noise clusters per layer), and in `ownership_z_compatible_left`, `ownership_z_incompatible_left`, `lowest_pt_crosses_neighbor`, `efficiency_boundary` and `efficiency_boundary_busy`. The rule loses some tracks to both sectors instead (see Known issues) | `make test` |
 | RTL against the reference model | bit-exact | 104 of 110 top-level tests pass, every beat and every counter compared, and `no_track_in_two_sectors_lane_edge`, `_p2_lanes`, `_paired_apart`, `_far_anchor`, `no_track_in_two_sectors_mirrored` and `lagging_link_far_behind` are known failures on their own checks, with no scoreboard error in any (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
-| corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test passes, compared beat for beat with the model | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
+| corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test is compared beat for beat with the model and passes, except that `lowest_pt_crosses_neighbor` reports its crossing track of tag 0x23 in neither sector (a known failure, see Known issues) | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
 | CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.7 with an empty HOME on eight cores, beside a layout at four to six threads and two test runs of other work, `.ci/run` passed in 71 min 53 s (`make mutants-ci` 1,601 s of it: 92 rows killed, 11 proved, 2 waived, none not killed). Version 1.0.6 passed in 29 min 51 s on the same machine with less beside it. The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
@@ -152,8 +160,8 @@ says so. The results note holds the longer measurements behind the rows.
 
 ## Known issues
 
-This is version 1.0.7 of the barrel block, and the `ID` register reads
-0x5741_0107. It differs from release 1.0 in the ownership rule across
+This is version 1.0.8 of the barrel block, and the `ID` register reads
+0x5741_0108. It differs from release 1.0 in the ownership rule across
 sectors, in the endcap disk front end, which is masked after reset, in the
 registered write port of the hit stores, in framing, which runs while the
 block is disabled and no longer waits for a TLAST on every link after an
@@ -161,48 +169,32 @@ enable, in step 1 of framing, which keeps late words from ending shares, in
 the row merge, which pairs clusters of one event only, in
 the hit stores' handling of two open events on one link, and in the
 order-error count, which is taken a cycle later. Every barrel feature is
-built and passes its tests except as listed below. A track can still be
-reported by two sectors in the cases of the first item below, which breaks
-an invariant of the requirements. The misses of release 1.0 stand, each
-after at least two attempts: the gate-level top-level test and reset check
-on the whole design, and CI within half an hour. `bank_tables` has no
-verdict.
+built and passes its tests except as listed below. The misses of release
+1.0 stand, each after at least two attempts: the gate-level top-level test
+and reset check on the whole design, and CI within half an hour.
+`bank_tables` has no verdict.
 
-- A track can still be reported by two sectors in cases that the
-  ownership rule leaves uncovered (algorithm note, "Ownership across
-  sectors"). The rule tests every hit of the neighbor's layer-5 list and
-  takes a home inner hit as received unless eight home hits lie nearer the
-  neighbor's boundary than every cluster word it can come from. A P2
-  candidate is tested with both hits widened by maxw over the whole grid,
-  against each neighbor its layer-5 window reaches. A P0 or P1 candidate
-  keeps the test against its own layer-5 window widened by the inner hit's
-  width, so a left-neighbor seed of the track at a grid point outside the
-  candidate's live lanes is not seen. `no_track_in_two_sectors_lane_edge`
-  builds that case (a displaced layer-5 cluster in sector 0 and widened
-  clusters in layers 2 and 3) and all 60 of its tracks are reported by both
-  sectors (a known failure). Two wider P0 and P1 tests were built and run
-  beside this tree: over the whole grid, `efficiency_boundary` fell to
-  96.3 % and `efficiency_boundary_busy` to 90.4 %, and at the live lanes
-  with two more grid points on each side to 98.92 % and 97.50 %, against the
-  target of 99.5 %, because the right sector's P0 then yields to noise
-  clusters of the left list that fit its inner hit while the left sector has
-  no seed for the track. `no_track_in_two_sectors_crowded_edge` reports 57
-  of its 60 tracks in sector 1 and 3 in neither sector. Three more tests
-  build the other cases that the note leaves uncovered, and each reports all
-  60 of its tracks in both sectors (known failures):
-  `no_track_in_two_sectors_p2_lanes` (a P2 candidate whose lanes miss the
-  track's point, made with a displaced layer-4 cluster, since no seed can be
-  wide with clusters of at most 16 strips), `no_track_in_two_sectors_paired_apart`
-  (a left-list word whose row partner is the ninth-nearest word, so the two
-  sectors pair it differently) and `no_track_in_two_sectors_far_anchor` (a
-  neighbor anchor just past its overlap margin, with the track's crossing
-  leaving no cluster).
-- `no_track_in_two_sectors_mirrored` cannot reach its case: sector 0's
-  layer-5 hit is sector 1's only left-neighbor hit, at address 7 below
-  every home hit, so the eight road reads always hold it. The test fails its
-  own stimulus check and is listed as a known failure. That a road cannot
-  miss the left neighbor's hit in this direction rests on that reasoning
-  alone.
+- The ownership rule loses some tracks that both sectors build. When the
+  right neighbor builds a home candidate from the same hits but the copy
+  test cannot show it, because a word of one of its hits has a tie or a
+  possible row partner next to it or the home share of one of its layers
+  is not clean, each sector yields to its copy of the other's candidate and
+  neither reports the track (algorithm note, "The decision").
+  `no_track_in_two_sectors_far_receive` loses its 30 right-edge tracks this
+  way and `no_track_in_two_sectors_paired_apart` 13 of its 60 (test plan,
+  "Ownership cases in two sectors"). `lowest_pt_crosses_neighbor` fails on
+  such a loss (a known failure): a noise word of layer 0 in another z
+  segment ties the row-1 word of its crossing track of tag 0x23 (3.02 GeV,
+  layer 5 in sector 1) at the same leading edge, and the track is reported
+  by neither sector.
+- `no_track_in_two_sectors_p2_lanes` reaches its case in none of its 60
+  events (a known failure). Sector 0's P2 candidate of the displaced
+  layer-4 cluster shares layers 0 to 3 with the track's own six-hit P2
+  candidate, which removes it in duplicate removal, so sector 0 reports
+  the track with its own layer-4 hit. No seed can be wide with the
+  reference tables, so the test has no other way to give a P2 candidate
+  lanes that miss the track's point (test plan, "Ownership cases in two
+  sectors").
 
 - The endcap disks are not finished. The front end frames, converts, stores
   and indexes disk clusters as the model does, but no seed engine reads the
@@ -211,13 +203,17 @@ verdict.
   the disk runs and changes nothing at the output. The efficiency, accuracy
   and turn-on of disk-family tracks, and every endcap target, are not
   measured.
-- Area with the disks is at risk. `make synth` gives this version, with the
+- Area with the disks is at risk. `make synth` gave version 1.0.5, with the
   disk front end, 0.496 mm2 with macros, 0.188 mm2 more than version 1.0.1,
   which leaves about 0.004 mm2 of the 0.5 mm2 target for the disk track
   path, far less than a seed engine and the disk tables' readers need. Most
   of the growth is the hit store (104,362 um2 since version 1.0.1: the disk
-  runs and their bin indexes, the ownership copies and the right-neighbor
-  slots) and the disk tables of `wac_config` in flops (65,038 um2).
+  runs and their bin indexes, the list and lead copies of that version's
+  ownership test and the right-neighbor slots) and the disk tables of
+  `wac_config` in flops (65,038 um2). This version drops the list copy and
+  adds the neighbor walks, the certain-hold bits of the edge formers and
+  hit stores and the neighbor list of duplicate removal, whose area is not
+  in that run.
 - The write port of a hit store with disks is now registered:
   `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives 894.9 ps of
   slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
@@ -225,44 +221,38 @@ verdict.
   which the index is ready, so the read copies forward a write to a read of
   the same word in that cycle. The forward adds about 3,200 flops over the
   six stores and their 18 copies (design note, "Writes"), which the
-  synthesis of this version holds.
-- Across the sector edges, 21 of the 10,000 tracks of the two boundary tests
-  are reported by neither sector, as on version 1.0.4, against 10 before the
-  ownership fit. On version 1.0.4 they were traced: 18 were lost to the
-  ownership rule, all of negative charge, with the inner hits in the sector
-  on the left of an edge and the layer-5 hit in the sector on the right,
-  where a noise cluster of the left sector fit the inner hit in phi (the
-  window widened by the inner hit's width) and in z (the reach of all
-  straight lines through the inner hit and the luminous window), so the
-  right sector's P0 yielded while the left sector had no layer-5 hit of the
-  track. The z reach from a layer-0 hit spans over 1,000 mm of layer 5. Two
-  more were tracks at 3.00 GeV whose fit falls below the lowest selector
-  limit, and one took a noise hit in layer 1 in r-phi, after which r-z
-  dropped the candidate. The losses of this version, whose rule reads the
-  neighbor's whole list, were counted but not traced one by one.
+  synthesis of version 1.0.5 holds.
+- Across the sector edges, 23 of the 10,000 tracks of the two boundary
+  tests are reported by neither sector, 10 in `efficiency_boundary` and 13
+  in `efficiency_boundary_busy` (`make test`). Twenty of them lie in
+  events in which this sector set `xsec_drop` and the neighbor's model run
+  reported no track, which fits a loss to a yield in both sectors. The
+  misses were not traced one by one.
 - The layout of `wac_ingest` with the arming record of 256 tags needed
   three runs: the first stopped in clock-tree synthesis at the resizer's
   hold-buffer limit, the second, with the wider allowance, ended global
   routing with an overflow of 150 at 45 % utilization, and the third, at
-  35 %, routed clean, as did version 1.0.6's ingest in its first run. This
-  version's ingest, without the record, routed clean in its first run but
-  missed setup at WC by 6.0 ps. Its second run, started again from the
+  35 %, routed clean, as did version 1.0.6's ingest in its first run.
+  Version 1.0.7's ingest, without the record, routed clean in its first run
+  but missed setup at WC by 6.0 ps. Its second run, started again from the
   first run's clock-tree result with a setup margin of 20 ps in timing
   repair, routed clean (`make pnr`, results note, "Place and route"). A run
   of `make pnr` from scratch with that margin has not been made.
 - `road_reads_at_caps` found no true hit missed by the eight road reads, over
-  2,004, 3,272, 5,285, 5,289, 2,814 and 2,475 roads in layers 0 to 5. No miss
-  in 2,004 roads bounds the rate only below about 1.5 x 10^-3 at 95 %
-  confidence, so in layers 0 and 5 the measurement alone does not show the
-  specification's 10^-3.
+  803, 1,312, 2,135, 2,152, 1,098 and 942 roads in layers 0 to 5
+  (`make test`). No miss in n roads bounds the rate only below about 3 / n
+  at 95 % confidence, from 3.7 x 10^-3 in layer 0 to 1.4 x 10^-3 in layer
+  3, so in no layer does the measurement alone show the specification's
+  10^-3.
 - Near the left sector edge the eight left-neighbor hits lie below the home
   hits in address order, so a road that starts in the neighbor's region can
   spend all eight reads on them. An earlier version of `road_reads_at_caps`
   that packed the neighbor clusters more densely near the boundary missed 5
   to 9 true hits per run, all there. Nothing in the road read avoids it.
 - The 64-step seed budget still limits efficiency at high noise. The scan
-  gives 88 % at a mean of 16 noise clusters per layer and 34 % at 32, with
-  `seed_cut` in most events. The requirements give no noise level, and the
+  gives 83 % at a mean of 16 noise clusters per layer and 24 % at 32, with
+  `seed_cut` in most events, and the neighbor anchors, walked first, take
+  part of the budget (`make test`, `efficiency_noise_scan`). The requirements give no noise level, and the
   targets are met at three and at eight.
 - The reference tables set the high-pT half width to 16, so every grid point
   uses the 5-of-6 threshold. The 6-of-6 class is exercised only by
@@ -336,14 +326,15 @@ verdict.
   `wac_rphi` build ran out of memory at 5.5 GB beside two layouts and was
   stopped after 55 min in the Verilator front end at 5.8 GB to make room for
   the whole-design attempt. `wac_hit_store` has no result, because its build
-  was stopped in the Verilator front end at 7.1 GB after 71 min. On this
-  version the entry of `wac_rphi` alone (189,865 cells) ran out of the two
-  hours of its Verilator build, and the hit store with its ten part
+  was stopped in the Verilator front end at 7.1 GB after 71 min. On
+  version 1.0.5 the entry of `wac_rphi` alone (189,865 cells) ran out of the
+  two hours of its Verilator build, and the hit store with its ten part
   netlists was stopped after 66 min at 9 GB, when the machine's swap fell
-  below 3 GB beside the synthesis. `gate_top` passes with the changed
-  sub-modules `wac_rphi_own` and `wac_hit_own` as netlists, and
-  `wac_hit_layer`, whose write path changed, was checked at gate level only
-  from X.
+  below 3 GB beside the synthesis. `wac_hit_layer`, whose write path
+  changed in that version, was checked at gate level only from X. The units
+  that this version changes for the ownership rule (the seed generator, the
+  r-phi entry and acceptance, the hit store, the home edge formers and
+  duplicate removal) have no gate-level result.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
