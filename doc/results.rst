@@ -23,11 +23,14 @@ with all layers hit, about 2,000 tracks per point.
      - 100.00 % (2,001 of 2,001)
      - 1 of 405
    * - 16
-     - 88.10 % (1,762 of 2,000)
-     - 273 of 406
+     - 83.20 % (1,664 of 2,000)
+     - 305 of 406
    * - 32
-     - 33.70 % (674 of 2,000)
+     - 24.45 % (489 of 2,000)
      - 405 of 405
+
+At 16 and 32 clusters the 64-step seed budget is cut in most events, and the
+neighbor anchors, which are walked first, take part of it.
 
 Soak
 ----
