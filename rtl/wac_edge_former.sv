@@ -24,10 +24,6 @@ module wac_edge_former
     input  logic                                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                                   word_valid_i,
-    // Only a home barrel link keeps the drops of its share.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                                                   word_drop_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Tag and reserved bits are not needed once the ingest has framed the word.
     /* verilator lint_off UNUSEDSIGNAL */
     input  link_word_t                                                             word_i,
@@ -144,7 +140,6 @@ module wac_edge_former
   // GEOMETRY LOOKUP
   // ==========================================================================
   logic                      lookup_valid_q;
-  logic                      lookup_drop_q;
   lookup_t                   lookup_q;
   logic                      lookup_end_valid_q;
   share_end_t                lookup_end_q;
@@ -188,11 +183,9 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q     <= 1'b0;
-      lookup_drop_q      <= 1'b0;
       lookup_end_valid_q <= 1'b0;
     end else begin
       lookup_valid_q     <= word_valid_i;
-      lookup_drop_q      <= Own && word_drop_i;
       lookup_end_valid_q <= word_end_i;
     end
   end
@@ -228,7 +221,6 @@ module wac_edge_former
   logic       [ZProdW-1:0] zseg_prod;
   logic       [       7:0] z_length;
   logic                    product_valid_q;
-  logic                    product_drop_q;
   product_t                product_q;
   logic                    product_end_valid_q;
   share_end_t              product_end_q;
@@ -236,11 +228,9 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q     <= 1'b0;
-      product_drop_q      <= 1'b0;
       product_end_valid_q <= 1'b0;
     end else begin
       product_valid_q     <= lookup_valid_q;
-      product_drop_q      <= lookup_drop_q;
       product_end_valid_q <= lookup_end_valid_q;
     end
   end
@@ -302,7 +292,6 @@ module wac_edge_former
   // PARTIAL SUMS
   // ==========================================================================
   logic       sum_valid_q;
-  logic       sum_drop_q;
   sum_t       sum_q;
   logic       sum_end_valid_q;
   share_end_t sum_end_q;
@@ -316,11 +305,9 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q     <= 1'b0;
-      sum_drop_q      <= 1'b0;
       sum_end_valid_q <= 1'b0;
     end else begin
       sum_valid_q     <= product_valid_q;
-      sum_drop_q      <= product_drop_q;
       sum_end_valid_q <= product_end_valid_q;
     end
   end
@@ -349,10 +336,6 @@ module wac_edge_former
   // EDGES
   // ==========================================================================
   logic       edge_valid_q;
-  // Only a home barrel link reads the drops.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       edge_drop_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   cluster_t   edge_q;
   logic       edge_end_valid_q;
   share_end_t edge_end_q;
@@ -360,11 +343,9 @@ module wac_edge_former
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_valid_q     <= 1'b0;
-      edge_drop_q      <= 1'b0;
       edge_end_valid_q <= 1'b0;
     end else begin
       edge_valid_q     <= sum_valid_q;
-      edge_drop_q      <= sum_drop_q;
       edge_end_valid_q <= sum_end_valid_q;
     end
   end
@@ -659,9 +640,6 @@ module wac_edge_former
         tail_d[share]  = {tail_q[share][TailW-2:0], !merges};
         clean_d[share] = clean_q[share] && ties_none;
       end
-      if (edge_drop_q) begin
-        clean_d[share] = 1'b0;
-      end
       end_clean = clean_d[edge_end_q.buffer];
       end_tail  = 4'($countones(tail_d[edge_end_q.buffer]));
       if (edge_end_valid_q) begin
@@ -697,7 +675,6 @@ module wac_edge_former
 
     `WAC_ASSERT_NEVER(EndBesideOwnWord,
                       end_first && edge_valid_q && (edge_end_q.buffer == edge_q.data.buffer))
-    `WAC_ASSERT_NEVER(DropBesideWord, edge_drop_q && edge_valid_q)
   end else begin : gen_no_own
     assign word_own   = '0;
     assign word_above = 1'b0;

@@ -25,7 +25,6 @@ module wac_ingest
 
     // words towards the edge formers
     output logic       [NumLinks-1:0] word_valid_o,
-    output logic       [NumLinks-1:0] word_drop_o,     // a word of the share was dropped
     output link_word_t [NumLinks-1:0] word_o,
     output logic       [NumLinks-1:0] word_end_o,
     output seq_t       [NumLinks-1:0] word_end_seq_o,
@@ -136,7 +135,6 @@ module wac_ingest
   evt_flags_t [   NumSlots-1:0]                   flag_bits;
   logic                                           late;
   logic       [   NumLinks-1:0]                   fwd_valid;
-  logic       [   NumLinks-1:0]                   fwd_drop;
   seq_t       [   NumLinks-1:0]                   fwd_seq;
   buf_t       [   NumLinks-1:0]                   fwd_buf;
   logic       [   NumLinks-1:0]                   fwd_bank;
@@ -183,7 +181,6 @@ module wac_ingest
       .flag_bits_o    (flag_bits),
       .late_o         (late),
       .fwd_valid_o    (fwd_valid),
-      .fwd_drop_o     (fwd_drop),
       .fwd_seq_o      (fwd_seq),
       .fwd_buf_o      (fwd_buf),
       .fwd_bank_o     (fwd_bank),
@@ -231,7 +228,6 @@ module wac_ingest
   // It is needed when two accepted events end on one link in one cycle, and
   // the next accepted event cannot start on that link for 30 cycles or more.
   logic        [    NumLinks-1:0]                 word_valid_q;
-  logic        [    NumLinks-1:0]                 word_drop_q;
   link_word_t  [    NumLinks-1:0]                 word_q;
   seq_t        [    NumLinks-1:0]                 word_seq_q;
   buf_t        [    NumLinks-1:0]                 word_buf_q;
@@ -304,7 +300,6 @@ module wac_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q   <= '0;
-      word_drop_q    <= '0;
       end_q          <= '0;
       defer_q        <= '0;
       evt_open_q     <= '0;
@@ -313,7 +308,6 @@ module wac_ingest
       cnt_inc_q      <= '0;
     end else begin
       word_valid_q   <= fwd_valid;
-      word_drop_q    <= fwd_drop;
       end_q          <= end_d;
       defer_q        <= defer_d;
       evt_open_q     <= '{valid: alloc, buffer: open_buf};
@@ -335,7 +329,6 @@ module wac_ingest
   end
 
   assign word_valid_o   = word_valid_q;
-  assign word_drop_o    = word_drop_q;
   assign word_o         = word_q;
   assign word_seq_o     = word_seq_q;
   assign word_buf_o     = word_buf_q;

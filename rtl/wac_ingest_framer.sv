@@ -47,7 +47,6 @@ module wac_ingest_framer
 
     // per link outcome, the last end applies after the word and the others before it
     output logic     [NumLinks-1:0]                   fwd_valid_o,
-    output logic     [NumLinks-1:0]                   fwd_drop_o,   // malformed or over a home cap
     output seq_t     [NumLinks-1:0]                   fwd_seq_o,
     output buf_t     [NumLinks-1:0]                   fwd_buf_o,
     output logic     [NumLinks-1:0]                   fwd_bank_o,
@@ -464,7 +463,6 @@ module wac_ingest_framer
       home_trunc[k]  = accepted_word && cluster[k] && !malformed[k] && full && home_link(k);
       nbr_trunc[k]   = accepted_word && cluster[k] && !malformed[k] && full && !home_link(k);
       fwd_valid_o[k] = accepted_word && cluster[k] && !malformed[k] && !full;
-      fwd_drop_o[k]  = order_err[k] || home_trunc[k];
       for (int s = 0; s < NumSlots; s++) begin
         keep_join[k][s] = slot_join[k][s] && cluster[k] && !malformed[k] && !full;
       end

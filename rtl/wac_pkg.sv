@@ -407,18 +407,19 @@ package wac_pkg;
   } pair_e;
 
   typedef struct packed {
-    seq_t                seq;
-    buf_t                buffer;
-    logic                bank;
-    pair_e               pair;
-    src_e                owner;        // home, or the neighbor whose anchor it is
-    hit_addr_t           inner_addr;
-    hit_addr_t           anchor_addr;
-    hit_t                inner;
-    hit_t                anchor;
-    grid_t               base;         // first of the 8 lanes
-    logic [NumLanes-1:0] live;         // lanes compatible with the two hits
-    logic                wide;
+    seq_t                 seq;
+    buf_t                 buffer;
+    logic                 bank;
+    pair_e                pair;
+    src_e                 owner;        // home, or the neighbor whose anchor it is
+    hit_addr_t            inner_addr;
+    hit_addr_t            anchor_addr;
+    hit_t                 inner;
+    hit_t                 anchor;
+    grid_t                base;         // first of the 8 lanes
+    logic [NumLanes-1:0]  live;         // lanes compatible with the two hits
+    logic                 wide;
+    logic [NumLayers-1:0] home_drop;    // home layers that may have lost a word
   } seed_t;
 
   typedef struct packed {
@@ -651,7 +652,7 @@ package wac_pkg;
     logic       right;      // with a hit: the same for the right neighbor, before the tail count
     logic [1:0] spoil;      // [0] the share's latest hit no longer stands alone, [1] the one before
     buf_t       spoil_buf;
-    logic       clean;      // with last: no word dropped, word leads non-decreasing
+    logic       clean;      // with last: word leads non-decreasing
     logic [3:0] tail;       // with last: hits whose first word is among the share's last eight
   } ef_own_t;
 

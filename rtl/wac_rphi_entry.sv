@@ -48,6 +48,7 @@ module wac_rphi_entry
     hit_t                      anchor;
     hit_addr_t [NumLayers-1:0] stop;
     hit_addr_t [NumLayers-1:0] home_end;
+    logic [NumLayers-1:0]      home_drop;
     logic                      cut_left;
     logic                      cut_right;
   } seed_ctx_t;
@@ -117,6 +118,7 @@ module wac_rphi_entry
     ctx_d.anchor_addr = seed_i.anchor_addr;
     ctx_d.inner       = seed_i.inner;
     ctx_d.anchor      = seed_i.anchor;
+    ctx_d.home_drop   = seed_i.home_drop;
     ctx_d.cut_left    = 1'b0;
     ctx_d.cut_right   = 1'b0;
     for (int layer = 0; layer < NumLayers; layer++) begin
@@ -383,6 +385,16 @@ module wac_rphi_entry
   // ==========================================================================
   // CYCLE 9: INFO AND ENTRY HYPOTHESIS
   // ==========================================================================
+  sure_t [NumLayers-1:0] seed_sure;
+
+  // A home layer that may have lost a word holds no hit for certain, because
+  // the lost word can change which words a neighbor keeps and pairs.
+  always_comb begin
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      seed_sure[layer] = ctx8.home_drop[layer] ? '0 : sure_i[ctx8.buffer][layer];
+    end
+  end
+
   seed_info_t info_d;
   hyp_t       hyp_d;
   hold_t      inner_hold;
@@ -399,7 +411,7 @@ module wac_rphi_entry
       ctx8.inner.lead,
       ctx8.inner.trail,
       ctx8.home_end[inner],
-      sure_i[ctx8.buffer][inner],
+      seed_sure[inner],
       limit_i[ctx8.bank][inner]
     );
     anchor_hold = hold_of(
@@ -407,7 +419,7 @@ module wac_rphi_entry
       ctx8.anchor.lead,
       ctx8.anchor.trail,
       ctx8.home_end[anchor],
-      sure_i[ctx8.buffer][anchor],
+      seed_sure[anchor],
       limit_i[ctx8.bank][anchor]
     );
   end
@@ -455,11 +467,13 @@ module wac_rphi_entry
   seed_info_t                 info_q;
   hyp_t                       hyp_q;
   hit_addr_t  [NumLayers-1:0] home_end_q;
+  logic       [NumLayers-1:0] home_drop_q;
 
   always_ff @(posedge clk_i) begin
-    info_q     <= info_d;
-    hyp_q      <= hyp_d;
-    home_end_q <= ctx8.home_end;
+    info_q      <= info_d;
+    hyp_q       <= hyp_d;
+    home_end_q  <= ctx8.home_end;
+    home_drop_q <= ctx8.home_drop;
   end
 
   // Third hits come straight from the layer selects, which register them in
@@ -474,6 +488,8 @@ module wac_rphi_entry
   // HOLD OF THE ROAD HITS
   always_comb begin
     for (int layer = 0; layer < NumLayers; layer++) begin
+      sure_t sure;
+      sure = home_drop_q[layer] ? '0 : sure_i[info_q.buffer][layer];
       for (int hit = 0; hit < NumRoadHits; hit++) begin
         road_o[layer][hit] = select_hit[layer][hit];
         road_o[layer][hit].hold = '0;
@@ -483,7 +499,7 @@ module wac_rphi_entry
             select_hit[layer][hit].lead,
             select_hit[layer][hit].trail,
             home_end_q[layer],
-            sure_i[info_q.buffer][layer],
+            sure,
             limit_i[info_q.bank][layer]
           );
         end

@@ -142,6 +142,8 @@ module wac_seed_gen
   logic      [ItemArrive-2:0] phase_q;
   logic                       step_load;  // last cycle before step 0
   seq_t                       pending_seq_q;
+  logic      [ NumLayers-1:0] pending_home_drop_q;  // home layers that may have lost a word
+  logic      [ NumLayers-1:0] step_home_drop_q;
   hit_addr_t                  pending_end_a_q;  // one past the engine's last walk position
   hit_addr_t                  pending_end_b_q;
   logic                       pending_idle_a_q;  // engine has no anchors or no enabled pair
@@ -170,6 +172,9 @@ module wac_seed_gen
       end_a  = hit_addr_t'(HomeBase) + run_i[buffer][AnchorA].stop - run_i[buffer][AnchorA].start;
       end_b  = hit_addr_t'(HomeBase) + run_i[buffer][AnchorB].stop - run_i[buffer][AnchorB].start;
       pending_seq_q <= seed_start_i.desc.seq;
+      // The order error does not tell the link, so it counts against every layer.
+      pending_home_drop_q <= seed_start_i.desc.flags.trunc
+                           | {NumLayers{seed_start_i.desc.flags.order_err}};
       pending_end_a_q <= end_a;
       pending_end_b_q <= end_b;
       pending_idle_a_q <= !(enable[PairP0] || enable[PairP1]) || end_a <= hit_addr_t'(HomeBase);
@@ -254,6 +259,9 @@ module wac_seed_gen
     slot_seed[1].seq = step_seq_q;
     slot_valid       = {|second, |first};
     slot_wide        = {slot_valid[1] && slot_seed[1].wide, slot_valid[0] && slot_seed[0].wide};
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      slot_seed[slot].home_drop = step_home_drop_q;
+    end
   end
 
   assign item_pop_a = step_active_q && item_valid_a && ((left[SlotsA-1:0] & ~pick_a) == '0);
@@ -322,9 +330,10 @@ module wac_seed_gen
 
   always_ff @(posedge clk_i) begin
     if (step_load) begin
-      step_seq_q <= pending_seq_q;
-      end_a_q    <= pending_end_a_q;
-      end_b_q    <= pending_end_b_q;
+      step_seq_q       <= pending_seq_q;
+      step_home_drop_q <= pending_home_drop_q;
+      end_a_q          <= pending_end_a_q;
+      end_b_q          <= pending_end_b_q;
     end
   end
 

@@ -136,7 +136,6 @@ module wac_top
   // INGEST AND EVENT TIMER
   // ==========================================================================
   logic        [    NumLinks-1:0] word_valid;
-  logic        [    NumLinks-1:0] word_drop;
   link_word_t  [    NumLinks-1:0] word;
   logic        [    NumLinks-1:0] word_end;
   seq_t        [    NumLinks-1:0] word_end_seq;
@@ -166,7 +165,6 @@ module wac_top
       .bank_busy_o   (bank_busy),
       .in_flight_o   (in_flight),
       .word_valid_o  (word_valid),
-      .word_drop_o   (word_drop),
       .word_o        (word),
       .word_end_o    (word_end),
       .word_end_seq_o(word_end_seq),
@@ -252,7 +250,6 @@ module wac_top
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .word_valid_i  (word_valid[link]),
-        .word_drop_i   (word_drop[link]),
         .word_i        (word[link]),
         .word_end_i    (word_end[link]),
         .word_end_seq_i(word_end_seq[link]),

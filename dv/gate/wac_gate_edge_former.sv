@@ -13,7 +13,6 @@ module wac_edge_former
     input  logic                                                                   clk_i,
     input  logic                                                                   rst_ni,
     input  logic                                                                   word_valid_i,
-    input  logic                                                                   word_drop_i,
     input  link_word_t                                                             word_i,
     input  logic                                                                   word_end_i,
     input  seq_t                                                                   word_end_seq_i,

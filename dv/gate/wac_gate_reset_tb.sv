@@ -118,7 +118,6 @@ module wac_gate_reset_tb
     .bank_busy_o   (bank_busy_o),
     .in_flight_o   (in_flight_o),
     .word_valid_o  (word_valid_o),
-    .word_drop_o   (),
     .word_o        (),
     .word_end_o    (word_end_o),
     .word_end_seq_o(),
@@ -169,7 +168,6 @@ module wac_gate_reset_tb
     .clk_i         (clk), \
     .rst_ni        (rst_n), \
     .word_valid_i  (1'b0), \
-    .word_drop_i   (1'b0), \
     .word_i        ('0), \
     .word_end_i    (1'b0), \
     .word_end_seq_i('0), \

@@ -17,7 +17,7 @@ class wac_event_proc;
   int home_end[NumLayers];
   bit cut[NumLayers][3];  // neighbor list cut, by layer and source
   wac_hit share[NumLayers][$];  // converted words of each home barrel share, before the row merge
-  bit share_clean[NumLayers];  // no word of the home share dropped, word leads non-decreasing
+  bit share_clean[NumLayers];  // no order error in the event, no home truncation, leads non-decreasing
   int index[NumLayers][NumBins+1];
 
   // edge former output of every link, in emission order, ahead of the order check
@@ -86,7 +86,8 @@ class wac_event_proc;
 
         if (word.empty) continue;
         if (!well_formed(link, word)) begin
-          if (link < int'(NumHome)) share_clean[link] = 1'b0;
+          // The header's order error does not tell the link, so it counts against every layer.
+          share_clean = '{default: 1'b0};
           order_error();
           continue;
         end
