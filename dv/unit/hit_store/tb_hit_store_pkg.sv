@@ -214,7 +214,7 @@ package tb_hit_store_pkg;
     int pair_percent = 30;  // home hits of two words
     int tie_percent = 10;  // words that lie on the word before them
     int partner_percent = 10;  // words that could pair with the word before them
-    int unclean_percent = 10;  // shares with a dropped word or a falling lead
+    int unclean_percent = 10;  // shares with a falling lead
     int per_bin[NumStores][NumRuns][NumBins];  // generated leads of the event being built
 
     function new(int unsigned seed_value);

@@ -19,7 +19,8 @@ package rphi_ref_pkg;
   int first_word[NumBufs][NumLayers][RunMax];
   bit alone[NumBufs][NumLayers][RunMax];
   int share_words[NumBufs][NumLayers];
-  bit share_clean[NumBufs][NumLayers];
+  bit share_clean[NumBufs][NumLayers];  // word leads non-decreasing
+  bit [NumLayers-1:0] home_drop[NumBufs];  // home layers that the header shows may have lost a word
   int store_bank[NumBufs];  // bank of the event in each buffer
   int event_bank;  // bank of the next event written
 
@@ -46,6 +47,7 @@ package rphi_ref_pkg;
   logic pending_cut_left[NumLayers];
   logic pending_cut_right[NumLayers];
   bit pending_unclean[NumLayers];
+  bit pending_drop[NumLayers];
 
   // ==========================================================================
   // RANDOM NUMBERS
@@ -122,6 +124,7 @@ package rphi_ref_pkg;
       pending_cut_left[layer]  = 1'b0;
       pending_cut_right[layer] = 1'b0;
       pending_unclean[layer]   = 1'b0;
+      pending_drop[layer]      = 1'b0;
     end
   endfunction
 
@@ -221,6 +224,7 @@ package rphi_ref_pkg;
                      : (anchor_addr >= int'(run[buffer][anchor].home_end)) ? SrcRight : SrcHome;
     seed.base        = grid_t'(base);
     seed.live        = 8'hff;
+    seed.home_drop   = home_drop[buffer];
     return seed;
   endfunction
 
@@ -309,10 +313,11 @@ package rphi_ref_pkg;
     return a.parent < b.parent;
   endfunction
 
-  // A neighbor holds a hit for certain when it lies in that neighbor's
-  // region, or when it is a home hit of a clean share that stands alone,
-  // whose words the neighbor receives by their leading edges and keeps among
-  // the eight nearest its boundary. The tables are those of the event's bank.
+  // The store's view of a certain hold: a hit of that neighbor's region, or
+  // a home hit that stands alone in a share whose word leads do not
+  // decrease, whose words the neighbor receives by their leading edges and
+  // keeps among the eight nearest its boundary. The tables are those of the
+  // event's bank. The seed's home_drop is applied on top of it.
   function automatic bit held_for_certain(int buffer, int bank, int layer, int addr, bit right);
     hit_t    hit;
     params_t p;
@@ -425,7 +430,8 @@ package rphi_ref_pkg;
         home.sort() with (item.lead);
         left.rsort() with (item.lead);
         right.sort() with (item.lead);
-        share_clean[buffer][layer] = !pending_unclean[layer] && home.size() <= MaxHome;
+        share_clean[buffer][layer] = !pending_unclean[layer];
+        home_drop[buffer][layer]   = pending_drop[layer] || home.size() > MaxHome;
         while (home.size() > MaxHome) void'(home.pop_back());
         run[buffer][layer]           = '0;
         run[buffer][layer].cut_left  = pending_cut_left[layer];
@@ -781,6 +787,9 @@ package rphi_ref_pkg;
           cut |= side ? run[buffer][layer].cut_right : run[buffer][layer].cut_left;
           if (!hyp.mask[layer]) continue;
           if (!held_for_certain(buffer, bank, layer, hyp.addr[layer], side[0])) copied = 0;
+          if (seed.home_drop[layer] && hyp.addr[layer] >= HomeBase
+              && hyp.addr[layer] < int'(run[buffer][layer].home_end))
+            copied = 0;
           if (may_hold(buffer, bank, layer, hyp.addr[layer], side[0])) out.shared[side]++;
         end
         out.cand.copied[side] = copied;

@@ -26,7 +26,8 @@ typedef enum {
   ProbePair,      // a pair, with home hits between it and the boundary
   ProbePairEdge,  // a pair whose trail puts its first word on the right limit
   ProbeAlone,     // a hit that does not stand alone
-  ProbeUnclean    // a hit of a share that is not clean
+  ProbeUnclean,   // a hit of a share that is not clean
+  ProbeDrop       // a hit of a layer that the seed's home_drop names
 } probe_e;
 
 typedef struct {
@@ -805,6 +806,20 @@ task automatic test_own_unclean();
   run_copy_cases("own_unclean", cases);
 endtask
 
+// Hits that the store holds for certain, on a layer whose home share the
+// event header shows may have lost a word.
+task automatic test_own_home_drop();
+  copy_case_t cases[$] = '{
+    '{0, ProbeDrop, 0, 16.0, 0, 1, "left, inner layer with no drop"},
+    '{0, ProbeDrop, 0, 16.0, 1, 0, "left, inner layer in home_drop"},
+    '{1, ProbeDrop, 3, 16.0, 0, 1, "right, layer 3 with no drop"},
+    '{1, ProbeDrop, 3, 16.0, 1, 0, "right, layer 3 in home_drop"},
+    '{1, ProbeDrop, 5, 16.0, 0, 1, "right, anchor layer with no drop"},
+    '{1, ProbeDrop, 5, 16.0, 1, 0, "right, anchor layer in home_drop"}
+  };
+  run_copy_cases("own_home_drop", cases);
+endtask
+
 task automatic run_copy_cases(string name, copy_case_t cases[$]);
   begin_test(name);
   foreach (cases[i]) begin
@@ -866,6 +881,7 @@ task automatic run_copy_cases(string name, copy_case_t cases[$]);
     set_words(layer, t.lead[layer], pair,
               !(cases[i].probe == ProbeAlone && cases[i].past != 0));
     pending_unclean[layer] = cases[i].probe == ProbeUnclean && cases[i].past != 0;
+    pending_drop[layer]    = cases[i].probe == ProbeDrop && cases[i].past != 0;
     store_event(buffer);
 
     out = add_one(track_seed(seq, buffer, 0, PairP0, t, int'(cases[i].grid) - 4));
@@ -898,6 +914,11 @@ task automatic run_copy_cases(string name, copy_case_t cases[$]);
               $sformatf("%s: layer-%0d hit at address %0d", cases[i].what, layer, addr));
         check((out.cand.owner == SrcHome) == (layer != 5),
               $sformatf("%s: owner %0d", cases[i].what, out.cand.owner));
+      end
+      ProbeDrop: begin
+        check(held_for_certain(buffer, 0, layer, addr, cases[i].right)
+              && home_drop[buffer][layer] == (cases[i].past != 0),
+              $sformatf("%s: store bit set, home_drop %b", cases[i].what, home_drop[buffer]));
       end
       default: ;
     endcase
@@ -1126,6 +1147,7 @@ function automatic void random_event(int buffer, int num_tracks, int noise, int 
     pending_cut_left[layer]  = rng_range(0, 99) < cut_percent;
     pending_cut_right[layer] = rng_range(0, 99) < cut_percent;
     pending_unclean[layer]   = rng_range(0, 99) < 10;
+    pending_drop[layer]      = rng_range(0, 99) < 5;
     foreach (pending[layer][i]) begin
       pending[layer][i].paired = rng_range(0, 99) < 30;
       pending[layer][i].alone  = rng_range(0, 99) < 80;
@@ -1296,6 +1318,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "own_pair") test_own_pair();
   if (only == "" || only == "own_not_alone") test_own_not_alone();
   if (only == "" || only == "own_unclean") test_own_unclean();
+  if (only == "" || only == "own_home_drop") test_own_home_drop();
   if (only == "" || only == "cut_drop") test_cut_drop();
   if (only == "" || only == "lookup_saturation") test_lookup_saturation();
   if (only == "" || only == "cand_cap") test_cand_cap();

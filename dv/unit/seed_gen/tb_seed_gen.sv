@@ -107,9 +107,10 @@ module tb_seed_gen;
   // MONITOR
   // ==========================================================================
   function automatic string show(seed_t value);
-    return $sformatf("pair %0d anchor %0d inner %0d base %0d live %b wide %0d seq %0d buf %0d bank %0d",
+    return $sformatf({"pair %0d anchor %0d inner %0d base %0d live %b wide %0d seq %0d buf %0d",
+                      " bank %0d home_drop %b"},
                      value.pair, value.anchor_addr, value.inner_addr, value.base, value.live,
-                     value.wide, value.seq, value.buffer, value.bank);
+                     value.wide, value.seq, value.buffer, value.bank, value.home_drop);
   endfunction
 
   always @(posedge clk) begin
@@ -176,13 +177,14 @@ module tb_seed_gen;
   // next cycle. A run is final before its event starts, so the buffer is
   // shown a cycle ahead of the strobe, and a caller that wants events 64
   // cycles apart waits EventPeriod - 2 after this task.
-  task automatic start_event(int bank, int buffer);
+  task automatic start_event(int bank, int buffer, evt_flags_t flags = '0);
     evt_desc_t desc;
     desc        = '0;
     desc.seq    = seq_t'(next_seq++);
     desc.buffer = buf_t'(buffer);
     desc.bank   = 1'(bank);
     desc.tag    = tag_t'(model.rand32());
+    desc.flags  = flags;
     model.write_buffer(buffer);
     run       = model.run;
     home_lead = model.home_lead;
@@ -699,6 +701,47 @@ module tb_seed_gen;
     end
   endtask
 
+  // Full budgets 64 cycles apart, so that the last steps of each event leave
+  // after the next one has started with other header flags.
+  task automatic test_home_drop_flags();
+    evt_flags_t flags[4];
+    bit         seen_none;
+    bit         seen_trunc;
+    bit         seen_all;
+
+    flags[0]           = '0;
+    flags[0].nbr_trunc = 1'b1;
+    flags[0].late_word = 1'b1;
+    flags[1]           = '0;
+    flags[1].trunc     = 6'b100101;
+    flags[2]           = '0;
+    flags[2].order_err = 1'b1;
+    flags[3]           = '0;
+    flags[3].trunc     = 6'b010010;
+    flags[3].order_err = 1'b1;
+    standard_tables();
+    seen_none  = 1'b0;
+    seen_trunc = 1'b0;
+    seen_all   = 1'b0;
+    for (int event_index = 0; event_index < 8; event_index++) begin
+      model.crowded_layers();
+      start_event(event_index % 2, event_index % NumBufs, flags[event_index % 4]);
+      wait_cycles(EventPeriod - 2);
+    end
+    wait_cycles(DrainTime);
+
+    foreach (seen_steps[when]) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (seen_steps[when].valid[slot]) begin
+          seen_none  |= seen_steps[when].seed[slot].home_drop == '0;
+          seen_trunc |= seen_steps[when].seed[slot].home_drop == 6'b100101;
+          seen_all   |= seen_steps[when].seed[slot].home_drop == '1;
+        end
+      end
+    end
+    require(seen_none && seen_trunc && seen_all, "seeds with each home_drop");
+  endtask
+
   task automatic test_back_to_back();
     standard_tables();
     for (int event_index = 0; event_index < 9; event_index++) begin
@@ -775,6 +818,7 @@ module tb_seed_gen;
       "neighbor_walk_order": test_neighbor_walk_order();
       "neighbor_budget": test_neighbor_budget();
       "neighbor_inner_edges": test_neighbor_inner_edges();
+      "home_drop_flags": test_home_drop_flags();
       default:          failure = {"unknown test ", test};
     endcase
     wait_cycles(DrainTime);

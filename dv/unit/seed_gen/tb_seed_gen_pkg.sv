@@ -491,6 +491,7 @@ package tb_seed_gen_pkg;
                   entry.no_cot++;
                 end else if (curved) begin
                   found.seq         = desc.seq;
+                  found.home_drop   = desc.flags.trunc | {NumLayers{desc.flags.order_err}};
                   found.buffer      = desc.buffer;
                   found.bank        = desc.bank;
                   found.pair        = pair_e'(pair);
