@@ -468,8 +468,8 @@ l = f + 1.
      - well-formed words of the home share, 0 to 64
    * - ``clean[L]``
      - each layer
-     - the home link of L dropped no word (order error or the cap of 64),
-       and lead_k >= lead_(k-1) for every word
+     - the ingest set neither ``order_err`` nor ``trunc[L]`` in the event's
+       header, and lead_k >= lead_(k-1) for every word
 
 With above(k) true when lead_k > lead_(k-1), and pairs(k) true when words
 k - 1 and k have the same module and zseg, different rows and
@@ -520,7 +520,10 @@ these reasons:
 A share that is not clean, or a hit with a tie or a possible partner next to
 it, is held for certain by nobody. In particular, two words of one row at
 the same strip in different z segments are a tie, and the sender's order
-between them can change which words X pairs.
+between them can change which words X pairs. The ingest's ``order_err``
+does not name a link, so a malformed word on any link of the event, neighbor
+and disk links included, leaves every layer not clean. The hit store's
+order drops, which set ``order_err`` later, do not count.
 
 When X's list of any layer was cut, X can hold an anchor, an inner hit or a
 road hit that this sector does not receive. A home candidate that is not

@@ -194,6 +194,14 @@ of the hit's trail for the left neighbor or its lead for the right one. The
 result gates the hit's curvature and cot(theta) results, so a hit that the
 neighbor does not hold neither seeds nor counts in counter 22.
 
+Every seed, home or neighbor, carries ``home_drop``, the home layers of its
+event that may have lost a word. It is ``trunc`` of the start strobe's
+descriptor, with every bit set when ``order_err`` is set (algorithm note,
+"Candidates that a neighbor copies"). The arbiter keeps it beside the
+event's sequence number, taken at the start strobe and moved to a step
+register before step 0, since the last steps of an event leave after the
+next event's start.
+
 Every hit of a hypothesis carries four hold bits, which tell whether the
 left and the right neighbor hold it for certain and whether they may hold
 it (algorithm note, "Ownership across sectors"). A hit of a neighbor's
@@ -201,7 +209,8 @@ region, run addresses start to 7 or home_end to stop - 1, is held by that
 neighbor in both senses. A home hit at run address r of layer L is held
 for certain by the left neighbor when r < 16 and the store's left bit of
 r is set, and by the right neighbor when r >= home_end - 8 and the right
-bit of bank r mod 8 is set (see Certain holds). It may be held when
+bit of bank r mod 8 is set (see Certain holds), unless the seed's
+``home_drop`` names L. It may be held when
 
 .. code-block:: text
 
@@ -214,12 +223,14 @@ one cycle later, like the seed generator's spread constants. The entry
 forms the hold bits of the seed's two hits in cycle 8 from its context,
 which keeps home_end of every layer, and those of hits A and B of each
 read layer in cycle 9, from the registered selection. It reads the store's
-bits of the seed's buffer in those cycles rather than carrying them. They
-change only with the home beats of the buffer's next event, which come after
-every seed of the buffer has left the entry. The second set is a
-compare on the select's flops, in parallel with the lane subtracts of the
-first layer stage, and the later stages receive the bits through the road
-delay. A stage records the bits of the hit it takes beside its address.
+bits of the seed's buffer in those cycles rather than carrying them, and
+clears those of the layers in ``home_drop``, which travels in the context.
+The store's bits change only with the home beats of the buffer's next
+event, which come after every seed of the buffer has left the entry. The
+second set is a compare on the select's flops, in parallel with the lane
+subtracts of the first layer stage, and the later stages receive the bits
+through the road delay. A stage records the bits of the hit it takes beside
+its address.
 
 At acceptance, cycle 0 forms for each hypothesis and side the copy bit (the
 mask holds no hit that the side does not hold for certain, for a home
@@ -343,9 +354,10 @@ never needs a third beat in a cycle, and no hit waits for the words after
 it. The share's last beat carries the clean bit and the tail count, the
 number of its hits whose first word is among its last eight words.
 
-A home word that the ingest drops as malformed or over the cap reaches the
-edge former as ``word_drop`` with its buffer and clears the share's clean
-bit.
+The clean bit covers only the leads of the words that reach the edge
+former. A word that the ingest drops as malformed or over the cap reaches
+the certain-hold test through the event's header, as the seeds'
+``home_drop`` (see Event timing).
 
 Stores
 ------
@@ -575,10 +587,10 @@ share's end at home_end - 8 or above. A home beat writes its hit's bits at
 the address it takes. A spoil clears the bits of the kept hit that it
 names, found from home_end and the record, and names nothing when the order
 check dropped that hit. The cycle after the share's last beat, every bit
-is cleared unless the share is clean, and a right bit stays only when its
-hit is among the kept ones of the share's last tail-count hits. The bits
-are meaningful once the buffer's home share has ended and are read only
-after its index is ready.
+is cleared unless that beat's clean bit is set, and a right bit stays only
+when its hit is among the kept ones of the share's last tail-count hits.
+The bits are meaningful once the buffer's home share has ended and are read
+only after its index is ready.
 
 The bits are flops for the reason of the home leads: any road read can need
 any of them in any cycle, and the six stores keep 432 of them.
