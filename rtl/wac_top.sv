@@ -286,10 +286,7 @@ module wac_top
 
   assign own_road_req = '0;
 
-  // The seed generator does not read the home leads yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   home_lead_t [NumBufs-1:0][1:0] home_lead;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wac_hit_store u_hit_store (
       .clk_i         (clk_i),
