@@ -198,10 +198,18 @@ package wac_pkg;
   typedef logic [GridW-1:0] grid_t;
 
   // Overlap margins of the reference geometry, which both neighbors send by.
-  // They are fixed, like the layer radii, and not loaded.
-  localparam logic [NumLayers-1:0][PhiW-1:0] OverlapMargin = {
-    16'd1273, 16'd1235, 16'd2316, 16'd3322, 16'd4202, 16'd5015
-  };
+  // They are fixed, like the layer radii, and not loaded. A function rather
+  // than a packed array parameter, because Icarus reads this package too.
+  function automatic logic [PhiW-1:0] overlap_margin(int unsigned layer);
+    case (layer)
+      0:       return PhiW'(5015);
+      1:       return PhiW'(4202);
+      2:       return PhiW'(3322);
+      3:       return PhiW'(2316);
+      4:       return PhiW'(1235);
+      default: return PhiW'(1273);
+    endcase
+  endfunction
   localparam int unsigned NbrListSize = 16;  // neighbor candidates per event in duplicate removal
 
   typedef enum logic [3:0] {
@@ -692,10 +700,10 @@ package wac_pkg;
     own_limits_t limit;
     tol = own_limit_t'({1'b0, params.tol[layer]});
     width = own_limit_t'({1'b0, params.max_width[layer]});
-    limit.left  = own_limit_t'({2'b00, params.home_lo}) + own_limit_t'({2'b00, OverlapMargin[layer]})
-                - tol;
-    limit.right = own_limit_t'({2'b00, params.home_hi}) - own_limit_t'({2'b00, OverlapMargin[layer]})
-                - tol;
+    limit.left =
+        own_limit_t'({2'b00, params.home_lo}) + own_limit_t'({2'b00, overlap_margin(layer)}) - tol;
+    limit.right =
+        own_limit_t'({2'b00, params.home_hi}) - own_limit_t'({2'b00, overlap_margin(layer)}) - tol;
     limit.pair = limit.right + width;
     return limit;
   endfunction

@@ -254,7 +254,7 @@ package wac_rphi_pkg;
     hold_limit_t limit;
     lo              = {2'b00, params.home_lo};
     hi              = {2'b00, params.home_hi};
-    margin          = {2'b00, OverlapMargin[layer]};
+    margin          = {2'b00, overlap_margin(layer)};
     width           = {{(PhiW + 2 - TolW) {1'b0}}, params.max_width[layer]};
     limit.may_left  = lo + margin + width;
     limit.may_right = hi - margin - width;

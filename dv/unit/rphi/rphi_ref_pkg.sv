@@ -330,7 +330,7 @@ package rphi_ref_pkg;
     hit      = store[buffer][layer][addr];
     p        = params[store_bank[buffer]];
     home_end = int'(run[buffer][layer].home_end);
-    margin   = int'(OverlapMargin[layer]);
+    margin   = int'(overlap_margin(layer));
     tol      = int'(p.tol[layer]);
     first    = first_word[buffer][layer][addr];
     last     = first + int'(paired[buffer][layer][addr]);
@@ -367,7 +367,7 @@ package rphi_ref_pkg;
     int   margin;
     hit      = store[buffer][layer][addr];
     home_end = int'(run[buffer][layer].home_end);
-    margin   = int'(OverlapMargin[layer]);
+    margin   = int'(overlap_margin(layer));
     if (addr < HomeBase) return !right;
     if (addr >= home_end) return right;
     if (!right) return int'(hit.trail) - int'(params[bank].max_width[layer])

@@ -843,7 +843,7 @@ task automatic run_copy_cases(string name, copy_case_t cases[$]);
     buffer = seq % NumBufs;
     layer  = cases[i].layer;
     side   = cases[i].right;
-    margin = int'(OverlapMargin[layer]);
+    margin = int'(overlap_margin(layer));
     tol    = int'(params[0].tol[layer]);
     width  = int'(params[0].max_width[layer]);
     pair   = cases[i].probe inside {ProbePair, ProbePairEdge};
@@ -983,8 +983,8 @@ task automatic test_cut_drop();
     case (cases[i].track)
       0: begin
         grid = cases[i].right ? 7.0 : 24.0;
-        if (cases[i].right) phi0 = HomeHi - int'(OverlapMargin[2]) - width - cases[i].past + 60;
-        else phi0 = HomeLo + int'(OverlapMargin[2]) + width - 1 + cases[i].past - 60;
+        if (cases[i].right) phi0 = HomeHi - int'(overlap_margin(2)) - width - cases[i].past + 60;
+        else phi0 = HomeLo + int'(overlap_margin(2)) + width - 1 + cases[i].past - 60;
         phi0 -= track_bend(2, grid);
       end
       1: begin
@@ -1024,8 +1024,8 @@ task automatic test_cut_drop();
     if (cases[i].track == 0) begin
       hit_t hit;
       hit = store[buffer][2][find_hit(buffer, 2, t.lead[2])];
-      check(cases[i].right ? int'(hit.lead) + width == HomeHi - int'(OverlapMargin[2]) - cases[i].past
-                           : int'(hit.trail) - width == HomeLo + int'(OverlapMargin[2]) - 1 + cases[i].past,
+      check(cases[i].right ? int'(hit.lead) + width == HomeHi - int'(overlap_margin(2)) - cases[i].past
+                           : int'(hit.trail) - width == HomeLo + int'(overlap_margin(2)) - 1 + cases[i].past,
             $sformatf("%s: layer-2 hit %0d to %0d", cases[i].what, hit.lead, hit.trail));
     end
   end
