@@ -1164,6 +1164,331 @@
     endfunction
   endclass
 
+  // Sector 0 drops words of its layer-0 share that the sender still lists
+  // for sector 1. A negative track crosses layers 0 to 4 in sector 0 near its
+  // right edge and layer 5 0.3 to 4 mrad inside sector 1. One-strip layer-0
+  // clusters of sector 0 lie 16 z segments away from the track's, where no
+  // seed takes them, and those between the track's hit and the boundary fill
+  // sector 1's list, which then holds none of the track's words. Sector 1
+  // builds the track from its P1 seed without layer 0 and has no copy of
+  // sector 0's P2 candidate, whose inner hit it lacks. Sector 0 keeps the
+  // track's hit among the last eight words of its share, so the note's
+  // certain hold would pass for every hit of its candidate but for clean[0].
+  // The case is reached when that holds for the track's hits of layers 0 to
+  // 4, sector 1's list holds a word that sector 0 dropped and none of the
+  // track's, and each sector's model run builds the track when it yields to
+  // no neighbor.
+  class wac_test_unclean_share extends wac_test_sector_pair;
+    localparam int CrowdApart = 16;  // z segments between the crowd and the track's layer-0 hit
+    localparam int CrowdEdge = 40;  // phi units below the boundary, past the beam-spot shift of the origins
+
+    int sector_of[NumLayers] = '{0, 0, 0, 0, 0, 1};
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // SECTOR 0'S HOME SHARES
+    // the well-formed words of a home share, the first 64 of them
+    function word_queue_t kept_words(bit [63:0] share[$], int layer);
+      word_queue_t kept;
+      foreach (share[i]) begin
+        link_word_t word = link_word_t'(share[i]);
+        if (word.empty || int'(word.layer) != layer || int'(word.module_id) >= NumModules) continue;
+        if (kept.size() < MaxHome) kept.push_back(share[i]);
+      end
+      return kept;
+    endfunction
+
+    // word k lies strictly above word k - 1, true outside the share
+    function bit above(word_queue_t kept, int k);
+      int lead, trail, previous, unused;
+      if (k <= 0 || k >= kept.size()) return 1;
+      env.tables[0].edges(kept[k], lead, trail);
+      env.tables[0].edges(kept[k-1], previous, unused);
+      return lead > previous;
+    endfunction
+
+    // the row merge would pair word k with word k - 1
+    function bit pairs(word_queue_t kept, int k);
+      int lead_a, trail_a, lead_b, trail_b;
+      if (k <= 0 || k >= kept.size()) return 0;
+      env.tables[0].edges(kept[k-1], lead_a, trail_a);
+      env.tables[0].edges(kept[k], lead_b, trail_b);
+      return kept[k][50:45] == kept[k-1][50:45] && kept[k][27:22] == kept[k-1][27:22] &&
+             kept[k][44] != kept[k-1][44] &&
+             ((lead_a > lead_b) ? lead_a : lead_b) < ((trail_a < trail_b) ? trail_a : trail_b);
+    endfunction
+
+    // Positions of the track's words among the kept words, found by the
+    // track's z segment. Returns 0 unless they make one hit.
+    function bit track_hit(wac_gen_event ev, word_queue_t kept, int layer, output int first,
+                           output int last);
+      int zseg = zseg_of(ev.truth[0].z_mm[layer]);
+      int found[$];
+      foreach (kept[k]) if (int'(kept[k][27:22]) == zseg) found.push_back(k);
+      first = -1;
+      last = -1;
+      if (found.size() == 0 || found.size() > 2) return 0;
+      first = found[0];
+      last = found[found.size()-1];
+      return last == first || (last == first + 1 && pairs(kept, last));
+    endfunction
+
+    // The note's certain hold by the right neighbor for the hit of words
+    // first to last, with clean[L] left out.
+    function bit sure_but_clean(word_queue_t kept, int layer, int first, int last);
+      wac_table_set set = env.tables[0];
+      int lead_a, trail_a, lead_b, trail_b;
+      int low;
+      int limit = set.param_field(ParHomeHi, 15, 0) - int'(OverlapMargin[layer]);
+      bit alone = above(kept, first - 1) && above(kept, first) && !pairs(kept, first) &&
+                  above(kept, last) && above(kept, last + 1) && !pairs(kept, last + 1) &&
+                  above(kept, last + 2);
+      set.edges(kept[first], lead_a, trail_a);
+      set.edges(kept[last], lead_b, trail_b);
+      if (first == last) low = lead_a;
+      else low = ((trail_a < trail_b) ? trail_a : trail_b) + 2 * set.tol(layer) -
+                 set.param_field(ParMaxW0 + layer, 11, 0);
+      return alone && low >= limit && kept.size() - first <= int'(MaxNbr);
+    endfunction
+
+    // the track's hits of layers 0 to 4 all pass it
+    function bit all_sure_but_clean(wac_gen_event ev);
+      for (int layer = 0; layer < 5; layer++) begin
+        word_queue_t kept = kept_words(ev.words[layer], layer);
+        int first, last;
+        if (!track_hit(ev, kept, layer, first, last) || !sure_but_clean(kept, layer, first, last))
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // layer-0 words of sector 1's left list
+    function word_queue_t listed_words(wac_gen_event ev);
+      word_queue_t listed;
+      foreach (ev.right_words[LinkLeft][i]) begin
+        link_word_t word = link_word_t'(ev.right_words[LinkLeft][i]);
+        if (!word.empty && int'(word.layer) == 0) listed.push_back(ev.right_words[LinkLeft][i]);
+      end
+      return listed;
+    endfunction
+
+    function bit track_listed(wac_gen_event ev);
+      word_queue_t listed = listed_words(ev);
+      foreach (listed[i]) if (int'(listed[i][27:22]) == zseg_of(ev.truth[0].z_mm[0])) return 1;
+      return 0;
+    endfunction
+
+    function bit is_listed(wac_gen_event ev, bit [31:0] cluster);
+      word_queue_t listed = listed_words(ev);
+      foreach (listed[i]) if (listed[i][53:22] == cluster) return 1;
+      return 0;
+    endfunction
+
+    // CROWD
+    function int crowd_zseg(wac_gen_event ev);
+      int zseg = zseg_of(ev.truth[0].z_mm[0]);
+      return (zseg + CrowdApart < NumZSegs) ? zseg + CrowdApart : zseg - CrowdApart;
+    endfunction
+
+    // One-strip clusters of layer 0 in a module of sector 0 between a lead
+    // and the boundary, two strips apart or more and in either row. Returns 0
+    // when they do not fit.
+    function bit near_crowd(wac_gen_event ev, int module_id, int above_lead, int count, int zseg,
+                            ref int strips[$], ref int rows[$]);
+      int base = env.detector.edge_lead(0, 0, module_id, 0, 0);
+      int pitch = env.detector.pitch[0];
+      int low = ((above_lead - base) * 256) / pitch + 2;
+      int high = ((Boundary - CrowdEdge - base) * 256) / pitch;
+      int spare;
+      int offsets[$];
+      strips.delete();
+      rows.delete();
+      if (high > Strips - 1) high = Strips - 1;
+      spare = high - low - 2 * (count - 1);
+      if (low < 0 || spare < 0) return 0;
+      repeat (count) offsets.push_back(int'($urandom_range(spare)));
+      offsets.sort();
+      foreach (offsets[k]) begin
+        strips.push_back(low + offsets[k] + 2 * k);
+        rows.push_back(int'($urandom_range(1)));
+        env.detector.add_cluster(ev, 0, 0, module_id, rows[k], strips[k], 0, zseg);
+      end
+      return 1;
+    endfunction
+
+    // lead and module of the track's layer-0 word nearest the boundary
+    function bit nearest_word(wac_gen_event ev, output int lead, output int module_id,
+                              output int first, output int last);
+      word_queue_t kept = kept_words(ev.words[0], 0);
+      int trail;
+      lead = 0;
+      module_id = 0;
+      if (!track_hit(ev, kept, 0, first, last)) return 0;
+      env.tables[0].edges(kept[last], lead, trail);
+      module_id = int'(kept[last][50:45]);
+      return 1;
+    endfunction
+  endclass
+
+  // The cap of 64 drops the words of sector 0's layer-0 share nearest the
+  // boundary. The track's hit is the 57th to 63rd word in the share, after
+  // as many crowd clusters in module 0, and eight to ten crowd clusters lie
+  // between it and the boundary, so the share carries 66 to 74 words.
+  class wac_test_home_cap extends wac_test_unclean_share;
+    localparam int AheadMin = 56;  // crowd words ahead of the track's hit
+    localparam int AheadMax = 62;
+    localparam int FarStride = 16;  // strips between the crowd words ahead
+    localparam int CapStalls = 4;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      period = 2 * EventPeriod;
+    endfunction
+
+    // Link 0 stalls at most four times in a share, so that all 74 words come
+    // inside the window of 80 cycles. A word after the close would be a late
+    // word and not a drop by the cap. Events are 128 cycles apart, so the
+    // link never lags into the next event.
+    virtual function void configure();
+      super.configure();
+      traffic.stall_budget[0] = CapStalls;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, -1, past, pt, cot, sector_of);
+        int ahead = int'($urandom_range(AheadMax, AheadMin));
+        int beyond = int'(MaxNbr) + int'($urandom_range(2));
+        int zseg, lead, module_id, first, last;
+        int strips[$], rows[$];
+        int total = 0;
+        int dropped = 0;
+        int dropped_listed = 0;
+        word_queue_t share;
+        bit sure, listed, ok;
+        int reports[2] = '{0, 0};
+        if (ev == null) continue;
+        env.detector.finish_event(ev);
+        if (!nearest_word(ev, lead, module_id, first, last) || module_id == 0) continue;
+
+        // the crowd ahead in module 0 and beyond up to the boundary
+        zseg = crowd_zseg(ev);
+        if (!near_crowd(ev, module_id, lead, beyond, zseg, strips, rows)) continue;
+        for (int k = 0; k < ahead; k++)
+          env.detector.add_cluster(ev, 0, 0, 0, int'($urandom_range(1)),
+                                   FarStride * k + FarStride / 2, 0, zseg);
+        env.detector.finish_event(ev);
+
+        // the words that the cap drops, and sector 1's list
+        share = ev.words[0];
+        foreach (share[i]) begin
+          if (share[i][55]) continue;
+          total++;
+          if (total > MaxHome) begin
+            dropped++;
+            dropped_listed += int'(is_listed(ev, share[i][53:22]));
+          end
+        end
+        if (!nearest_word(ev, lead, module_id, first, last)) continue;
+        sure = all_sure_but_clean(ev);
+        listed = track_listed(ev);
+
+        ok = first == ahead && dropped > 0 && sure && !listed && dropped_listed > 0;
+        if (ok && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, ev);
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, layer-0 hit at word %0d of %0d, %0d dropped by the cap, %0d of them listed, track listed %0b, certain hold but for clean %0b, %0d and %0d reports in sector 0's and 1's runs alone",
+                              pt, cot, past, first, total, dropped, dropped_listed, listed, sure,
+                              reports[0], reports[1]);
+        found = ev;
+        hit = ok && reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
+  // One word of sector 0's layer-0 share comes with a reserved module number
+  // and is dropped as an order error, while the sender lists the cluster for
+  // sector 1. It is one of eight crowd clusters between the track's hit and
+  // the boundary. The track's layer-0 crossing fires one row only, as behind
+  // a dead strip, so its hit is a single word with seven kept words after it,
+  // and sector 1's list of the eight crowd clusters holds none of the track's.
+  class wac_test_order_error extends wac_test_unclean_share;
+    localparam int Beyond = 8;  // crowd clusters between the track's hit and the boundary
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+    endfunction
+
+    // Clears the strips that the track fired in one row of a layer.
+    function void dead_row(wac_gen_event ev, int layer, int row);
+      longint key = ev.truth[0].strip_key[layer][row];
+      int     strip = int'(key % longint'(Strips));
+      for (int k = -1; k <= 1; k++)
+        if (strip + k >= 0 && strip + k < Strips && ev.fired.exists(key + k)) ev.fired.delete(key + k);
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, -1, past, pt, cot, sector_of);
+        int dead = int'($urandom_range(1));
+        int bad = int'($urandom_range(Beyond - 1));  // crowd cluster sent malformed
+        int zseg, lead, module_id, first, last;
+        int strips[$], rows[$];
+        bit [31:0] cluster;
+        bit sure, listed, ok;
+        bit sent = 0;
+        int reports[2] = '{0, 0};
+        if (ev == null) continue;
+        dead_row(ev, 0, dead);
+        env.detector.finish_event(ev);
+        if (!nearest_word(ev, lead, module_id, first, last) || first != last) continue;
+
+        zseg = crowd_zseg(ev);
+        if (!near_crowd(ev, module_id, lead, Beyond, zseg, strips, rows)) continue;
+        env.detector.finish_event(ev);
+
+        // the malformed word on sector 0's home link
+        cluster = cluster_id(0, module_id, rows[bad], strips[bad], 0, zseg);
+        foreach (ev.words[0][i]) begin
+          if (ev.words[0][i][55] || ev.words[0][i][53:22] != cluster) continue;
+          ev.words[0][i][50:45] = 6'(module_id + NumModules);
+          sent = 1;
+        end
+        if (!sent || !nearest_word(ev, lead, module_id, first, last)) continue;
+        sure = all_sure_but_clean(ev);
+        listed = track_listed(ev);
+
+        ok = sure && !listed && is_listed(ev, cluster);
+        if (ok && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, ev);
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, row %0d of layer 0 dead, crowd cluster %0d of %0d malformed at strip %0d, malformed cluster listed %0b, track listed %0b, certain hold but for clean %0b, %0d and %0d reports in sector 0's and 1's runs alone",
+                              pt, cot, past, dead, bad, Beyond, strips[bad], is_listed(ev, cluster),
+                              listed, sure, reports[0], reports[1]);
+        found = ev;
+        hit = ok && reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
   function automatic wac_test wac_make_own_pair_test(string name, virtual wac_tb_if vif,
                                                      int unsigned seed);
     case (name)
@@ -1189,6 +1514,14 @@
       end
       "no_track_in_two_sectors_far_anchor": begin
         wac_test_far_anchor test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_home_cap": begin
+        wac_test_home_cap test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_order_error": begin
+        wac_test_order_error test = new(name, vif, seed);
         return test;
       end
       default: return null;
