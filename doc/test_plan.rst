@@ -396,7 +396,7 @@ checks that nothing is refused. The model's refusal rule is not exercised.
 Ownership cases in two sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Six more tests run the block as sector 0 and then, reset and reloaded, as
+Eight more tests run the block as sector 0 and then, reset and reloaded, as
 sector 1 on the same crossings, as ``no_track_in_two_sectors_crowded_edge``
 does. Each sends 60 events of one track, with no noise. Before an event is
 sent, the test checks from the hits as each sector stores them that the
@@ -472,6 +472,23 @@ sectors fails, and so does a test in which no event reaches its case.
        not overlap, and that the neighbor's run builds the track with that
        cluster. Even events use the left edge of sector 1, odd ones the right
        edge of sector 0
+   * - ``no_track_in_two_sectors_home_cap``
+     - a negative track of 4 to 15 GeV with layers 0 to 4 in sector 0 and
+       layer 5 from 0.3 to 4 mrad inside sector 1. Sector 0's layer-0 share
+       holds 56 to 62 one-strip clusters in module 0, the track's two words
+       and eight to ten one-strip clusters between the track and the
+       boundary, all 16 z segments away from the track. The cap of 64 drops
+       the clusters nearest the boundary. The case is that the track's hits
+       of layers 0 to 4 pass the certain-hold test of the algorithm note with
+       ``clean[L]`` left out, and that sector 1's list holds a dropped word
+       and none of the track's
+   * - ``no_track_in_two_sectors_order_error``
+     - the same track with one row of its layer-0 crossing dead, so that its
+       layer-0 hit is a single word, and eight one-strip clusters between it
+       and the boundary as above. One of them comes on sector 0's home link
+       with a reserved module number and is dropped as an order error. The
+       case is as in the home-cap test, with the malformed cluster in sector
+       1's list
 
 In the mirrored case sector 0's hit is the only left-neighbor hit in sector
 1's layer-5 run, at address 7, below every home hit. A road read starts past
@@ -535,6 +552,24 @@ of margin[5] inside the neighbor and the far cluster just past the margin.
 The neighbor's seed points then lie next to the track's own, one point
 apart in every event.
 
+The home-cap and order-error cases check the drop part of ``clean[L]``.
+Sector 0 keeps the track's layer-0 hit among the last eight of its words,
+so without the rule it would take the hit as held by sector 1 for certain.
+Sector 1's list holds the eight clusters nearest the boundary, some of
+which sector 0 never kept. Sector 1 therefore lacks the inner hit of
+sector 0's P2 candidate and builds no copy of it, and it builds the track
+from its own P1 seed on layers 1 to 5. Without the rule both sectors report
+the track. With it sector 0 yields to its copy of sector 1's candidate. The
+crowd lies 16 z segments from the track, where no seed takes a crowd word.
+
+A malformed word hides only one word from sector 0, and a hit of two words
+that passes the test has at most six kept words after it. The order-error
+case therefore needs a single-word hit, so that seven kept words and the
+malformed cluster fill sector 1's list. The home-cap events are 128 cycles
+apart, and link 0 stalls at most four times in a share, so all 74 words of
+a share come inside the window of 80 cycles. A word after the close is a
+late word and not a drop by the cap.
+
 Run through the model with the rule of the algorithm note, no track is
 reported by both sectors. Every event of each test but
 ``no_track_in_two_sectors_p2_lanes`` reaches its case.
@@ -569,6 +604,14 @@ reported by both sectors. Every event of each test but
    * - ``no_track_in_two_sectors_far_anchor``
      - 31
      - 29
+     - 0
+   * - ``no_track_in_two_sectors_home_cap``
+     - 0
+     - 60
+     - 0
+   * - ``no_track_in_two_sectors_order_error``
+     - 0
+     - 60
      - 0
 
 The far-receive tracks on the right edge and 13 paired-apart tracks are
