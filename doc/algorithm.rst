@@ -469,7 +469,9 @@ l = f + 1.
    * - ``clean[L]``
      - each layer
      - the ingest set neither ``order_err`` nor ``trunc[L]`` in the event's
-       header, and lead_k >= lead_(k-1) for every word
+       header, the share ended with TLAST on a kept cluster word and that
+       end reached the hit store in the word's own cycle, and lead_k >=
+       lead_(k-1) for every word
 
 With above(k) true when lead_k > lead_(k-1), and pairs(k) true when words
 k - 1 and k have the same module and zseg, different rows and
@@ -496,6 +498,10 @@ edge former can form ``pair``, ``f`` and ``alone`` while it merges, with
 ``alone`` complete two words after h's last word. The test is sufficient for
 these reasons:
 
+- The words of a clean share are all the words that the sender has for the
+  layer. The header flags show every word that the ingest dropped, and a
+  share that ended with TLAST on a kept word lost no word to the close or
+  to a new tag.
 - In a clean share every word before f lies strictly below h's words and
   every word after l strictly above them, because above(f) and above(l + 1)
   hold and the leads do not decrease.
@@ -524,6 +530,16 @@ between them can change which words X pairs. The ingest's ``order_err``
 does not name a link, so a malformed word on any link of the event, neighbor
 and disk links included, leaves every layer not clean. The hit store's
 order drops, which set ``order_err`` later, do not count.
+
+A share can lose its tail without a flag. When a link stalls or lags, the
+close ends its share and the later words are late words, and a new tag
+ends it by step 2. The lost words are the last of the share, on the right
+the ones nearest the boundary, and the sender's list still holds them.
+Such a share is not clean, and neither is one that ended on a dropped word
+(malformed or over the cap) or on an empty word. The ingest sometimes holds
+a TLAST end back for a cycle (``design.rst``, "Share ends"). That end then
+reaches the hit store without its word, as a forced end does, and the share
+is not clean either.
 
 When X's list of any layer was cut, X can hold an anchor, an inner hit or a
 road hit that this sector does not receive. A home candidate that is not

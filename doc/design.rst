@@ -296,6 +296,33 @@ A newly masked share is then ended in the first cycle under the new mask,
 and a newly enabled share stays ended from the open, which keeps
 ``MaskedShareEnded`` true.
 
+Share ends
+~~~~~~~~~~
+
+The framer has six share-end outputs per link. They carry the ends of
+accepted events only, and at most two of them are set in a cycle
+(``AtMostTwoEnds``). The ingest passes at most one share end per link and
+cycle on to the edge former and takes the queued ends oldest first:
+
+- an end held from the cycle before;
+- the ends before the cycle's word, which are the close of the older and of
+  the newer slot, step 2 in the older and in the newer slot, and step 2 in
+  the event opened below in the cycle;
+- the TLAST end after the word.
+
+The first goes out with the word, and the second waits one cycle in
+``defer_q``, where it goes ahead of that cycle's ends. A TLAST end is
+therefore held back exactly when its link has another end of an accepted
+event in the same cycle or an end held from the cycle before, for example
+in a share of one word whose word ends an older share by step 2. An end
+that belongs before a word never waits behind it (``EndBehindWord``).
+
+A third queued end would be lost. It cannot occur, because a cycle has at
+most two ends of accepted events on a link, and after a cycle with two the
+next accepted event cannot start on that link for 30 cycles or more.
+``EndNotLost`` checks that at most two ends are queued, the held one
+included.
+
 Row merge
 ~~~~~~~~~
 
@@ -354,10 +381,16 @@ never needs a third beat in a cycle, and no hit waits for the words after
 it. The share's last beat carries the clean bit and the tail count, the
 number of its hits whose first word is among its last eight words.
 
-The clean bit covers only the leads of the words that reach the edge
-former. A word that the ingest drops as malformed or over the cap reaches
-the certain-hold test through the event's header, as the seeds'
-``home_drop`` (see Event timing).
+The clean bit is set only when the share's end comes with a word of its own
+share in the same cycle (``after_word``), which is its TLAST word. An end
+that comes alone was made by the close or by step 2, came on a dropped or
+empty word, or was held back by the ingest (see Share ends). The share can
+then miss words that the neighbor lists.
+
+Apart from the end, the clean bit covers only the leads of the words that
+reach the edge former. A word that the ingest drops as malformed or over
+the cap reaches the certain-hold test through the event's header, as the
+seeds' ``home_drop`` (see Event timing).
 
 Stores
 ------

@@ -640,7 +640,9 @@ module wac_edge_former
         tail_d[share]  = {tail_q[share][TailW-2:0], !merges};
         clean_d[share] = clean_q[share] && ties_none;
       end
-      end_clean = clean_d[edge_end_q.buffer];
+      // An end without its TLAST word was forced, came on a dropped word or
+      // waited in the ingest, so the share can miss words the neighbor lists.
+      end_clean = clean_d[edge_end_q.buffer] && edge_end_q.after_word;
       end_tail  = 4'($countones(tail_d[edge_end_q.buffer]));
       if (edge_end_valid_q) begin
         count_d[edge_end_q.buffer] = '0;

@@ -17,7 +17,7 @@ class wac_event_proc;
   int home_end[NumLayers];
   bit cut[NumLayers][3];  // neighbor list cut, by layer and source
   wac_hit share[NumLayers][$];  // converted words of each home barrel share, before the row merge
-  bit share_clean[NumLayers];  // no order error in the event, no home truncation, leads non-decreasing
+  bit share_clean[NumLayers];  // no order error or home truncation, leads non-decreasing, TLAST with its word
   int index[NumLayers][NumBins+1];
 
   // edge former output of every link, in emission order, ahead of the order check
@@ -79,11 +79,13 @@ class wac_event_proc;
       wac_hit pending = null;
       int home_words = 0;
       int nbr_words[NumLayers] = '{default: 0};
+      bit last_kept = 1'b0;
 
       for (int i = 0; i < event_words.words[link].size(); i++) begin
         link_word_t word = link_word_t'(event_words.words[link][i]);
         int layer = int'(word.layer);
 
+        last_kept = 1'b0;
         if (word.empty) continue;
         if (!well_formed(link, word)) begin
           // The header's order error does not tell the link, so it counts against every layer.
@@ -130,10 +132,16 @@ class wac_event_proc;
           wac_hit cluster = convert(link, word, event_words.words[link][i]);
           if (link < int'(NumHome)) record_word(cluster);
           pending = merge_rows(pending, cluster);
+          last_kept = 1'b1;
         end
       end
 
       if (pending != null) emit(pending);
+
+      // A share that ended without its TLAST word, or whose end the ingest
+      // held back a cycle, can have lost words that the neighbor still lists.
+      if (link < int'(NumHome) && !(last_kept && event_words.tlast_with_word[link]))
+        share_clean[link] = 1'b0;
     end
     for (int layer = 0; layer < NumLayers; layer++)
       foreach (stream[layer][SrcHome][i]) mark_alone(stream[layer][SrcHome][i]);

@@ -71,6 +71,11 @@ class wac_model;
   bit early_pending;
   bit overrun_pending;
 
+  // share ends queued in the ingest, per link
+  longint queue_cycle[NumLinks];  // latest cycle with a queued end
+  int queue_count[NumLinks];  // ends queued in that cycle
+  bit queue_held[NumLinks];  // an end of the cycle before was held into it
+
   wac_expected expected_queue[$];
   wac_expected accepted_queue[$];  // accepted events from their t0, for the result buffers
 
@@ -113,6 +118,9 @@ class wac_model;
     foreach (buffer_free[i]) buffer_free[i] = 0;
     early_pending = 1'b0;
     overrun_pending = 1'b0;
+    foreach (queue_cycle[link]) queue_cycle[link] = -2;
+    foreach (queue_count[link]) queue_count[link] = 0;
+    foreach (queue_held[link]) queue_held[link] = 1'b0;
     expected_queue.delete();
     accepted_queue.delete();
     store_frames.delete();
@@ -302,7 +310,7 @@ class wac_model;
       if (last_cluster[link] != frame) frame.words.split[link][$] = 1'b1;
       last_cluster[link] = frame;
     end
-    if (last) end_share(frame, link, cycle);
+    if (last) end_share(frame, link, cycle, 1'b1);
   endfunction
 
   // A cluster of the other open event in between ends the row merge's pending
@@ -317,9 +325,30 @@ class wac_model;
     return ++frame.nbr_words[link][layer] <= int'(MaxNbr);
   endfunction
 
-  function void end_share(wac_frame frame, int link, longint cycle);
+  function void end_share(wac_frame frame, int link, longint cycle, bit tlast = 1'b0);
+    if (frame.accepted) begin
+      int ahead = queue_end(link, cycle);
+      if (tlast) frame.words.tlast_with_word[link] = ahead == 0;
+    end
     frame.ended[link] = 1'b1;
     if (frame.ended == '1) close_in(frame, cycle);
+  endfunction
+
+  // The ingest passes on one share end per link and cycle and holds the
+  // second for a cycle. It queues the ends of accepted events only, and
+  // those of a cycle come in the order of the model's calls, with a TLAST
+  // end last. Returns the number of ends ahead of this one.
+  function int queue_end(int link, longint cycle);
+    int ahead;
+    if (cycle != queue_cycle[link]) begin
+      queue_held[link] = (cycle == queue_cycle[link] + 1) &&
+                         (int'(queue_held[link]) + queue_count[link] >= 2);
+      queue_cycle[link] = cycle;
+      queue_count[link] = 0;
+    end
+    ahead = int'(queue_held[link]) + queue_count[link];
+    queue_count[link]++;
+    return ahead;
   endfunction
 
   // ==========================================================================
@@ -332,6 +361,7 @@ class wac_model;
     frame.tag = tag;
     frame.number = frames_opened++;
     frame.t0 = cycle;
+    frame.words.tlast_with_word = '0;
     frame.bank = active_bank;
     frame.links = enabled_links();
     frame.ended = ~frame.links;  // a masked link's share counts as ended
@@ -412,6 +442,8 @@ class wac_model;
   function void close(wac_frame frame, longint cycle);
     last_close = cycle;
     frame.closed = 1'b1;
+    if (frame.accepted)
+      for (int link = 0; link < NumLinks; link++) if (!frame.ended[link]) void'(queue_end(link, cycle));
     frame.ended = '1;
     foreach (slot[i]) if (slot[i] == frame) slot[i] = null;
     if (!frame.accepted) return;

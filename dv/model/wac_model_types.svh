@@ -109,6 +109,7 @@ endclass
 class wac_event_words;
   bit [63:0] words[NumLinks][$];
   bit split[NumLinks][$];  // a cluster of another event came on the link before this word
+  bit [NumLinks-1:0] tlast_with_word = '1;  // the share's TLAST end left the ingest with its word
 endclass
 
 class wac_track_info;
