@@ -722,6 +722,14 @@ addresses against the note, past hits that the order check dropped.
 share of pairs (70 %), ties and possible partners (35 % of the words) and
 shares that are not clean (60 %).
 
+The edge-former testbench in ``dv/unit/edge_former`` drives one home
+barrel ``wac_edge_former`` with shares of two or three words and checks the
+clean bit on each share's last beat. A share whose end comes with its TLAST
+word is clean (``tlast_with_word``). One that is ended a cycle after its
+last word (``forced_end``) or beside the next share's first word
+(``end_beside_next_share``) is not, and neither is one whose leads decrease
+(``lead_decreases``).
+
 The seed generator and the r-phi pipeline have their own testbenches in
 ``dv/unit``, with an independent expected-value computation each. Duplicate
 removal and the fitter have testbenches of their own that use the reference
