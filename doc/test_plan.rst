@@ -396,7 +396,7 @@ checks that nothing is refused. The model's refusal rule is not exercised.
 Ownership cases in two sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Eight more tests run the block as sector 0 and then, reset and reloaded, as
+Nine more tests run the block as sector 0 and then, reset and reloaded, as
 sector 1 on the same crossings, as ``no_track_in_two_sectors_crowded_edge``
 does. Each sends 60 events of one track, with no noise. Before an event is
 sent, the test checks from the hits as each sector stores them that the
@@ -489,6 +489,13 @@ sectors fails, and so does a test in which no event reaches its case.
        with a reserved module number and is dropped as an order error. The
        case is as in the home-cap test, with the malformed cluster in sector
        1's list
+   * - ``no_track_in_two_sectors_late_tail``
+     - the track and crowd of the home-cap test, with 50 to 53 clusters in
+       module 0, so that the share holds 59 to 65 words. Link 0 lags the
+       other links by 24 cycles and never stalls, so the first 56 words
+       come inside the window and the close ends the share. The rest are
+       late words. The case is as in the home-cap test, with a late word in
+       sector 1's list
 
 In the mirrored case sector 0's hit is the only left-neighbor hit in sector
 1's layer-5 run, at address 7, below every home hit. A road read starts past
@@ -570,6 +577,14 @@ apart, and link 0 stalls at most four times in a share, so all 74 words of
 a share come inside the window of 80 cycles. A word after the close is a
 late word and not a drop by the cap.
 
+The late-tail case checks the end part of ``clean[L]``. The close ends
+sector 0's share without a flag, and the words nearest the boundary come
+after it, so the header shows no loss. Its events are 128 cycles apart as
+well, so that the lagging share ends before the next event's share starts.
+The track's hit starts at word 50 to 53, so n[L] - f stays at 8 or below
+even when stalls on the other links move t0 up to two cycles later and more
+words come inside the window.
+
 Run through the model with the rule of the algorithm note, no track is
 reported by both sectors. Every event of each test but
 ``no_track_in_two_sectors_p2_lanes`` reaches its case.
@@ -610,6 +625,10 @@ reported by both sectors. Every event of each test but
      - 60
      - 0
    * - ``no_track_in_two_sectors_order_error``
+     - 0
+     - 60
+     - 0
+   * - ``no_track_in_two_sectors_late_tail``
      - 0
      - 60
      - 0

@@ -1489,6 +1489,97 @@
     endfunction
   endclass
 
+  // Link 0 of sector 0 lags, so that the close ends its layer-0 share and
+  // the share's tail comes as late words, with no flag in the header. The
+  // track's hit is word 50 to 53 of the share, after as many crowd clusters
+  // in module 0, and eight to ten crowd clusters lie between it and the
+  // boundary. About 56 words come inside the window, so sector 0 keeps the
+  // track's hit among its last eight words while sector 1's list holds
+  // words that sector 0 never took.
+  class wac_test_late_tail extends wac_test_unclean_share;
+    localparam int Lag = 24;  // cycles behind the other links
+    localparam int AheadMin = 50;  // crowd words ahead of the track's hit
+    localparam int AheadMax = 53;
+    localparam int FarStride = 16;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      period = 2 * EventPeriod;
+    endfunction
+
+    // Link 0 never stalls, so its words inside the window are exactly the
+    // first W_IN - Lag. Events are 128 cycles apart, so the lagging share
+    // ends before the next one starts.
+    virtual function void configure();
+      super.configure();
+      traffic.lag[0] = Lag;
+      traffic.stall_budget[0] = 0;
+    endfunction
+
+    // the event as sector 0 takes it, with the layer-0 words after the close left out
+    function wac_gen_event taken_event(wac_gen_event ev, int taken);
+      wac_gen_event copy = blank_event(ev.tag);
+      copy.words = ev.words;
+      copy.left_words = ev.left_words;
+      copy.right_words = ev.right_words;
+      copy.truth = ev.truth;
+      while (copy.words[0].size() > taken) void'(copy.words[0].pop_back());
+      return copy;
+    endfunction
+
+    virtual function wac_gen_event pair_event(bit [7:0] tag, int index, output string placement,
+                                              output bit hit);
+      int taken = env.tables[0].win_in() - Lag;
+      wac_gen_event found = null;
+      hit = 0;
+      for (int tries = 0; tries < MaxTries && !hit; tries++) begin
+        real pt = PtMin + (PtMax - PtMin) * uniform_draw();
+        real past = PastMinMrad + (PastMaxMrad - PastMinMrad) * uniform_draw();
+        real cot = CotLimit * (2.0 * uniform_draw() - 1.0);
+        wac_gen_event ev = edge_track(tag, -1, past, pt, cot, sector_of);
+        wac_gen_event kept;
+        int ahead = int'($urandom_range(AheadMax, AheadMin));
+        int beyond = int'(MaxNbr) + int'($urandom_range(2));
+        int zseg, lead, module_id, first, last;
+        int strips[$], rows[$];
+        int late_listed = 0;
+        bit sure, listed, ok;
+        int reports[2] = '{0, 0};
+        if (ev == null) continue;
+        env.detector.finish_event(ev);
+        if (!nearest_word(ev, lead, module_id, first, last) || module_id == 0) continue;
+
+        // the crowd ahead in module 0 and beyond up to the boundary
+        zseg = crowd_zseg(ev);
+        if (!near_crowd(ev, module_id, lead, beyond, zseg, strips, rows)) continue;
+        for (int k = 0; k < ahead; k++)
+          env.detector.add_cluster(ev, 0, 0, 0, int'($urandom_range(1)),
+                                   FarStride * k + FarStride / 2, 0, zseg);
+        env.detector.finish_event(ev);
+
+        // the words after the close, and sector 1's list
+        for (int i = taken; i < ev.words[0].size(); i++)
+          late_listed += int'(is_listed(ev, ev.words[0][i][53:22]));
+        kept = taken_event(ev, taken);
+        if (!nearest_word(kept, lead, module_id, first, last)) continue;
+        sure = all_sure_but_clean(kept);
+        listed = track_listed(ev);
+
+        ok = first == ahead && sure && !listed && late_listed > 0;
+        if (ok && probes + 2 <= MaxProbes) begin
+          reports[0] = alone_reports(0, kept);
+          reports[1] = alone_reports(1, ev);
+        end
+        placement = $sformatf("pT %0.2f, cot %0.3f, layer 5 %0.2f mrad into sector 1, layer-0 hit at word %0d of %0d, %0d taken before the close, %0d of the late words listed, track listed %0b, certain hold but for clean %0b, %0d and %0d reports in sector 0's and 1's runs alone",
+                              pt, cot, past, first, ev.words[0].size(), taken, late_listed, listed,
+                              sure, reports[0], reports[1]);
+        found = ev;
+        hit = ok && reports[0] > 0 && reports[1] > 0;
+      end
+      return found;
+    endfunction
+  endclass
+
   function automatic wac_test wac_make_own_pair_test(string name, virtual wac_tb_if vif,
                                                      int unsigned seed);
     case (name)
@@ -1522,6 +1613,10 @@
       end
       "no_track_in_two_sectors_order_error": begin
         wac_test_order_error test = new(name, vif, seed);
+        return test;
+      end
+      "no_track_in_two_sectors_late_tail": begin
+        wac_test_late_tail test = new(name, vif, seed);
         return test;
       end
       default: return null;
