@@ -660,7 +660,7 @@ package wac_pkg;
     logic       right;      // with a hit: the same for the right neighbor, before the tail count
     logic [1:0] spoil;      // [0] the share's latest hit no longer stands alone, [1] the one before
     buf_t       spoil_buf;
-    logic       clean;      // with last: word leads non-decreasing
+    logic       clean;      // with last: leads non-decreasing, TLAST on a word
     logic [3:0] tail;       // with last: hits whose first word is among the share's last eight
   } ef_own_t;
 

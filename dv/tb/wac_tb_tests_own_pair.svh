@@ -1241,7 +1241,7 @@
       wac_table_set set = env.tables[0];
       int lead_a, trail_a, lead_b, trail_b;
       int low;
-      int limit = set.param_field(ParHomeHi, 15, 0) - int'(OverlapMargin[layer]);
+      int limit = set.param_field(ParHomeHi, 15, 0) - int'(overlap_margin(layer));
       bit alone = above(kept, first - 1) && above(kept, first) && !pairs(kept, first) &&
                   above(kept, last) && above(kept, last + 1) && !pairs(kept, last + 1) &&
                   above(kept, last + 2);
