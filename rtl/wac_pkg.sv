@@ -695,11 +695,16 @@ package wac_pkg;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic own_limits_t own_limits(params_t params, int unsigned layer);
-    own_limit_t  tol;
-    own_limit_t  width;
+    own_limit_t tol;
+    own_limit_t width;
     own_limits_t limit;
-    tol = own_limit_t'({1'b0, params.tol[layer]});
-    width = own_limit_t'({1'b0, params.max_width[layer]});
+    logic [NumLayers-1:0][TolW-1:0] tols;
+    logic [NumLayers-1:0][TolW-1:0] widths;
+    // Icarus reads this package and takes no variable index on a struct member.
+    tols = params.tol;
+    widths = params.max_width;
+    tol = own_limit_t'({1'b0, tols[layer]});
+    width = own_limit_t'({1'b0, widths[layer]});
     limit.left =
         own_limit_t'({2'b00, params.home_lo}) + own_limit_t'({2'b00, overlap_margin(layer)}) - tol;
     limit.right =
