@@ -166,9 +166,11 @@ PNR_TOP_wac_rphi        := wac_rphi_stage
 # The stage runs at two hypotheses, its size in the design. Its detailed
 # router needed 16.5 GB with three threads, so it runs alone on the machine.
 PNR_PARAMS_wac_rphi     := Layer 2 NumHyp 2
-# With the hold bits of each road hit it carries now, global routing at 45 %
-# utilization ended with an overflow of 174 spread over M2 to M7.
-PNR_FLOW_wac_rphi       := $(PNR_CTS_REPAIR) CORE_UTILIZATION=40
+# With the hold bits of each road hit it carries now, global routing ended
+# with an overflow of 174 at 45 % utilization and of 6,734 at 40 %, in hot
+# spots while the layers were 31 % used, so it keeps less of each layer in
+# reserve.
+PNR_FLOW_wac_rphi       := $(PNR_CTS_REPAIR) PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/grt_relax.tcl
 # The flop tables of both banks are one module without parameters, so the
 # configuration unit runs as the fit-constant RAM of one bank and its six macros.
 PNR_TOP_wac_config      := wac_ram_1rw
