@@ -37,6 +37,7 @@ interface wac_tb_if (
   // hit store inputs and disk run bounds, the view of the stores
   ef_out_t [NumLinks-1:0]         ef_out;
   run_t [NumBufs-1:0][NumDisks-1:0][NumEnds-1:0] disk_run;  // end index is end_minus, 0 the positive end
+  sure_t [NumBufs-1:0][NumLayers-1:0] sure;  // certain holds of the home hits
 
   // internal conditions that the cover tests watch, and the counter preload
   logic [15:0]                    cover_probe;

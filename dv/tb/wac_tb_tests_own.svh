@@ -229,10 +229,147 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // CERTAIN HOLDS OF THE HOME HITS NEAR BOTH BOUNDARIES
+  // ==========================================================================
+  // Every barrel layer gets a few clusters inside and around the overlap
+  // margin at each boundary, some with a tie (the same strips in another z
+  // segment) or with a cluster of the other row over them, which the row
+  // merge may pair. At S_SEED of each event the hit store's certain-hold
+  // bits of the first and the last eight home addresses of every layer are
+  // compared with the model's test of the words of the home share.
+  class wac_test_certain_holds extends wac_test;
+    localparam int ExtraPercent = 20;  // chance of a tie, and of a cluster in the other row
+
+    int compared;
+    int held[2];  // bits found set, by side
+    int mismatches;
+
+    function new(string name, virtual wac_tb_if vif, int unsigned seed);
+      super.new(name, vif, seed);
+      num_events = 48;
+    endfunction
+
+    virtual function void configure();
+      env.detector.noise_per_layer = 3;
+      env.detector.neighbor_noise = 0;
+      env.model.keep_closed = 1;
+      traffic.stall_pct = 5;
+      min_events = num_events;
+    endfunction
+
+    // Module and strip of sector 0 whose leading edge lies nearest above
+    // phi in the given row, or -1 when no module covers it.
+    function int strip_at(int layer, int row, int phi, int size, output int module_id);
+      wac_detector detector = env.detector;
+      for (module_id = 0; module_id < modules_of(layer); module_id++) begin
+        int base = detector.edge_lead(0, layer, module_id, row, 0);
+        int strip = ((phi - base) * 256 + detector.pitch[layer] - 1) / detector.pitch[layer];
+        if (phi >= base && strip <= Strips - size) return strip;
+      end
+      return -1;
+    endfunction
+
+    function void fire_cluster(wac_gen_event ev, int layer, int module_id, int row, int zseg,
+                               int strip, int size);
+      for (int k = 0; k < size; k++) env.detector.fire(ev, 0, layer, module_id, row, zseg, strip + k);
+    endfunction
+
+    function wac_gen_event edge_event(bit [7:0] tag);
+      wac_gen_event ev = blank_event(tag);
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int margin = int'(OverlapMargin[layer]);
+        for (int side = 0; side < 2; side++) begin
+          int count = 2 + int'($urandom_range(7));
+          for (int n = 0; n < count; n++) begin
+            int depth = int'($urandom_range(margin * 3 / 2 + margin / 4)) - margin / 4;
+            int phi = side ? HomeHi - depth : HomeLo + depth;
+            int row = int'($urandom_range(1));
+            int size = 1 + int'($urandom_range(3));
+            int zseg = int'($urandom_range(NumZSegs - 2));
+            int module_id;
+            int strip = strip_at(layer, row, phi, size, module_id);
+            if (strip < 0) continue;
+            fire_cluster(ev, layer, module_id, row, zseg, strip, size);
+            if ($urandom_range(99) < ExtraPercent)
+              fire_cluster(ev, layer, module_id, row, zseg + 1, strip, size);
+            if ($urandom_range(99) < ExtraPercent) begin
+              int other_module;
+              int other = strip_at(layer, 1 - row, phi + int'($urandom_range(40)) - 20, size,
+                                   other_module);
+              if (other >= 0 && other_module == module_id)
+                fire_cluster(ev, layer, module_id, 1 - row, zseg, other, size);
+            end
+          end
+        end
+      end
+      env.detector.finish_event(ev);
+      return ev;
+    endfunction
+
+    // The store keeps left[k] for run address 8 + k and right[k] for the one
+    // of the last eight home addresses in bank k.
+    function void compare(wac_frame frame);
+      wac_event_proc proc = frame.proc;
+      if (proc == null) return;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        sure_t bits = vif.sure[frame.buffer][layer];
+        int    home_end = proc.home_end[layer];
+        for (int addr = HomeBase; addr < home_end; addr++) begin
+          for (int side = 0; side < 2; side++) begin
+            bit expected;
+            bit got;
+            if (side == 0 && addr >= HomeBase + MaxNbr) continue;
+            if (side == 1 && addr + MaxNbr < home_end) continue;
+            expected = proc.holds_for_certain(side ? SrcRight : SrcLeft, layer, addr);
+            got = side ? bits.right[addr%NumBanks] : bits.left[addr%NumBanks];
+            compared++;
+            held[side] += int'(got);
+            if (got !== expected) begin
+              mismatches++;
+              fail($sformatf("tag 0x%02h layer %0d address %0d: %s certain hold %b, the model gives %b",
+                             frame.tag, layer, addr, side ? "right" : "left", got, expected));
+            end
+          end
+        end
+      end
+    endfunction
+
+    virtual task body();
+      wac_frame waiting[$];
+      longint   start;
+
+      if (failure != "") return;
+      setup();
+      start = env.cycle + 8;
+      for (int i = 0; i < num_events; i++) void'(send_next(start + i * period, edge_event(next_tag)));
+      while (!env.links_idle() || waiting.size() > 0 || env.model.num_unfinished() > 0) begin
+        env.tick();
+        while (env.model.closed_frames.size() > 0) waiting.push_back(env.model.closed_frames.pop_front());
+        while (waiting.size() > 0 && env.cycle >= waiting[0].s + longint'(SeedOffset)) begin
+          if (env.cycle == waiting[0].s + longint'(SeedOffset)) compare(waiting[0]);
+          else fail($sformatf("tag 0x%02h closed after its S_SEED", waiting[0].tag));
+          void'(waiting.pop_front());
+        end
+      end
+      env.drain();
+      check_all_released(1);
+      check(held[0] > 0 && held[1] > 0 && held[0] + held[1] < compared,
+            $sformatf("stimulus: %0d left and %0d right certain holds of %0d bits", held[0], held[1],
+                      compared));
+      $display("INFO %s: %0d bits compared, %0d left and %0d right certain holds, %0d mismatches",
+               name, compared, held[0], held[1], mismatches);
+    endtask
+  endclass
+
   function automatic wac_test wac_make_own_test(string name, virtual wac_tb_if vif, int unsigned seed);
     case (name)
       "no_track_in_two_sectors_crowded_edge": begin
         wac_test_crowded_edge test = new(name, vif, seed);
+        return test;
+      end
+      "ownership_certain_holds": begin
+        wac_test_certain_holds test = new(name, vif, seed);
         return test;
       end
       default: return null;

@@ -134,6 +134,7 @@ module wac_tb_top;
   // ==========================================================================
   assign tb_if.ef_out   = u_dut.ef_out;
   assign tb_if.disk_run = u_dut.disk_run;
+  assign tb_if.sure     = u_dut.sure;
 
   // The lost-event counter is preloaded near saturation, so that a test
   // reaches it in a few events.
@@ -146,6 +147,7 @@ module wac_tb_top;
   assign tb_if.cover_probe = '0;
   assign tb_if.ef_out      = '0;
   assign tb_if.disk_run    = '0;
+  assign tb_if.sure        = '0;
 `endif
 
   // ==========================================================================
