@@ -252,6 +252,30 @@ module tb_seed_gen;
     require(model.last_seeds.sum() == 0 && model.last_drop == 0, "expected no seeds and no cut");
   endtask
 
+  // The layout of test_empty_window, watched at the inner-layer read ports.
+  // No examined range holds an address, so no anchor has a chunk to read.
+  task automatic test_empty_ranges_read_nothing();
+    int reads;
+    standard_tables();
+    model.clear_layers();
+    for (int i = 0; i < 12; i++) begin
+      model.home_hits[5].push_back(model.make_hit(40000 + 300 * i, 30));
+      model.home_hits[4].push_back(model.make_hit(40000 + 300 * i, 30));
+    end
+    model.home_hits[0].push_back(model.make_hit(2000, 30));
+    model.home_hits[1].push_back(model.make_hit(3000, 30));
+    model.home_hits[0].push_back(model.make_hit(64000, 30));
+    start_event(0, 1);
+    reads = 0;
+    repeat (ReadWindow) begin
+      @(negedge clk);
+      reads += int'(quad_req[SgCopyP0Inner].valid) + int'(quad_req[SgCopyP1Inner].valid)
+             + int'(quad_req[SgCopyP2Inner].valid);
+    end
+    require(model.last_seeds.sum() == 0, "expected no seeds");
+    require(reads == 0, $sformatf("%0d inner-layer reads, expected none", reads));
+  endtask
+
   task automatic test_nine_inner();
     standard_tables();
     model.clear_layers();
@@ -775,6 +799,7 @@ module tb_seed_gen;
       "neighbor_walk_order": test_neighbor_walk_order();
       "neighbor_budget": test_neighbor_budget();
       "neighbor_inner_edges": test_neighbor_inner_edges();
+      "empty_ranges_read_nothing": test_empty_ranges_read_nothing();
       default:          failure = {"unknown test ", test};
     endcase
     wait_cycles(DrainTime);
