@@ -278,7 +278,7 @@
     function wac_gen_event edge_event(bit [7:0] tag);
       wac_gen_event ev = blank_event(tag);
       for (int layer = 0; layer < NumLayers; layer++) begin
-        int margin = int'(OverlapMargin[layer]);
+        int margin = int'(overlap_margin(layer));
         for (int side = 0; side < 2; side++) begin
           int count = 2 + int'($urandom_range(7));
           for (int n = 0; n < count; n++) begin
