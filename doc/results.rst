@@ -883,16 +883,32 @@ which took about 3.5 h to write it with other jobs running.
 Mutants
 -------
 
-The mutant table ``dv/mutants.tsv`` holds 106 deliberate test bugs, each
+The mutant table ``dv/mutants.tsv`` holds 135 deliberate test bugs, each
 applied by ``tools/mutants.py`` to a copy of the repository and run against the
 test it names, or checked by the equivalence proof it names (``dv/equiv/``).
-Rows 16, 18, 24, 26 and 32 left the table because their lines are gone (the
-ownership fit replaced the line of row 16), and row 87 because it does not
-build. Rows
-72 and 73 were drawn with ``tools/mutants.py draw --files`` for the two RTL
-files added after the earlier draws (``wac_seed_cot.sv``,
-``wac_minmax_lane.sv``). Rows 89 to 128 were written by hand for the
-ownership test (see Ownership fit below).
+Every row names the line it changes on this tree, so that the search for the
+nearest copy of its old text cannot reach another line. Rows 72 and 73 were
+drawn with ``tools/mutants.py draw --files`` for two RTL files added after the
+earlier draws (``wac_seed_cot.sv``, ``wac_minmax_lane.sv``), and rows 131 to
+190 were written by hand for the neighbor seeds and the ownership decision
+(see Ownership across sectors below).
+
+Rows left the table when their file or their line went away:
+
+- rows 16, 18, 24, 26 and 32 with their lines, row 16 when the ownership fit
+  replaced it, and row 87 because it does not build;
+- rows 4, 5, 12, 74, 75, 92 to 96 and 98 to 100 with the lines of an earlier
+  ownership rule, and rows 112 to 114 with the test points of a rule that was
+  not taken in;
+- rows 10, 67 and 84 with the arming record and the framer logic they pointed
+  at;
+- rows 89 to 91, 97, 101 to 106, 109 to 111, 115 to 122 and 125 to 128 with
+  ``wac_rphi_own.sv`` and ``wac_hit_own.sv``, which the neighbor seeds
+  replaced;
+- rows 107, 108, 123 and 124, because the acceptance no longer has the
+  received, foreign and reach terms that they changed;
+- row 83, because the edge former's beat count line was realigned and its old
+  text is gone.
 
 The rows are run in groups, one for the top-level testbench and one for each
 unit testbench, and each group is built once:
@@ -913,21 +929,20 @@ A row whose expression cannot carry a run-time choice runs alone, in a copy
 of its group's copy with the line changed, so that ccache rebuilds only its
 own module. The tool prints these rows and the reason. Rows 8, 21, 45, 56
 and 80 are of this kind, because their lines are in concurrent assertions
-outside any procedural block, and so is row 36, whose function sets a
-parameter.
-The groups, the rows that run alone and the equivalence proofs run in
-parallel, as many at once as ``JOBS``.
+outside any procedural block, and so are row 36, whose function sets a
+parameter, row 151, which changes a parameter, and row 190, which changes a
+part-select. The groups, the rows that run alone and the equivalence proofs
+run in parallel, as many at once as ``JOBS``.
 
 ``make mutants-ci`` (in CI) runs every row of its units, and
-``MUTANT_CI_SKIP`` is empty. On version 1.0.7, in ``.ci/run`` on eight
-cores beside a layout, it ran all 105 rows in 1,601 s: 92 killed, 11
-proved and 2 waived. Rows 10, 67 and 84 went with the arming record and the
-framer logic they pointed at, and rows 129 (step 2 for every word, killed
-by ``late_tail_after_close``) and 130 (a forced end of an unaccepted event
-counted, killed by ``link_en_write_rule``) are new. On version 1.0.5, on
-eight cores beside a synthesis and two gate-level builds, it ran all 106
-rows in 1,351 s: 91 killed, 13 proved and 2 waived. On version 1.0.4 it ran 94 rows in 814 s,
-and on version 1.0.3 in 719 s.
+``MUTANT_CI_SKIP`` is empty. On this tree, with ``JOBS=3`` on eight cores
+beside a layout, it ran all 135 rows in 3,829 s: 120 killed, 13 proved and 2
+waived. On version 1.0.7, in ``.ci/run`` on eight cores beside a layout, it
+ran 105 rows in 1,601 s: 92 killed, 11 proved and 2 waived. On version 1.0.5
+it ran 106 rows in 1,351 s, on version 1.0.4 94 rows in 814 s, and on version
+1.0.3 in 719 s. The hit-store group sets the run time on this tree, because
+its 12 rows run one after the other at about four minutes each, and the proof
+of row 179 takes about 15 minutes beside it.
 
 .. list-table::
    :header-rows: 1
@@ -937,126 +952,187 @@ and on version 1.0.3 in 719 s.
      - Proved equivalent
      - Waived
      - Not killed
-   * - 105
-     - 92
-     - 11 (7, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72)
+   * - 135
+     - 120
+     - 13 (7, 17, 27, 44, 48, 55, 60, 62, 68, 69, 72, 137, 179)
      - 2 (31, 35)
      - none
 
 Rows 31 and 35 are waived because their lines are in a simulation-only check
-and a cover function, which synthesis removes. Rows 7, 48, 60, 62, 68 and
-69 are proved by eqy (SAT, depth 5), and rows 17, 27, 44, 55 and 72 by
+and a cover function, which synthesis removes. Rows 7, 48, 60, 62, 68 and 69
+are proved by eqy (SAT, depth 5), and rows 17, 27, 44, 55, 72, 137 and 179 by
 SymbiYosys on a miter. Row 27 changes the lookup point only at zero, where
 both arms give zero. Its miter holds the whole entry stage with the flops
 split into single bits, so that the two copies merge everywhere but in the
-lookup point. Row 72 changes a clamp at the clamp limit, where both arms
-give the limit.
+lookup point. Row 72 changes a clamp at the clamp limit, where both arms give
+the limit. Row 137 and row 179 are described below.
 
-Ownership fit
-~~~~~~~~~~~~~
+Ownership across sectors
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Rows 89 to 128, with gaps, change the ownership test of
-``wac_rphi_own.sv``, ``wac_rphi_accept.sv`` and ``wac_hit_own.sv``: the
-margin and the constants of the z reach, the receiving limits, the phi terms
-of the whole-grid test and of the window test, the choice between them, the
-reach, and the list copy. Rows 4, 5, 12, 74, 75, 92 to 96 and 98 to 100 left
-the table with the lines of the earlier rule, and rows 112 to 114 with the
-test points of a rule that was built and not taken in. The hit store rows
-name the hit store unit testbench and the others the r-phi unit testbench.
-The run below is of ``tools/mutants.py run --units rphi,hit`` on version
-1.0.5, and rows 101, 107, 120, 123 and 124 of a second run after their
-lines were rewritten.
+Rows 131 to 190 change the logic of the neighbor seeds and the ownership
+decision. They aim at the terms of the algorithm note ("Ownership across
+sectors"): the alone, above and pairs terms, the clean bit, the tail count
+and the spoils in the edge former, the pair, left and right limits, the
+clear of the certain-hold bits in the hit store, the first and last tests of
+``hold_of``, the copy bits and the cut drop in r-phi, the yield rule and the
+neighbor list in duplicate removal, and the inner-hit rule and the walk order
+of the neighbor seeds. No row changes the drop pipeline of the edge former,
+the pending registers of the seed generator or the ``hold_of`` calls of the
+r-phi entry. Each row names the test that kills it, or its proof.
 
 .. list-table::
    :header-rows: 1
 
-   * - Row
+   * - Rows
+     - File
      - Change
-     - Failing tests
-   * - 89
-     - margin 3 mm instead of 4
-     - ``ownership``, ``ownership_edges``
-   * - 90
-     - K[1] = 10070
-     - ``ownership_edges``
-   * - 91
-     - K[0] = 2 instead of 4
-     - ``ownership``, ``ownership_edges``, ``random_rz_tables``
-   * - 97
-     - road hits taken from the wrong inner layer
-     - ``ownership_edges``, ``ownership_points``
-   * - 101
-     - every layer taken as holding eight home hits
-     - ``ownership``, ``ownership_edges``, ``ownership_points``,
-       ``ownership_reach``
-   * - 102
-     - lower offset subtracted
-     - every ownership test and five others
-   * - 103, 104
-     - left and right receiving limits compared loosely
-     - ``ownership_inner_reach``
-   * - 105
-     - lower phi edge compared strictly
-     - ``ownership_edges``, ``ownership_points``
-   * - 106
-     - lower z reach compared strictly
-     - ``ownership_edges``
-   * - 107
-     - every inner hit taken as received
-     - ``ownership``
-   * - 108
-     - the right neighbor's verdict taken for P0 and P1, not P2
-     - every ownership test but ``ownership_points``, and ``random_rz_tables``
-   * - 109 to 111
-     - home_end bounds and the nearest left address of the list copy
-     - every hit store test
-   * - 115
-     - whole-grid lower term without maxw[5]
-     - ``ownership_edges``, ``ownership_points``
-   * - 116
-     - D[p][31] one lower
-     - ``ownership_edges``, ``ownership_points``
-   * - 117
-     - window width w of zero
-     - ``ownership_points``
-   * - 118
-     - window edges swapped
-     - ``ownership_points``
-   * - 119
-     - every pair takes the whole-grid test
-     - ``ownership_outside_lanes``, ``ownership_points`` and six others
-   * - 120
-     - the window terms never taken
-     - ``ownership``, ``ownership_points``, ``random_config``
-   * - 121
-     - offsets of the other test
-     - every ownership test and three random tests
-   * - 122
-     - list edges swapped for the wrong test
-     - ``ownership_edges``, ``ownership_points``
-   * - 123
-     - a P2 fit counted without the reach
-     - ``ownership_reach`` and four random tests
-   * - 124
-     - a cut list counted without the reach
-     - ``ownership_reach`` and four random tests
-   * - 125, 126
-     - window against home_lo or home_hi compared loosely
-     - ``ownership_reach``
-   * - 127
-     - list hit against the window compared strictly
-     - ``ownership_reach``
-   * - 128
-     - left reach from the window alone
-     - ``ownership``, ``ownership_edges``, ``ownership_points``,
-       ``ownership_reach``
+     - Verdict
+   * - 131, 132
+     - ``wac_edge_former.sv``
+     - a single hit taken as alone without the terms of the words after it
+       (131) or of the word before it (132)
+     - killed by ``ownership_certain_holds``
+   * - 133
+     - ``wac_edge_former.sv``
+     - a hit whose last word is word 8 taken as among the first eight
+     - killed by ``ownership_certain_holds``
+   * - 134, 135
+     - ``wac_edge_former.sv``
+     - a tie taken as a word above the one before it (134), or as a drop of
+       the clean bit (135)
+     - killed by ``ownership_certain_holds``
+   * - 136
+     - ``wac_edge_former.sv``
+     - a possible partner looked for in the same row
+     - killed by ``no_track_in_two_sectors_paired_apart``
+   * - 137
+     - ``wac_edge_former.sv``
+     - no spoil of the hit before the latest when that hit left ahead of its
+       next word
+     - proved equivalent (SymbiYosys), see below
+   * - 138
+     - ``wac_edge_former.sv``
+     - every word counted in the tail, not only the first word of a hit
+     - killed by ``right_edge_p2_dropped``
+   * - 139
+     - ``wac_edge_former.sv``
+     - a pair's right limit tested on the word with the larger trail
+     - killed by ``ownership_certain_holds``
+   * - 140
+     - ``wac_edge_former.sv``
+     - a hit pending in front of another share's word sent without its later
+       terms assumed
+     - killed by ``ownership_certain_holds``
+   * - 141, 142
+     - ``wac_pkg.sv``
+     - the pair limit without maxw (141), the left limit below home_lo (142)
+     - killed by ``ownership_certain_holds`` (141) and
+       ``no_track_in_two_sectors_paired_apart`` (142)
+   * - 143 to 147
+     - ``wac_hit_sure.sv``
+     - the spoil address behind a dropped hit, a spoil of address 16 taken as
+       a left bit, dropped hits kept in the history, an unclean share keeping
+       its left bits, the tail count compared loosely
+     - killed by the hit-store testbench
+   * - 148 to 150
+     - ``wac_hit_lead.sv``
+     - home_end taken as a home address, the lead at address 15 taken from
+       another write, address 8 left out of the home hits
+     - killed by the hit-store testbench
+   * - 151
+     - ``wac_hit_store.sv``
+     - the certain-hold bits fed with the order-check drops of another stream
+     - killed by the hit-store testbench
+   * - 152 to 156
+     - ``wac_rphi_pkg.sv``
+     - the first and last tests of ``hold_of`` and its may-hold compares at
+       the limit, the right may-hold limit without maxw
+     - killed by ``rphi_copied_edges`` (152, 153) and ``rphi_cut_drop``
+   * - 157, 158
+     - ``wac_rphi_entry.sv``
+     - the left lists taken as cut, the right cut read from layer 5 alone
+     - killed by ``rphi_cut_drop`` and the random r-phi tests
+   * - 159 to 163
+     - ``wac_rphi_accept.sv``
+     - the cut sides swapped, a copy that needs every layer, the cut drop of a
+       copied candidate, N_SHARED compared strictly, the right neighbor's own
+       region compared strictly
+     - killed by ``rphi_cut_drop``, ``rphi_redundancy_owner`` and the random
+       r-phi tests
+   * - 164 to 166
+     - ``wac_dedupe.sv``
+     - a home candidate yielding only to a left candidate that the right
+       neighbor does not copy (164), the owner left out of the forward
+       compare (165), kept tracks yielding only to the left neighbor (166)
+     - killed by ``dedupe_nbr_right_copied`` and ``dedupe_nbr_home_dropped``
+   * - 167, 168
+     - ``wac_dedupe.sv``
+     - a neighbor list of 15 places, the full case flagged at 15
+     - killed by ``dedupe_nbr_full``
+   * - 169, 170
+     - ``wac_dedupe.sv``
+     - the neighbor list kept across events, a home candidate that yields kept
+     - killed by ``dedupe_nbr_two_events`` and ``dedupe_nbr_right_copied``
+   * - 171 to 176
+     - ``wac_seed_walk.sv``
+     - the right region and the left region entered or left on the wrong
+       test, the left region walked upwards, the walk's last anchor compared
+       loosely
+     - killed by ``seed_gen_neighbor_walk_order`` and the other seed tests
+   * - 177 to 179
+     - ``wac_seed_read.sv``
+     - a chunk read for an empty range (177), one chunk too many (178), the
+       engine taken as done at every anchor's last item (179)
+     - killed by ``seed_gen_empty_ranges_read_nothing`` (177) and
+       ``seed_gen_crowded_budget`` (178), 179 proved equivalent
+       (SymbiYosys)
+   * - 180 to 183
+     - ``wac_seed_form.sv``
+     - a neighbor seed offered without the inner-hit rule, the cot(theta)
+       count of a pair not offered, an inner hit at stop, the owner of the
+       item ahead
+     - killed by ``seed_gen_neighbor_inner_edges`` and the random seed tests
+   * - 184 to 188
+     - ``wac_seed_held.sv``
+     - home_end = 16 taken as fewer than eight home hits, the left limit
+       without maxw, the right limit above lead(home_end - 8), the right
+       compare strict, the right side given the left region
+     - killed by ``seed_gen_neighbor_inner_edges`` and the random seed tests
+   * - 189, 190
+     - ``wac_seed_engine.sv``
+     - the anchor flush a cycle late, pops ignored a cycle short
+     - killed by the seed tests
 
-Rows 89 and 90 change a parameter and run alone. Row 101 first compared
-home_end strictly with 16, which cannot change a receiving limit: with
-exactly eight home hits the inner hit is one of them, so the lead at
-address 15 is at or above its lead and the lead at address 8 at or below
-it, and the row survived. It now
-takes every layer as full.
+The certain-hold bits reach the outputs only where a home candidate meets a
+neighbor candidate of the same hits or a cut drop, so rows 131 to 135 and
+139 to 141 survived every ownership test at first. The top-level test
+``ownership_certain_holds`` was added for them. It places clusters in and
+around the overlap margin at both boundaries of every barrel layer, some with
+a tie or a cluster of the other row, and at S_SEED of each event compares the
+store's bits of the first and the last eight home addresses with the model's
+test of the home share. On its seed it compares 4,570 bits, 625 of them left
+and 632 right certain holds. Row 177 changes no seed, only a read that the
+store answers with nothing used, and the seed-generator test
+``empty_ranges_read_nothing`` counts the inner-layer reads of the
+empty-window layout, which must be none.
+
+Row 137 is proved under the order of a home link. A share's words come without
+a word of another share between them, so a word whose share has started always
+finds the share's last single word pending, and the branch that row 137
+changes is never taken. The miter of ``row137.sby`` assumes that order on the
+edge stage, proves two invariants that carry it through the edge former's
+history (a buffer's count is nonzero exactly while its share runs, and then
+its last single word is pending), and proves the two copies equal. The same
+miter fails within one step for the pending-word spoil that the branch above
+it sets. Row 179 changes a bit that only the seed generator's underrun
+assertion reads, which synthesis removes. The miter of ``row179.sby`` starts
+both seed generators in one state and proves that every register but that
+bit's fields in the item pipeline and the item FIFO stays equal, together with
+every output. It also proves that the FIFO pointers and the buffer numbers
+stay in range, because an index past the end would read a different value in
+each copy. The proof takes about 15 minutes, and the same miter fails for row
+178.
 
 Disk front end
 ~~~~~~~~~~~~~~
@@ -1068,7 +1144,9 @@ and ``wac_hit_store.sv``, and two each from the edge former, the ingest files
 and the configuration files. Seven of the twelve are in control logic. Row 87
 changed the first line of a nonblocking assignment that spans two lines into
 a comparison, which does not build, so it left the table and row 88 was
-drawn from the configuration files in its place.
+drawn from the configuration files in its place. Row 83, the second edge
+former row, has left the table since (see above), and the table below shows
+the rows that remain.
 
 We ran every row of the units whose files the disk front end changed
 (``edge_former``, ``ingest``, ``hit``, ``bin_index`` and ``config``, 35 rows
@@ -1110,10 +1188,6 @@ then run alone against other tests or proofs.
    * - 82
      - ``wac_edge_former.sv``
      - control
-     - killed by ``disk_links_at_caps`` and ``disk_full_overlap_lists``
-   * - 83
-     - ``wac_edge_former.sv``
-     - data
      - killed by ``disk_links_at_caps`` and ``disk_full_overlap_lists``
    * - 84
      - ``wac_ingest_framer.sv``
