@@ -147,12 +147,14 @@ module row179_miter
     agree &= u_gold.pending_idle_a_q == u_gate.pending_idle_a_q;
     agree &= u_gold.pending_idle_b_q == u_gate.pending_idle_b_q;
     agree &= u_gold.pending_seq_q == u_gate.pending_seq_q;
+    agree &= u_gold.pending_home_drop_q == u_gate.pending_home_drop_q;
     agree &= u_gold.phase_q == u_gate.phase_q;
     agree &= u_gold.seed_q == u_gate.seed_q;
     agree &= u_gold.seed_valid_q == u_gate.seed_valid_q;
     agree &= u_gold.step_active_q == u_gate.step_active_q;
     agree &= u_gold.step_q == u_gate.step_q;
     agree &= u_gold.step_seq_q == u_gate.step_seq_q;
+    agree &= u_gold.step_home_drop_q == u_gate.step_home_drop_q;
     agree &= u_gold.taken_a_q == u_gate.taken_a_q;
     agree &= u_gold.taken_b_q == u_gate.taken_b_q;
     agree &= u_gold.u_engine_a.phase_q == u_gate.u_engine_a.phase_q;
