@@ -251,6 +251,61 @@ was -31.8 ps, and with only the lookup moved -79.0 ps. Version 1.0.6, with
 its arming record of 256 tags, took 5,270.0 um2 in 38,892 cells (38.0 ps),
 and inside the whole-design run of version 1.0.5 the ingest took 5,239 um2.
 
+Version 1.0.8 changes the units of the ownership rule. Its whole-design
+``make synth`` ran beside the layouts, tests and mutant runs of the same
+work, from the commit that landed its RTL, and was still in technology
+mapping after seven hours, at the r-phi stages, when the version was
+landed, so this version has no total. ``make synth-unit`` gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area (um2)
+     - Cells
+     - Worst slack (ps)
+     - Inside the version 1.0.5 run (um2)
+   * - ``wac_seed_gen``
+     - 24,249.0
+     - 197,076
+     - 384.2
+     - 24,128
+   * - ``wac_rz``
+     - 8,625.9
+     - 61,595
+     - 395.6
+     - 8,612
+   * - ``wac_dedupe`` with 4 macros
+     - 4,450.9
+     - 22,284
+     - 326.7
+     - 3,681
+   * - 15 x ``wac_edge_former`` (6 home at 1,139.0, left 1,899.1, right
+       1,909.9, 5 disk home at 840.6, disk left 1,439.3, disk right 1,412.9)
+     - 17,698.2
+     - 142,245
+     - 618.2 (home)
+     - 16,684
+   * - ``wac_hit_sure`` (one per store)
+     - 108.7
+     - 883
+     - 767.3
+     -
+   * - ``wac_hit_lead`` (stores 0 and 1)
+     - 359.6
+     - 2,702
+     - 455.6
+     -
+   * - ``wac_seed_held`` (inside each seed engine's form stage)
+     - 94.6
+     - 781
+     - 796.4
+     -
+
+The r-phi unit and the hit store are too large for ``make synth-unit`` here,
+so the area that the ownership test of r-phi and the list copy of store 5
+gave back is not known.
+
 Place and route
 ---------------
 
@@ -600,6 +655,117 @@ fillers. Runtime is the sum of the flow's steps.
      - 977.8 / 20.1
      - 8 min
 
+Version 1.0.8 changes the home edge former, duplicate removal, the r-phi
+entry, acceptance and stages, the hit store (``wac_hit_sure`` and
+``wac_hit_lead`` in place of ``wac_hit_own``) and the seed generator (the
+neighbor walks and ``wac_seed_held``). We laid out again the home edge
+former, duplicate removal and the r-phi stage, and the two new small
+sub-modules ``wac_hit_sure`` and ``wac_seed_held`` alone, because the
+representative parts of their units (``wac_hit_copy`` and ``wac_seed_cot``)
+hold neither and did not change. Neither did ``wac_rz_step``,
+``wac_fit_mac`` and ``wac_ram_1rw``. ``wac_hit_lead`` (2,702 cells in
+``make synth-unit``), the r-phi entry and acceptance and the rest of the
+seed generator have not been laid out. The runs shared the machine with the
+whole-design synthesis, the test runs of the same work and each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Cells
+     - Macros
+     - Routed nets
+     - DRC
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Runtime
+   * - ``wac_edge_former``
+     - full size, home link, one thread
+     - 10,229
+     - 0
+     - 10,775 (0 unrouted)
+     - 0
+     - 642.0 / 16.6
+     - 1,036.2 / 29.1
+     - 77 min
+   * - ``wac_hit_sure``
+     - full size, one thread
+     - 1,079
+     - 0
+     - 1,003 (0 unrouted)
+     - 0
+     - 695.9 / 16.2
+     - 1,040.3 / 42.1
+     - 17 min
+   * - ``wac_seed_held``
+     - full size, one thread
+     - 1,045
+     - 0
+     - 1,127 (0 unrouted)
+     - 0
+     - 832.6 / 69.0
+     - 1,096.9 / 50.8
+     - 7 min
+   * - ``wac_rphi``
+     - ``wac_rphi_stage`` at two hypotheses, first attempt, 45 %
+       utilization. Hold repair after clock-tree synthesis inserted 12,502
+       buffers. Global routing ended with an overflow of 174 (M2 to M7)
+     -
+     - 0
+     -
+     -
+     -
+     -
+     - 90 min to the failed global route
+   * - ``wac_rphi``
+     - ``wac_rphi_stage``, second attempt at 40 % utilization. Hold repair
+       inserted 16,394 buffers. Global routing ended with an overflow of
+       6,734, in hot spots while the layers were 31 % used
+     -
+     - 0
+     -
+     -
+     -
+     -
+     -
+   * - ``wac_rphi``
+     - ``wac_rphi_stage``, third attempt, from the first attempt's clock-tree
+       result with 15 % of each layer kept in reserve in global routing
+       (``syn/grt_relax.tcl``). Global routing ended with no overflow in
+       29 min, and the detailed router left 26,129 violations after its
+       first pass. It was stopped in its second pass, because it could not
+       end before the version was landed
+     -
+     - 0
+     -
+     -
+     -
+     -
+     -
+   * - ``wac_dedupe``
+     - full size, first run, one thread. Stopped by hand in its detailed
+       router's third pass (4,768 violations) to free memory for the r-phi
+       stage
+     -
+     - 4
+     -
+     -
+     -
+     -
+     -
+   * - ``wac_dedupe``
+     - full size, second run from the first run's global route, two
+       threads. In the second pass of detailed routing (4,768 violations)
+       when the version was landed
+     -
+     - 4
+     -
+     -
+     -
+     -
+     -
+
 Gate-level simulation
 ---------------------
 
@@ -883,6 +1049,43 @@ and ran with ``.ci/run`` on two other cores.
 
 The ``wac_top`` netlist is that of the ``make synth`` run in Area and timing,
 which took about 3.5 h to write it with other jobs running.
+
+On version 1.0.8 the units that the ownership rule changes were
+synthesized again with ``make synth-unit``, except ``wac_rphi`` and
+``wac_hit_store``, which are too large, and ``make gate`` ran on them with
+the netlist of ``wac_hit_sure`` standing for the hit store's change. The
+reset testbench has no section for ``wac_hit_sure``, whose outputs are data
+bits without a reset. The r-phi entry and acceptance were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - ``gate_top`` (build s / run s / peak MB)
+     - ``gate_reset_x`` (build s / run s / peak MB)
+   * - ``wac_dedupe``
+     - 22,284 and 4 macros
+     - pass, 663 / 35.5 / 1,841
+     - pass, 2.9 / 2.7 / 251
+   * - ``wac_rz``
+     - 61,595
+     - pass, 762 / 60.0 / 2,461
+     - pass, 8.1 / 5.5 / 707
+   * - ``wac_edge_former`` (home, left, right, disk home, disk left, disk
+       right)
+     - 8,314, 18,248, 18,320, 5,995, 13,043 and 12,775
+     - pass, 1,761 / 138.8 / 4,414
+     - pass, 13.1 / 12.0 / 812
+   * - ``wac_hit_sure``
+     - 883
+     - pass, 469 / 24.2 / 1,830
+     - no section
+   * - ``wac_seed_gen``
+     - 197,076
+     - no result, the build through ``GATE_CLANG=clang++-14`` was still
+       running when the version was landed
+     - not run
 
 Mutants
 -------

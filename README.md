@@ -136,27 +136,27 @@ says so. The results note holds the longer measurements behind the rows.
 | efficiency over noise | no target | see the results note, Noise scan | `make test`, `efficiency_noise_scan` |
 | measured turn-on | within 2 sigma of the analytic turn-on per bin | within 2 sigma in every bin from 2.0 to 4.0 GeV, 1,000 tracks per bin and class (r-phi analytic, tracks well inside the r-z windows) | `make test`, `turn_on_measured` |
 | fitter accuracy | q/pT and z0 within 2 LSB of a least-squares fit on the same hits | largest difference 0.59 LSB in rho and 0.60 LSB in z0 over 1,201 tracks, against a double-precision least-squares solution of the same linearised model, with the residuals u and v, the lever arms and the weights of the event's bank | `make test`, `fit_accuracy` |
-| area | below 0.5 mm2 | 0.496 mm2 (495,660 um2) with macros on version 1.0.5, with the disk front end and before the disk track path. Versions 1.0.6 and 1.0.7 change only the ingest, which `make synth-unit UNIT=wac_ingest` gives at 4,030.2 um2 on this version, against 5,239 um2 inside the version 1.0.5 run (see Known issues and the results note, Area and timing) | `make synth` |
-| clock | 533 MHz (1,875 ps) at the slow corner | met before placement on version 1.0.5, worst slack 81.6 ps in the hit store (a right slot of a disk end), no negative slack. On this version the changed ingest alone meets with 55.1 ps (`make synth-unit`). Every layout below met setup and hold at both corners | `make synth`, `make pnr` |
+| area | below 0.5 mm2 | not measured on this version. Version 1.0.5, with the disk front end and before the disk track path, gave 0.496 mm2 (495,660 um2) with macros. This version's whole-design synthesis was still in technology mapping after seven hours when it was landed. `make synth-unit` on this version gives `wac_seed_gen` 24,249 um2 (24,128 inside the version 1.0.5 run), `wac_dedupe` 4,451 um2 with its macros (3,681), `wac_rz` 8,626 um2 (8,612), the 15 edge formers 17,698 um2 (16,684) and the ingest 4,030 um2 (5,239). `wac_rphi` and `wac_hit_store`, which lose the ownership test and the list copy and gain the hold bits, cannot be synthesized alone here (see Known issues) | `make synth`, `make synth-unit` |
+| clock | 533 MHz (1,875 ps) at the slow corner | met before placement on version 1.0.5, worst slack 81.6 ps in the hit store (a right slot of a disk end), no negative slack. On this version, before placement, `wac_seed_gen` meets with 384.2 ps, `wac_dedupe` 326.7 ps, `wac_rz` 395.6 ps, the home edge former 618.2 ps, `wac_hit_sure` 767.3 ps and the ingest 55.1 ps (`make synth-unit`); the r-phi unit and the hit store were not timed on this version. Every layout below that ran to its end met setup and hold at both corners | `make synth-unit`, `make pnr` |
 | timing exceptions | every exception with a reason | none in `syn/constraint.sdc`, which synthesis and every layout read. Before placement `syn/sta_synth.tcl` leaves out the paths from the reset pin and the reset synchronizer, because the resets are not yet buffered | `make synth`, `make pnr` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | clean for `wac_select`, `wac_out_sched`, `wac_ingest` (version 1.0.6), `wac_dedupe` and the home-link `wac_edge_former` at full size, and for the ownership test `wac_rphi_own` and the layer-5 list copy `wac_hit_own`, new in version 1.0.5. On this version's RTL the ingest (41,333 cells at 35 % utilization) routed with no unrouted net and no DRC violation but missed setup at WC by 6.0 ps, on a path from a port word through the opener into a framer slot (WC hold 41.9 ps, BC setup and hold 560.3 and 14.1 ps). A second run, started again from the first run's clock-tree result with a setup margin of 20 ps in timing repair (`PNR_FLOW_wac_ingest`), routed clean: 41,380 cells, WC setup and hold slack 10.7 and 44.0 ps, BC 561.6 and 17.1 ps. Version 1.0.6's ingest routed clean with 54,225 cells, and the edge former 8,602 cells, 689.0 and 19.5 ps, 1,040.3 and 29.2 ps, `wac_rphi_own` 21,874 cells, 255.6 and 29.8 ps, 852.1 and 27.7 ps, and `wac_hit_own` 15,217 cells on a 90 um die, 620.0 and 33.0 ps, 1,004.0 and 38.6 ps. The layouts also cover the sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store`, `wac_rphi` (one stage, at one and at two hypotheses) and `wac_config`. The neighbor formers (17,956 cells) and the disk formers were not laid out and have synthesis figures only. `wac_seed_cot`, the sub-module of `wac_seed_gen`, routed clean at 25 % utilization once its detailed router ran to its end (12,986 violations after the first pass, none after the seventh, WC setup and hold slack 265.2 and 22.3 ps). `wac_rphi_stage` at two hypotheses, the size it has in the design, routed clean once its detailed router ran to its end (20,166 violations after the first pass, none after the fifth, WC setup and hold slack 163.2 and 37.2 ps, BC 753.2 and 13.4 ps). Both ran on version 1.0.2, whose RTL of these modules this version keeps, and the other layouts on version 1.0.1 or earlier RTL of their modules (see the results note, Place and route). `wac_hit_layer`, whose right-neighbor slots and per-event order checks changed in this version (71,622 to 171,893 cells), has not been laid out | `make pnr` |
-| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists), whose Verilator build ran out of memory at the 20 GB limit after 163 s. `smoke_single_track` passes with the netlist of `wac_select`, `wac_out_sched`, `wac_dedupe`, `wac_ingest`, `wac_edge_former`, `wac_rz`, `wac_fit` or `wac_seed_gen` in place of its RTL, `wac_ingest` on this version and `wac_edge_former` on version 1.0.4, and with that of `wac_config` only on a model compiled by hand. On version 1.0.5 it also passes with the netlist of the ownership test `wac_rphi_own` inside the r-phi RTL and with those of the three copies `wac_hit_own` inside the hit-store RTL. `wac_rphi` as a whole fails (out of memory earlier), and so does its entry alone on version 1.0.5 (189,865 cells, the Verilator build ran out of its two hours). `wac_hit_store` with its ten part netlists has no result, because its build was stopped after 66 min at 9 GB to keep memory for the synthesis (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
-| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. Passes on every unit (`wac_ingest` on this version, `wac_edge_former` on version 1.0.4), nine as one netlist each and `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules. On version 1.0.5 it passes on the r-phi entry with its ownership test, on the layer-5 list copy, and on the six `wac_hit_layer` and four `wac_hit_copy` parts of the hit store | `make gate`, `gate_reset_x` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | missed for `wac_rphi_stage` on this version: with four hold bits on each road hit it did not route. Global routing ended with an overflow of 174 at 45 % utilization and of 6,734 at 40 %. A third run from the first run's clock tree, with 15 % of each layer kept in reserve (`syn/grt_relax.tcl`), routed globally with no overflow and was stopped in the second pass of detailed routing (26,129 violations after the first), because it could not end before this version was landed. Clean on this version's RTL for the home-link `wac_edge_former` (10,229 cells, WC setup and hold slack 642.0 and 16.6 ps, BC 1,036.2 and 29.1 ps) and, laid out alone because the representative parts of their units hold neither, `wac_hit_sure` (1,079 cells, 695.9 and 16.2 ps, 1,040.3 and 42.1 ps) and `wac_seed_held` (1,045 cells, 832.6 and 69.0 ps, 1,096.9 and 50.8 ps). Clean on the unchanged RTL of `wac_select`, `wac_out_sched`, `wac_ingest` (version 1.0.7) and the representative sub-modules of `wac_rz`, `wac_fit`, `wac_seed_gen`, `wac_hit_store` and `wac_config`. Not laid out: the neighbor and disk formers, the r-phi entry and acceptance, `wac_hit_lead`, `wac_hit_layer` and the rest of the seed generator (see the results note, Place and route). `wac_dedupe` has no result on this version: its first run was stopped in detailed routing to free memory for the r-phi stage, and its second, from the same global route, was in the second pass of detailed routing (4,768 violations) when this version was landed | `make pnr` |
+| gate-level top-level test | the synthesized netlist passes one top-level test | fails on the whole design, taken as its shell netlists, unit netlists and parts (1,687,594 cells and 50 macros in 25 netlists, version 1.0.5), whose Verilator build ran out of memory at the 20 GB limit after 163 s. On this version `smoke_single_track` passes with the `make synth-unit` netlist of `wac_dedupe`, `wac_rz`, `wac_edge_former` (six netlists) or `wac_hit_sure` (inside the hit-store RTL) in place of its RTL. The build with the `wac_seed_gen` netlist (197,076 cells, through `GATE_CLANG=clang++-14`) was still running when this version was landed. On their unchanged RTL it passed with `wac_select`, `wac_out_sched`, `wac_ingest` and `wac_fit`, and with `wac_config` only on a model compiled by hand. `wac_rphi` failed (out of memory) and its entry alone ran out of time on version 1.0.5, and neither was run on this version. `wac_hit_store` with its part netlists has no result (see Known issues and the results note, Gate-level simulation) | `make gate`, `gate_top` |
+| gate-level reset from X | started from X in Icarus, every control output known after reset | fails on the full netlist, whose Icarus build runs out of memory at 8 GB after 78 s and at 18 GB after 478 s. On this version it passes on `wac_dedupe`, `wac_rz` and `wac_edge_former`, and was not run on `wac_seed_gen`. `wac_hit_sure` has no control output, only data bits without a reset, so the testbench has no section for it. On earlier RTL it passed on every other unit, `wac_rphi` and `wac_hit_store` as the netlists of their sub-modules | `make gate`, `gate_reset_x` |
 | road-read misses at the caps | below 10^-3 per layer (the specification's) | 0 in 803 to 2,152 roads per layer (see Known issues) | `make test`, `road_reads_at_caps` |
 | events in order at the fixed latency | every event | every released event of every top-level test in the order of arrival at 384 cycles, compared beat for beat with the model, and the scheduler proof | `make test`, `make formal` |
 | reported tracks hold minmax >= 0 in both views | every track | recomputed by the scoreboard for every reported track of every top-level test | `make test` |
 | no track reported twice | within a sector and across sectors | met: no duplicate within an event in any top-level test, and no track reported by two sectors, counted from the block's output, in the two-sector tests `no_track_in_two_sectors_mirrored`, `_far_receive`, `_lane_edge`, `_p2_lanes`, `_paired_apart`, `_far_anchor` and `_crowded_edge`, in `no_track_in_two_sectors`, `no_track_in_two_sectors_overlap`, `no_track_in_two_sectors_overlap_left` and `boundary_layer5_both_sides` (each also at three and at eight noise clusters per layer), and in `ownership_z_compatible_left`, `ownership_z_incompatible_left`, `lowest_pt_crosses_neighbor`, `efficiency_boundary` and `efficiency_boundary_busy`. The rule loses some tracks to both sectors instead (see Known issues) | `make test` |
-| RTL against the reference model | bit-exact | 104 of 110 top-level tests pass, every beat and every counter compared, and `no_track_in_two_sectors_lane_edge`, `_p2_lanes`, `_paired_apart`, `_far_anchor`, `no_track_in_two_sectors_mirrored` and `lagging_link_far_behind` are known failures on their own checks, with no scoreboard error in any (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
+| RTL against the reference model | bit-exact | 110 of 113 top-level tests pass, every beat and every counter compared, and `lowest_pt_crosses_neighbor`, `no_track_in_two_sectors_p2_lanes` and `lagging_link_far_behind` are known failures on their own checks, with no scoreboard error in any (see Known issues), and with the disk links enabled the edge former outputs and the disk run bounds every cycle | `make test` |
 | corner cases | an edge on min = max, a lowest-pT track into a neighbor sector, two compatible hits in one layer, caps overflow then a clean event, a table switch in mid-event | every test is compared beat for beat with the model and passes, except that `lowest_pt_crosses_neighbor` reports its crossing track of tag 0x23 in neither sector (a known failure, see Known issues) | `make test`, `edge_min_equals_max`, `rz_edge_min_equals_max`, `lowest_pt_crosses_neighbor`, `two_hits_one_layer`, `caps_overflow_then_clean`, `caps_overflow_then_clean_rz`, `bank_switch_mid_event`, `bank_switch_thresholds_mid_event` |
 | reset | reset in mid-traffic and an access in the first cycle after it, no transfer taken in reset | both tests pass, compared beat for beat with the model | `make test`, `reset_mid_traffic`, `reset_first_cycle` |
-| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of version 1.0.7 with an empty HOME on eight cores, beside a layout at four to six threads and two test runs of other work, `.ci/run` passed in 71 min 53 s (`make mutants-ci` 1,601 s of it: 92 rows killed, 11 proved, 2 waived, none not killed). Version 1.0.6 passed in 29 min 51 s on the same machine with less beside it. The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
+| CI on two cores | half an hour (the requirements' aim) | not measured on two cores for this tree. On a clean clone of this version's RTL with an empty HOME on eight cores with four jobs, beside two layouts, the whole-design synthesis and a mutant run, `.ci/run` passed lint, elaboration, the unit tests and the top-level tests in 3,683 s, and failed in `make coverage` on three coverage exclusions whose line ranges had moved with the RTL. With the ranges moved (the next commit, which changes that file only) the coverage check passed on the same run's data, `make formal` passed in 602 s, and `make mutants-ci` was still running when this version was landed (see the mutants row). Version 1.0.7 passed `.ci/run` in 71 min 53 s and version 1.0.6 in 29 min 51 s on the same machine. The last two-core figure, for release 1.0, was 56 minutes with a layout and gate-level builds beside it | `bash .ci/run` |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes. The one waiver in `rtl/wac_lint.vlt` is SYNCASYNCNET, because assertions sample the reset inside disable iff while the flops use it asynchronously. slang on the testbench waives multiple-always-assigns, because the saturation cover test preloads a counter flop | `make lint` (Verilator -Wall, slang on the RTL and the testbench, Verible format) |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | none found | `make elab` (Yosys) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,100 of 4,133) and 98.0 % of branches (1,012 of 1,033), every unit at 94.5 % or more; 59 of 60 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
-| formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass in about 6.5 minutes in CI, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point hit | 99.2 % of lines (4,294 of 4,328) and 98.0 % of branches (1,095 of 1,117), every unit at 94.7 % or more; 64 of 65 cover points hit, `LostNoBuffer` unreachable | `make coverage` |
+| formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass, in 602 s on this version beside other work, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
-| unit testbenches | no target | seed generator 16 of 16, r-phi 30 of 30, duplicate removal 14 of 14, fitter 8 of 8, hit store 24 of 24 | `make test-units` |
-| mutants | every row killed, at most two waived | 105 rows: 92 killed, 11 proved equivalent and 2 waived, every row run on version 1.0.7 by `make mutants-ci` in CI (1,601 s), with rows 89 to 128 on the ownership test (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
+| unit testbenches | no target | seed generator 18 of 18, r-phi 31 of 31, duplicate removal 21 of 21, fitter 8 of 8, hit store 28 of 28, edge former 4 of 4 | `make test-units` |
+| mutants | every row killed, at most two waived | 135 rows: 120 killed, 13 proved equivalent and 2 waived, none left alive, by `make mutants-ci` (3,829 s at three jobs) on the tree of the redrawn table, before its merge with the last RTL changes of this version (the TLAST term of the clean bit and the event-header drops). After the merge, rows 137 and 179 were proved again and row 142, redrawn on its reformatted line, was killed. `make mutants-ci` on this version's tree had settled 123 rows (110 killed, 13 proved, none left alive) when the version was landed (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
@@ -203,17 +203,17 @@ and reset check on the whole design, and CI within half an hour.
   the disk runs and changes nothing at the output. The efficiency, accuracy
   and turn-on of disk-family tracks, and every endcap target, are not
   measured.
-- Area with the disks is at risk. `make synth` gave version 1.0.5, with the
-  disk front end, 0.496 mm2 with macros, 0.188 mm2 more than version 1.0.1,
-  which leaves about 0.004 mm2 of the 0.5 mm2 target for the disk track
-  path, far less than a seed engine and the disk tables' readers need. Most
-  of the growth is the hit store (104,362 um2 since version 1.0.1: the disk
-  runs and their bin indexes, the list and lead copies of that version's
-  ownership test and the right-neighbor slots) and the disk tables of
-  `wac_config` in flops (65,038 um2). This version drops the list copy and
-  adds the neighbor walks, the certain-hold bits of the edge formers and
-  hit stores and the neighbor list of duplicate removal, whose area is not
-  in that run.
+- Area is not measured on this version and is at risk. `make synth` gave
+  version 1.0.5, with the disk front end, 0.496 mm2 with macros, which
+  leaves about 0.004 mm2 of the 0.5 mm2 target for the disk track path. This
+  version's whole-design synthesis did not end before it was landed. Of
+  the units it changes, those that `make synth-unit` can take alone grow by
+  1,919 um2 against their share of the version 1.0.5 run (duplicate
+  removal 770, the edge formers 1,014, the seed generator 121, r-z 14), and
+  the six `wac_hit_sure` add 652 um2, while the ownership test of r-phi and
+  the list copy of store 5 are gone, whose areas were not measured apart
+  from their units. The disk track path, with a seed engine and the disk
+  tables' readers, does not fit in what is left.
 - The write port of a hit store with disks is now registered:
   `make synth-unit UNIT=wac_hit_layer PARAMS="Layer 5"` gives 894.9 ps of
   slack at `wr_addr_o` and 93.4 ps inside, against -426.4 ps before. The
@@ -284,11 +284,19 @@ and reset check on the whole design, and CI within half an hour.
   into a struct field (it zero-extends). `wac_rz`, `wac_rphi_cot` and
   `wac_seed_cot` repeat the sign bits by hand to avoid it. Other units were
   checked only by their tests.
-- `wac_rphi_stage` at two hypotheses routed clean only after hold repair
-  after clock-tree synthesis inserted 13,422 buffers, and its detailed
-  router took 2 h 49 min and 16.5 GB with three threads. How many hold
-  buffers the stage needs inside the full design, where its inputs come
-  from flops on the same clock tree, has not been measured.
+- `wac_rphi_stage` has no clean layout on this version, after two attempts
+  that failed in global routing (an overflow of 174 at 45 % utilization and
+  of 6,734 at 40 %, in hot spots while the layers were about 31 % used).
+  The stage now carries four hold bits on each road hit instead of two
+  source bits. A third run with 15 % of each layer kept in reserve routed
+  globally with no overflow, but was stopped in the second pass of detailed
+  routing, because it could not end before this version was landed.
+  Version 1.0.2's stage routed clean only after hold repair after
+  clock-tree synthesis inserted 13,422 buffers (this version's attempts
+  inserted 12,502 and 16,394), and its detailed router took 2 h 49 min and
+  16.5 GB with three threads. How many hold buffers the stage needs inside
+  the full design, where its inputs come from flops on the same clock tree,
+  has not been measured.
 - The home edge former reads the geometry row of its link's layer, whatever
   layer a word gives. The ingest drops a home word whose layer differs from
   its link, so this cannot be seen at the ports, but a home edge former alone
@@ -331,10 +339,9 @@ and reset check on the whole design, and CI within half an hour.
   two hours of its Verilator build, and the hit store with its ten part
   netlists was stopped after 66 min at 9 GB, when the machine's swap fell
   below 3 GB beside the synthesis. `wac_hit_layer`, whose write path
-  changed in that version, was checked at gate level only from X. The units
-  that this version changes for the ownership rule (the seed generator, the
-  r-phi entry and acceptance, the hit store, the home edge formers and
-  duplicate removal) have no gate-level result.
+  changed in that version, was checked at gate level only from X. Of the
+  units that this version changes for the ownership rule, the r-phi entry
+  and acceptance and the hit store as a whole have no gate-level result.
 - A hit-store buffer can still take neighbor writes for up to seven cycles
   after its index strobe, while the bin index is built from counts that are
   already complete. The `hit_writes` proof therefore shows that no write
