@@ -1339,6 +1339,15 @@ stay in range, because an index past the end would read a different value in
 each copy. The proof takes about 15 minutes, and the same miter fails for row
 178.
 
+The table was drawn and run before its merge with two last changes of the
+RTL (the event-header drops and the TLAST term of the clean bit). After the
+merge, ``tools/mutants.py run --only 137,142,179`` proved rows 137 and 179
+again (the proof of row 179 now also compares the seed generator's
+home-drop registers) and killed row 142, redrawn on its reformatted line,
+with ``no_track_in_two_sectors_paired_apart``. ``make mutants-ci`` on the
+merged tree had settled 123 rows, 110 killed and 13 proved, with none left
+alive, when the version was landed.
+
 Disk front end
 ~~~~~~~~~~~~~~
 
