@@ -1345,7 +1345,7 @@ merge, ``tools/mutants.py run --only 137,142,179`` proved rows 137 and 179
 again (the proof of row 179 now also compares the seed generator's
 home-drop registers) and killed row 142, redrawn on its reformatted line,
 with ``no_track_in_two_sectors_paired_apart``. ``make mutants-ci`` on the
-merged tree had settled 123 rows, 110 killed and 13 proved, with none left
+merged tree had settled 129 rows, 116 killed and 13 proved, with none left
 alive, when the version was landed.
 
 Disk front end

@@ -156,7 +156,7 @@ says so. The results note holds the longer measurements behind the rows.
 | formal | ordering, ownership, nothing lost or duplicated, progress | 11 of 11 proofs pass, in 602 s on this version beside other work, `hit_writes` without any assumption on the order of shares on a barrel link (see the results note, Formal) | `make formal` |
 | slower proofs | both proofs pass | `event_order` passed at k = 3 in 592 s before the cot(theta) lane pick moved into a package function. `bank_tables` had no verdict in its 15 minutes, which counts as a failure | `make formal-long` (outside CI) |
 | unit testbenches | no target | seed generator 18 of 18, r-phi 31 of 31, duplicate removal 21 of 21, fitter 8 of 8, hit store 28 of 28, edge former 4 of 4 | `make test-units` |
-| mutants | every row killed, at most two waived | 135 rows: 120 killed, 13 proved equivalent and 2 waived, none left alive, by `make mutants-ci` (3,829 s at three jobs) on the tree of the redrawn table, before its merge with the last RTL changes of this version (the TLAST term of the clean bit and the event-header drops). After the merge, rows 137 and 179 were proved again and row 142, redrawn on its reformatted line, was killed. `make mutants-ci` on this version's tree had settled 123 rows (110 killed, 13 proved, none left alive) when the version was landed (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
+| mutants | every row killed, at most two waived | 135 rows: 120 killed, 13 proved equivalent and 2 waived, none left alive, by `make mutants-ci` (3,829 s at three jobs) on the tree of the redrawn table, before its merge with the last RTL changes of this version (the TLAST term of the clean bit and the event-header drops). After the merge, rows 137 and 179 were proved again and row 142, redrawn on its reformatted line, was killed. `make mutants-ci` on this version's tree had settled 129 rows (116 killed, 13 proved, none left alive) when the version was landed (see the results note, Mutants) | `make mutants`, `make mutants-ci` |
 
 ## Known issues
 
